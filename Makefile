@@ -1,0 +1,92 @@
+# =============================================================================
+# Makefile : lint, tests, elaboration, models and mutants
+# =============================================================================
+
+include tools/tools.mk
+
+.DEFAULT_GOAL := all
+
+SHELL  := /bin/bash
+PYTHON ?= python3
+JOBS   ?= $(shell nproc)
+BUILD  := build
+
+export SIM_TEST_CMD
+export SIM_BUILD_CMD
+
+# -----------------------------------------------------------------------------
+# Shipped builds: top, file list and parameter corners
+# -----------------------------------------------------------------------------
+BUILDS := \
+  hw_l2_ingress:rtl/ingress.f:NUM_BANKS=4,NUM_PARTITIONS=64,REQ_ENTRIES=128 \
+  hw_l2_ingress:rtl/ingress.f:NUM_BANKS=1,NUM_PARTITIONS=8,REQ_ENTRIES=8 \
+  hw_l2_ingress:rtl/ingress.f:NUM_BANKS=2,NUM_PARTITIONS=64,REQ_ENTRIES=128,SETS_PER_BANK=64 \
+  hw_l2_memport:rtl/memport.f:NUM_BANKS=4,NUM_PARTITIONS=64 \
+  hw_l2_memport:rtl/memport.f:NUM_BANKS=1,NUM_PARTITIONS=8,MSHRS_PER_BANK=4,WBB_ENTRIES=4 \
+  hw_l2_memport:rtl/memport.f:NUM_BANKS=2,NUM_PARTITIONS=64
+
+# Units whose own tests pass and whose share of the faults runs in CI
+MUTANT_UNITS := ingress memport
+
+MODELS := model/hw_l2_msgs.m model/hw_l2_pipe.m
+
+.PHONY: all ci lint test elab model mutants clean
+
+all: lint elab test
+
+ci: lint elab test mutants
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang, every build
+# -----------------------------------------------------------------------------
+lint:
+	@set -e; for build in $(BUILDS); do \
+	  IFS=: read -r top list params <<< "$$build"; \
+	  gflags=""; for p in $${params//,/ }; do gflags="$$gflags -G$$p"; done; \
+	  echo "lint $$top $$params"; \
+	  verilator --lint-only -Wall --quiet-stats lint/verilator.vlt -Irtl/include \
+	    -f $$list --top-module $$top $$gflags; \
+	  slang --quiet -Werror -Irtl/include -f $$list --top $$top $$gflags; \
+	done
+	@echo "lint: clean"
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test:
+	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --logdir $(BUILD)/test
+
+# -----------------------------------------------------------------------------
+# Elaboration: no latch, loop, undriven or multiply driven net
+# -----------------------------------------------------------------------------
+elab:
+	@set -e; for build in $(BUILDS); do \
+	  IFS=: read -r top list params <<< "$$build"; \
+	  gflags=""; for p in $${params//,/ }; do gflags="$$gflags -G $$p"; done; \
+	  echo "elab $$top $$params"; \
+	  $(call elab_cmd,$$top,$$list,$$gflags); \
+	done
+	@echo "elab: clean"
+
+# -----------------------------------------------------------------------------
+# Protocol models (outside CI)
+# -----------------------------------------------------------------------------
+model:
+	@mkdir -p $(BUILD)/model
+	@set -e; for m in $(MODELS); do \
+	  name=$$(basename $$m .m); \
+	  echo "model $$name"; \
+	  rumur --output $(BUILD)/model/$$name.c $$m; \
+	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  $(BUILD)/model/$$name | tee $(BUILD)/model/$$name.log | tail -n 12; \
+	  grep -q "No error found" $(BUILD)/model/$$name.log; \
+	done
+
+# -----------------------------------------------------------------------------
+# Mutants of the units whose own tests pass
+# -----------------------------------------------------------------------------
+mutants:
+	$(PYTHON) scripts/mutants.py run $(MUTANT_UNITS)
+
+clean:
+	rm -rf $(BUILD)

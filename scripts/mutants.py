@@ -1,0 +1,272 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw and run one-line RTL faults
+# =============================================================================
+
+import argparse
+import csv
+import fnmatch
+import glob
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants.tsv"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# Share of the 30 faults per unit
+SHARES = {
+    "ingress": 5,
+    "memport": 3,
+    "admit": 4,
+    "bank": 5,
+    "miss": 5,
+    "umon": 3,
+    "alloc": 2,
+    "ctrl": 3,
+}
+
+# Fixed operator list, tried in a rotated order per fault
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("bitand-to-bitor", r"(?<=\s)&(?=\s)", "|"),
+    ("bitor-to-bitand", r"(?<=\s)\|(?=\s)", "&"),
+    ("drop-not", r"!(?=[\w(])", ""),
+    ("drop-invert", r"~(?=[\w(])", ""),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("plus-to-minus", r"(?<=\s)\+(?=\s)", "-"),
+    ("minus-to-plus", r"(?<=\s)-(?=\s)", "+"),
+    ("lt-to-le", r"(?<=\s)<(?=\s)", "<="),
+    ("gt-to-ge", r"(?<=\s)>(?=\s)", ">="),
+    ("ge-to-gt", r"(?<=\s)>=(?=\s)", ">"),
+]
+
+SKIP = re.compile(
+    r"^\s*(//|module\b|endmodule|input\b|output\b|inout\b|wire\b|reg\b|localparam\b|parameter\b|"
+    r"integer\b|genvar\b|`|\)|\(|begin\b|end\b|else\b|endcase|endgenerate|generate\b|default\b)"
+)
+CONTROL = re.compile(r"\bif\b|\bcase\b|\?|==|!=|&&|\|\||valid|ready|state|_en\b|count|full|empty")
+# Bare "<=" of a nonblocking assignment must not read as a comparison
+ASSIGN = re.compile(r"^\s*[\w\[\]:+\-*.` ]+\s*<=\s")
+
+
+def unit_files(unit):
+    return sorted(glob.glob(f"rtl/{unit}/*.v"))
+
+
+def code_of(line):
+    return line.split("//", 1)[0]
+
+
+def applicable(text):
+    body = code_of(text)
+    found = []
+    for name, pattern, replacement in OPERATORS:
+        target = body
+        prefix_len = 0
+        if name in ("lt-to-le", "ge-to-gt", "gt-to-ge"):
+            match = ASSIGN.match(body)
+            if match:
+                prefix_len = match.end()
+                target = body[prefix_len:]
+        if re.search(pattern, target):
+            found.append((name, pattern, replacement, prefix_len))
+    return found
+
+
+def mutate(text, choice):
+    name, pattern, replacement, prefix_len = choice
+    body = code_of(text)
+    rest = text[len(body):]
+    head, tail = body[:prefix_len], body[prefix_len:]
+    return head + re.sub(pattern, replacement, tail, count=1) + rest
+
+
+def shuffled(items, seed):
+    source = hashlib.sha256(seed.encode()).digest() * 4096
+    path = os.path.join("build", "mutants", "random_source")
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "wb") as handle:
+        handle.write(source)
+    result = subprocess.run(
+        ["shuf", "--random-source=" + path],
+        input="\n".join(items) + "\n",
+        stdout=subprocess.PIPE,
+        text=True,
+        check=True,
+    )
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        rows = [row for row in csv.DictReader(handle, delimiter="\t") if not row["id"].startswith("#")]
+    return rows
+
+
+def write_table(rows):
+    with open(TABLE, "w", newline="") as handle:
+        handle.write("# Deliberate test bugs: one-line faults applied to a copy of the RTL, never to the product.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def draw(args):
+    rows = read_table()
+    if any(row["unit"] == args.unit for row in rows):
+        sys.exit(f"{args.unit} already has rows; later draws only add rows for new units")
+    share = SHARES[args.unit]
+    pools = {"control": [], "data": []}
+    for path in unit_files(args.unit):
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                text = text.rstrip("\n")
+                if not text.strip() or SKIP.match(text) or not applicable(text):
+                    continue
+                kind = "control" if CONTROL.search(code_of(text)) else "data"
+                pools[kind].append(f"{path}:{number}")
+    wanted = {"control": (share + 1) // 2, "data": share // 2}
+    next_id = len(rows) + 1
+    for kind in ("control", "data"):
+        picks = shuffled(pools[kind], f"{args.unit}-{kind}")[: wanted[kind]]
+        if len(picks) < wanted[kind]:
+            sys.exit(f"{args.unit}: only {len(picks)} {kind} lines")
+        for pick in picks:
+            path, number = pick.rsplit(":", 1)
+            with open(path) as handle:
+                text = handle.read().splitlines()[int(number) - 1]
+            choices = applicable(text)
+            rotation = int(hashlib.sha256(pick.encode()).hexdigest(), 16) % len(choices)
+            choice = choices[rotation]
+            rows.append(
+                {
+                    "id": f"M{next_id:02d}",
+                    "unit": args.unit,
+                    "kind": kind,
+                    "file": path,
+                    "line": number,
+                    "old": text.strip(),
+                    "new": mutate(text, choice).strip(),
+                    "test": args.test,
+                }
+            )
+            next_id += 1
+    write_table(rows)
+    print(f"drew {share} faults for {args.unit}")
+
+
+def locate(row):
+    with open(row["file"]) as handle:
+        lines = handle.read().splitlines()
+    number = int(row["line"])
+    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return lines, number - 1
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(matches) == 1:
+        return lines, matches[0]
+    return lines, None
+
+
+def run(args):
+    rows = [row for row in read_table() if row["unit"] in args.units]
+    if not rows:
+        sys.exit("no faults for " + " ".join(args.units))
+    killed = survived = 0
+    for row in rows:
+        lines, index = locate(row)
+        if index is None:
+            print(f"{row['id']}  LINE GONE   {row['file']}:{row['line']}")
+            survived += 1
+            continue
+        root = os.path.join("build", "mutants", row["id"])
+        shutil.rmtree(root, ignore_errors=True)
+        for folder in ("rtl", "dv", "scripts"):
+            shutil.copytree(folder, os.path.join(root, folder))
+        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"]
+        with open(os.path.join(root, row["file"]), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+
+        if not builds(root, row["test"], args.build_command):
+            print(f"{row['id']}  BUILD ERROR {row['file']}:{row['line']}  (no kill; the row leaves the table)")
+            survived += 1
+            continue
+        result = subprocess.run(
+            [
+                sys.executable,
+                "scripts/run_tests.py",
+                "--filter",
+                row["test"],
+                "--known",
+                "/dev/null",
+                "--logdir",
+                "build/mutant_logs",
+                "--command",
+                args.command,
+            ],
+            cwd=root,
+            stdout=subprocess.PIPE,
+            stderr=subprocess.STDOUT,
+            text=True,
+        )
+        if result.returncode != 0:
+            print(f"{row['id']}  KILLED      {row['file']}:{row['line']}  by {row['test']}")
+            killed += 1
+        else:
+            print(f"{row['id']}  SURVIVED    {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}")
+            survived += 1
+    print(f"mutants: {killed} killed, {survived} not killed")
+    print(f"{killed} passed, {survived} failed")
+    sys.exit(1 if survived else 0)
+
+
+def builds(root, pattern, command):
+    sys.path.insert(0, "scripts")
+    import run_tests
+
+    seen = set()
+    for test in run_tests.read_lists(os.path.join(root, "dv/tb/*/tests.txt")):
+        key = (test["filelist"], test["top"])
+        if not fnmatch.fnmatch(test["name"], pattern) or key in seen:
+            continue
+        seen.add(key)
+        result = subprocess.run(
+            command.format(**test), shell=True, cwd=root, stdout=subprocess.PIPE, stderr=subprocess.STDOUT
+        )
+        if result.returncode != 0:
+            return False
+    return bool(seen)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="verb", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("unit", choices=sorted(SHARES))
+    draw_parser.add_argument("--test", required=True, help="test name or glob that must catch each fault")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("units", nargs="+")
+    run_parser.add_argument("--command", default=os.environ.get("SIM_TEST_CMD", ""))
+    run_parser.add_argument("--build-command", default=os.environ.get("SIM_BUILD_CMD", ""))
+    args = parser.parse_args()
+    if args.verb == "draw":
+        draw(args)
+    else:
+        if not args.command or not args.build_command:
+            sys.exit("no simulator command: SIM_TEST_CMD or SIM_BUILD_CMD is empty")
+        run(args)
+
+
+if __name__ == "__main__":
+    main()

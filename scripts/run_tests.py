@@ -1,0 +1,146 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py : run the registered tests and report a summary
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import fnmatch
+import glob
+import os
+import re
+import subprocess
+import sys
+import time
+
+SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
+FAILURE_MARKS = re.compile(r"(assertion failed|Assertion failed|\bERROR\b|%Error|\$fatal|FATAL)")
+
+
+def read_lists(pattern):
+    tests = []
+    for path in sorted(glob.glob(pattern)):
+        with open(path) as handle:
+            for number, raw in enumerate(handle, 1):
+                line = raw.split("#", 1)[0].strip()
+                if not line:
+                    continue
+                words = line.split()
+                if len(words) < 5:
+                    sys.exit(f"{path}:{number}: expected name filelist top dut seed [args]")
+                name, filelist, top, dut, seed = words[:5]
+                tests.append(
+                    {
+                        "name": name,
+                        "filelist": filelist,
+                        "top": top,
+                        "dut": dut,
+                        "seed": seed,
+                        "args": " ".join(words[5:]),
+                        "source": f"{path}:{number}",
+                    }
+                )
+    names = [test["name"] for test in tests]
+    duplicates = sorted({name for name in names if names.count(name) > 1})
+    if duplicates:
+        sys.exit("duplicate test names: " + ", ".join(duplicates))
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for raw in handle:
+                line = raw.split("#", 1)[0].strip()
+                if line:
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip()
+    return known
+
+
+def judge(returncode, log):
+    if returncode != 0:
+        return False, f"exit code {returncode}"
+    summaries = [SUMMARY.match(line) for line in log.splitlines()]
+    summaries = [match for match in summaries if match]
+    if not summaries:
+        return False, "no summary line"
+    passed, failed = int(summaries[-1].group(1)), int(summaries[-1].group(2))
+    if failed or not passed:
+        return False, f"{passed} passed, {failed} failed"
+    if FAILURE_MARKS.search(log):
+        return False, "error or assertion message in the log"
+    return True, f"{passed} checks"
+
+
+def run_one(test, command, logdir, timeout):
+    cmd = command.format(**test)
+    logpath = os.path.join(logdir, test["name"] + ".log")
+    start = time.time()
+    try:
+        result = subprocess.run(
+            cmd,
+            shell=True,
+            stdout=subprocess.PIPE,
+            stderr=subprocess.STDOUT,
+            timeout=timeout,
+            text=True,
+            errors="replace",
+        )
+        log, returncode = result.stdout, result.returncode
+    except subprocess.TimeoutExpired as expired:
+        log = (expired.stdout or b"").decode(errors="replace") if isinstance(expired.stdout, bytes) else (expired.stdout or "")
+        log += f"\nwall-clock time-out after {timeout} s\n"
+        returncode = -1
+    with open(logpath, "w") as handle:
+        handle.write("$ " + cmd + "\n" + log)
+    ok, why = judge(returncode, log)
+    return test, ok, why, time.time() - start, logpath
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--lists", default="dv/tb/*/tests.txt")
+    parser.add_argument("--known", default="dv/known_failures.txt")
+    parser.add_argument("--filter", default="*", help="glob over test names")
+    parser.add_argument("--logdir", default="build/test")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--command", default=os.environ.get("SIM_TEST_CMD", ""))
+    args = parser.parse_args()
+
+    if not args.command:
+        sys.exit("no simulator command: SIM_TEST_CMD is empty")
+    tests = [test for test in read_lists(args.lists) if fnmatch.fnmatch(test["name"], args.filter)]
+    if not tests:
+        sys.exit("no test matches")
+    known = read_known(args.known)
+    os.makedirs(args.logdir, exist_ok=True)
+
+    passed = failed = expected = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, test, args.command, args.logdir, args.timeout) for test in tests]
+        for future in concurrent.futures.as_completed(futures):
+            test, ok, why, seconds, logpath = future.result()
+            if ok:
+                passed += 1
+                state = "PASS"
+                if test["name"] in known:
+                    state = "PASS (listed as a known failure)"
+            elif test["name"] in known:
+                expected += 1
+                state = "KNOWN FAILURE"
+                why += "; " + known[test["name"]]
+            else:
+                failed += 1
+                state = "FAIL"
+            print(f"{state:14} {test['name']:40} {seconds:7.1f} s  {why}  ({logpath})", flush=True)
+
+    print(f"known failures: {expected}")
+    print(f"{passed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
