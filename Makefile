@@ -18,6 +18,16 @@ export SIM_BUILD_CMD
 # Shipped builds: top, file list and parameter corners
 # -----------------------------------------------------------------------------
 BUILDS := \
+  hw_ram_1p:rtl/common.f:WIDTH=576,DEPTH=16384 \
+  hw_ram_1r1w:rtl/common.f:WIDTH=512,DEPTH=128 \
+  hw_secded_enc:rtl/common.f: \
+  hw_secded_dec:rtl/common.f: \
+  hw_fifo:rtl/common.f:WIDTH=8,DEPTH=4 \
+  hw_arb_rr:rtl/common.f:N=64 \
+  hw_arb_age:rtl/common.f:N=16 \
+  hw_l2_addr_map:rtl/common.f:NUM_BANKS=4 \
+  hw_l2_addr_map:rtl/common.f:NUM_BANKS=1 \
+  hw_l2_addr_build:rtl/common.f:NUM_BANKS=2 \
   hw_l2_ingress:rtl/ingress.f:NUM_BANKS=4,NUM_PARTITIONS=64,REQ_ENTRIES=128 \
   hw_l2_ingress:rtl/ingress.f:NUM_BANKS=1,NUM_PARTITIONS=8,REQ_ENTRIES=8 \
   hw_l2_ingress:rtl/ingress.f:NUM_BANKS=2,NUM_PARTITIONS=64,REQ_ENTRIES=128,SETS_PER_BANK=64 \
@@ -44,7 +54,7 @@ lint:
 	  IFS=: read -r top list params <<< "$$build"; \
 	  gflags=""; for p in $${params//,/ }; do gflags="$$gflags -G$$p"; done; \
 	  echo "lint $$top $$params"; \
-	  verilator --lint-only -Wall --quiet-stats lint/verilator.vlt -Irtl/include \
+	  verilator --lint-only -Wall --quiet-stats lint/waivers.vlt -Irtl/include \
 	    -f $$list --top-module $$top $$gflags; \
 	  slang --quiet -Werror -Irtl/include -f $$list --top $$top $$gflags; \
 	done
