@@ -229,7 +229,7 @@ from the next cycle on.
      - latency-class bit of each partition
    * - ``cfg_req_limit``
      - 8 x ``NUM_PARTITIONS``
-     - REQ_LIMIT of each partition, 1 to ``REQ_ENTRIES``
+     - REQ_LIMIT of each partition, 3 to ``REQ_ENTRIES``
    * - ``cfg_req_reserve``
      - 8
      - REQ_RESERVE
@@ -308,7 +308,7 @@ the memory port then issues ahead of the others.
      - oldest pending entry of the bank
    * - ``m_wr_issue_valid``
      - 1
-     - the AW of entry ``m_wr_issue_entry`` in bank ``m_wr_issue_bank`` is issued
+     - entry ``m_wr_issue_entry`` in bank ``m_wr_issue_bank`` is picked, and its AW will be issued
    * - ``m_wr_issue_bank``, ``m_wr_issue_entry``
      - ``BANK_W``, ``WBB_W``
      - candidate issued
@@ -316,8 +316,11 @@ the memory port then issues ahead of the others.
 3.3 Write data
 --------------
 
-The memory port fetches the data of an issued write from its bank with a
-request and ready handshake. The bank returns the 512 data bits and 64
+The memory port fetches the data of a picked write from its bank with a
+request and ready handshake. A slave may wait for W before it raises
+AWREADY, so the W beats of a write must never wait for its AW handshake:
+the data is fetched when the write is picked, and WVALID may come before,
+with or after AWVALID, always in AW order. The bank returns the 512 data bits and 64
 strobes on ``s_wdat_valid`` one or more cycles later, in request order per
 bank, and the memory port always takes them. The two W beats carry the low
 and then the high half of the row with the matching strobes. A WBB entry

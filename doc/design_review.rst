@@ -1,0 +1,172 @@
+==========================
+Highworth-L2 Design Review
+==========================
+
+1 Method
+========
+
+The architecture of Highworth-L2 was reviewed before any design work by
+reviewers who had no part in it and read only the requirements and the
+architecture. They worked concrete cases through it step by step
+(operations that meet on the same state, full queues, errors and resets in
+mid-operation), recomputed its budgets and reported only faults they could
+show with a failing case. The architecture was then fixed, and the fixes
+are stated as rules in the Highworth-L2 Specification. Changes to the
+architecture made later got the same review, which found DR-13 to DR-18.
+
+2 Findings
+==========
+
+Each finding is listed below with its failing case, its severity, the fix
+and the test or run that covers it. A test named for a unit that is not yet
+built comes with that unit, and its full description is in the
+Highworth-L2 Verification Plan. No requirement was eased by any fix.
+
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| ID    | Failing case                       | Severity     | Fix                                | Covered by                     |
++=======+====================================+==============+====================================+================================+
+| DR-1  | Op B to set S is picked one cycle  | data         | The same-set window runs from      | ``top_same_set_pairs``: pairs  |
+|       | after op A to S, before A reaches  | corruption   | admission's pick to the op's last  | from two partitions at pick    |
+|       | tag read and enters the window. B  |              | tag or replacement write.          | spacings 0 to 4 cycles with    |
+|       | reads stale tag and RRPV rows and  |              | Admission blocks the sets it       | the placement and replacement  |
+|       | writes them back over A's update,  |              | picked in the previous cycles, and | checkers on. Comes with admit  |
+|       | or takes A's new dirty way as an   |              | the bank input checks fills and    | and bank.                      |
+|       | invalid victim.                    |              | walker ops the same way.           |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-2  | Victim choice skipped pending      | invariant,   | Pending ways are candidates with   | ``top_isolation`` with one-way |
+|       | ways, so whether a second miss of  | 16-cycle     | their stored RRPV. Choosing one    | and two-way partitions (hit    |
+|       | a two-way partition evicted the    | bound        | supersedes its MSHR, which keeps   | and miss sequence equal with   |
+|       | first miss's line or an older line |              | its targets, installs nothing and  | others idle and saturating),   |
+|       | depended on fill timing. A one-way |              | hands its victim on. A merge or    | ``top_one_way_conflict`` (slot |
+|       | partition's second miss to a set   |              | wait updates RRPV as a hit does,   | entry time under a 16-line     |
+|       | parked about 150 cycles.           |              | and a re-referenced victim is      | conflict). Come with bank and  |
+|       |                                    |              | copied from the data slot.         | miss.                          |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-3  | Partition p has a cap of 1. R1 and | hang         | Retried requests become            | ``top_retry_wake`` (the        |
+|       | R2 retry, R0's slot frees and      |              | dispatchable whenever a grant is   | sequence above),               |
+|       | wakes R1, R1 merges and returns    |              | possible, checked every cycle,     | ``top_quota_random`` with the  |
+|       | the grant, and no release ever     |              | oldest first.                      | cycle watchdog. Come with      |
+|       | comes for R2. A partition retried  |              |                                    | admit.                         |
+|       | on an empty pool was never woken   |              |                                    |                                |
+|       | by another partition's free.       |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-4  | A fill read p's mask in cycle 4, a | invariant    | A commit holds the bank inputs     | ``top_commit_offsets``:        |
+|       | commit removed way 5 in cycle 5,   | (placement)  | until every op that read the old   | commits at each cycle offset   |
+|       | and the fill wrote way 5 with      |              | masks has made its last tag write, | from fills and installs with   |
+|       | owner p in cycle 6, outside p's    |              | then switches every mask in one    | the placement checker. Formal  |
+|       | mask.                              |              | cycle.                             | placement proof. Come with     |
+|       |                                    |              |                                    | bank and ctrl.                 |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-5  | p's partial-write miss W to set S  | 16-cycle     | Two chains: partition and set      | ``top_partial_write_set``:     |
+|       | parked until its replay after the  | bound        | releases when a lookup takes       | slot entry time of R with W    |
+|       | fill, and p's read R to another    |              | effect, line and ID when the       | ahead of it in the same set.   |
+|       | line of S, within p's reserved     |              | response is taken. A replay moves  | Comes with admit.              |
+|       | minimum, waited behind W for over  |              | data only and changes neither      |                                |
+|       | 130 cycles.                        |              | replacement state nor the counted  |                                |
+|       |                                    |              | outcome.                           |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-6  | A waiting partial write whose      | hang         | An error response counts as        | ``top_fetch_error_chain``: DDR |
+|       | fetch got SLVERR was answered and  |              | completion for both chains. A      | error on a fetch with a        |
+|       | not performed, so requests chained |              | partial write whose fetch failed   | waiting partial write and a    |
+|       | behind it waited forever and its   |              | leaves through the WBB with its    | same-set, same-ID successor.   |
+|       | freed entry could be reused under  |              | strobes.                           | Comes with miss.               |
+|       | a stale predecessor.               |              |                                    | ``memport_read_error``         |
+|       |                                    |              |                                    | (memport testbench, built)     |
+|       |                                    |              |                                    | covers the error routing.      |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-7  | Dirty line A was the victim of p's | data (clean  | Completion waited for the MSHRs    | ``top_clean_pending_victim``:  |
+|       | pending MSHR. The range clean's    | guarantee)   | busy at the end of the walk, then  | range clean over a dirty       |
+|       | walk skipped the pending way, the  |              | for the WBB entries busy then.     | victim of a pending miss,      |
+|       | fill moved A to the WBB after the  |              | Replaced by the rule of DR-16.     | memory checked at the          |
+|       | walk, and the clean completed      |              |                                    | interrupt. Comes with ctrl.    |
+|       | before that entry's B.             |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-8  | s held all 16 MSHRs of a bank when | lost         | A grant also needs a physically    | ``top_quota_rewrite`` under    |
+|       | p's minimum was set to 4. The pool | request,     | free MSHR, the pool is signed,     | saturating traffic. Formal     |
+|       | wrapped to -4, p was granted       | invariant    | quota writes apply to new grants,  | quota proof. Come with admit.  |
+|       | without a free MSHR, and lowering  |              | and the property is that no grant  |                                |
+|       | a maximum below the held count     |              | takes a partition above its        |                                |
+|       | broke the cap at once.             |              | maximum.                           |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-9  | Every array over 4,096 bits was    | throughput   | ``hw_ram_1r1w`` maps to            | ``top_hit_throughput``. The    |
+|       | mapped to one-port macros, so the  |              | register-file macros (1R1W) or     | macro list of the layout run.  |
+|       | response buffer gave at most 0.5   |              | flops, and fill beats are gathered | Come with the top level.       |
+|       | lines per cycle and fill beats     |              | into full rows.                    |                                |
+|       | needed a write mask.               |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-10 | The hit budget went from response  | latency      | A response with no older same-ID   | ``top_hit_latency``: AR        |
+|       | select (cycle 8) to RVALID (cycle  | target       | response outstanding bypasses the  | handshake to first R beat of   |
+|       | 9), but a write and read of the    |              | buffer into the R register.        | an unloaded hit. Comes with    |
+|       | response buffer takes three edges, |              |                                    | the top level.                 |
+|       | giving cycle 11.                   |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-11 | 85% busy needs 150-cycle MSHR      | memory busy  | A 146-cycle budget with the next   | ``top_miss_stride`` at 64,     |
+|       | turnaround and the budget left no  | target       | miss woken at the last R beat, an  | 128, 256 and 1,024-byte        |
+|       | room for the next lookup (83.7%).  |              | XOR-folded bank index and 16 WBB   | strides, clean and dirty       |
+|       | A 256-byte stride used one bank's  |              | entries per bank.                  | victims, each at least 85%     |
+|       | MSHRs (22%), and 8 WBB entries per |              |                                    | busy at 128-cycle latency.     |
+|       | bank capped dirty fills at 49%.    |              |                                    | Comes with bank and miss.      |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-12 | Partitions A (90% share) and B     | share and    | Above its reserved minimum, a      | ``top_share_90_10``: both      |
+|       | (10%) both stream misses with caps | busy targets | partition is granted only while    | shares within 5% and the port  |
+|       | of 16. B's misses take MSHRs as    |              | fewer than two of its MSHRs in the | busy. Comes with admit.        |
+|       | fast as A's but issue at 3.25      |              | bank wait for the memory port.     | ``memport_share`` (memport     |
+|       | bytes per cycle, so B holds about  |              |                                    | testbench, built) checks the   |
+|       | 56 of 64 MSHRs and the port is 20% |              |                                    | buckets alone.                 |
+|       | busy.                              |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-13 | A write merged into an MSHR that   | data         | Such an MSHR sends its line to the | ``top_nonfill_write``: each of |
+|       | then installs nothing (superseded, | corruption   | WBB before the write's B: the full | the four cases with a read of  |
+|       | its way left the mask, bypass      |              | merged line when memory data was   | the line right after. Comes    |
+|       | mode, or a memory error on a       |              | merged, else the written bytes     | with bank and miss.            |
+|       | partial write). Its bytes were     |              | with their strobes. While it is    |                                |
+|       | dropped while its B reported       |              | outstanding no lookup of its line  |                                |
+|       | success, and a later lookup could  |              | issues a memory read.              |                                |
+|       | fetch the stale line from memory.  |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-14 | A lookup copied a dirty victim     | data         | The victim's dirty state moves to  | ``top_victim_copy_dirty``:     |
+|       | from a pending way's data slot     | corruption   | the new MSHR and the old MSHR's    | copy, write, evict and write   |
+|       | into a new MSHR, and the old       |              | victim record is cancelled in the  | back the copy before the old   |
+|       | MSHR's fill still wrote the victim |              | same pipeline pass. Maintenance    | fill returns. Comes with bank  |
+|       | back later, over newer data        |              | treats an MSHR holding dirty data  | and miss.                      |
+|       | written to the copy and written    |              | as a dirty line.                   |                                |
+|       | back first.                        |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-15 | A write waited on MSHR m, which    | data         | A released data movement matches   | ``top_wait_rematch``: waiting  |
+|       | was superseded. When m released it | corruption   | the line again against tags,       | write, supersede, new miss of  |
+|       | the write went around to memory    |              | MSHRs, victim records and WBB, and | the same line, release. Comes  |
+|       | while a newer MSHR was fetching    |              | merges, copies or waits there. A   | with bank and miss.            |
+|       | the old line, which then installed |              | write goes around only when no     |                                |
+|       | without the write.                 |              | copy of the line and no memory     |                                |
+|       |                                    |              | read of it is outstanding.         |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-16 | A clean completed while a          | data (clean  | Set ops mark the pending ways they | ``top_clean_supersede``: range |
+|       | superseded dirty victim was only   | guarantee)   | pass, and at the end of the walk   | clean while a dirty victim is  |
+|       | in the cache: the MSHR busy at the |              | every victim record and every MSHR | handed on by a supersede,      |
+|       | end of the walk retired, but its   |              | holding dirty data is marked.      | memory checked at the          |
+|       | victim record had moved to a newer |              | Marks move with the record.        | interrupt. Comes with ctrl.    |
+|       | MSHR that was not yet filled.      |              | Completion waits for every marked  |                                |
+|       |                                    |              | record to reach the WBB and for    |                                |
+|       |                                    |              | those entries and the entries busy |                                |
+|       |                                    |              | at the end of the walk to get      |                                |
+|       |                                    |              | their B.                           |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-17 | The allocator laid out new masks   | invariant    | Masks are built in partition       | ``top_alloc_overlap`` with     |
+|       | from old masks that software had   | (isolation)  | order. Each active partition keeps | overlapping old masks and the  |
+|       | written overlapping. Two           |              | its old ways not yet claimed by a  | disjointness assertion. Comes  |
+|       | partitions kept the same way, so   |              | lower-numbered partition, up to    | with alloc.                    |
+|       | the result was not disjoint and    |              | its count, and the shortfalls are  |                                |
+|       | isolation was lost.                |              | filled from unclaimed ways, lowest |                                |
+|       |                                    |              | partition and way first. An        |                                |
+|       |                                    |              | assertion checks that the result   |                                |
+|       |                                    |              | is disjoint.                       |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-18 | A throttled partition filled the   | latency and  | Per-partition limits and a global  | ``ingress_part_full`` (ingress |
+|       | 128-entry request table with       | share        | reserve for latency-class          | testbench, built): flags       |
+|       | retried misses and blocked every   | targets      | partitions, signalled to the       | against a reference count,     |
+|       | other partition at the AR channel. |              | coherence unit by the registered   | limits and reserve rewritten   |
+|       |                                    |              | ``s_axi_part_full`` flags with a   | under traffic.                 |
+|       |                                    |              | margin of two. Ingress never       | ``top_part_full`` comes with   |
+|       |                                    |              | refuses a presented request        | the top level.                 |
+|       |                                    |              | because of its partition.          |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+

@@ -1,0 +1,1264 @@
+===========================
+Highworth-L2 Specification
+===========================
+
+1 Design
+========
+
+Highworth-L2 is a shared, non-inclusive L2 cache for an eight-core cluster.
+It sits between the cluster's coherence unit and the DDR controller and lets
+up to 64 partitions share the cache without disturbing one another. Each
+partition has a way mask that confines its fills and its replacement state,
+a reserved minimum and a cap of miss slots in every bank, a share of the
+memory port and a share of the request table. Four utility monitors measure
+how many misses a partition would save with more ways, and an allocation
+engine turns their counts into new masks at every epoch.
+
+The default build is 4 MiB: four banks of 1,024 sets, 16 ways and 64-byte
+lines. The block runs on one clock (``clk``, 425 MHz in the reference flow)
+with one synchronous, active-low reset (``rst_n``). Requests arrive on a
+512-bit AXI4 slave, one line per beat, and memory is reached through a
+256-bit AXI4 master. Configuration, counters and maintenance sit behind a
+32-bit APB slave, and one level interrupt (``irq``) reports completed
+maintenance and uncorrectable errors. The ports and registers are listed in
+Highworth-L2 Interface, and the buses between the units in Highworth-L2 Unit
+Interfaces.
+
+The block contains eight units, shown below.
+
+::
+
+           AXI4 slave, 512 bits                        APB        irq
+                  |                                     |          ^
+            +-----------+   monitor feed   +--------+  +------------+
+            |  ingress  |----------------->|  umon  |<>|    ctrl    |
+            +-----------+                  +--------+  +------------+
+                  |  requests, responses       |  counts     |  masks,
+            +-----------+                  +--------+        |  config,
+            |   admit   |                  | alloc  |--------+  walker
+            +-----------+                  +--------+        |
+              |   |   |   |   one lookup per bank per cycle   |
+            +----+ +----+ +----+ +----+                       |
+            |bank| |bank| |bank| |bank| <---------------------+
+            |miss| |miss| |miss| |miss|
+            +----+ +----+ +----+ +----+
+              |   |   |   |   line reads, write-backs
+            +-----------+
+            |  memport  |---> AXI4 master, 256 bits
+            +-----------+
+
+The units and their contents are listed in the next table.
+
++-------------------------+-------------------+-------------+-------------------------------------------------+
+| Unit                    | Module            | Instances   | Contents                                        |
++=========================+===================+=============+=================================================+
+| Ingress                 | ``hw_l2_ingress`` | 1           | AXI4 slave, request table, write data and read  |
+|                         |                   |             | response buffers, per-ID response order,        |
+|                         |                   |             | AxUSER decode, protocol error responses,        |
+|                         |                   |             | request-table flow control                      |
++-------------------------+-------------------+-------------+-------------------------------------------------+
+| Admission and arbiter   | ``hw_l2_admit``   | 1           | scheduling state per entry, dependency chains,  |
+|                         |                   |             | per-bank dispatch, same-set window, miss-slot   |
+|                         |                   |             | grants, retried and waiting requests            |
++-------------------------+-------------------+-------------+-------------------------------------------------+
+| Bank pipeline           | ``hw_l2_bank``    | NUM_BANKS   | tag, replacement and data arrays, init walk,    |
+|                         |                   |             | way compare, RRIP within the mask, owner field, |
+|                         |                   |             | SECDED, op arbitration                          |
++-------------------------+-------------------+-------------+-------------------------------------------------+
+| Miss handling           | ``hw_l2_miss``    | NUM_BANKS   | MSHRs with read-target merging, victim records, |
+|                         |                   |             | line buffers, write-back buffer (WBB)           |
++-------------------------+-------------------+-------------+-------------------------------------------------+
+| Memory port             | ``hw_l2_memport`` | 1           | AXI4 master, selection over every bank,         |
+|                         |                   |             | per-partition token buckets, error routing      |
++-------------------------+-------------------+-------------+-------------------------------------------------+
+| Utility monitors        | ``hw_l2_umon``    | 1           | four shadow-tag LRU monitors, per-partition     |
+|                         |                   |             | occupancy, access, miss and byte counters       |
++-------------------------+-------------------+-------------+-------------------------------------------------+
+| Allocation engine       | ``hw_l2_alloc``   | 1           | epoch timer, greedy way allocation, mask layout |
++-------------------------+-------------------+-------------+-------------------------------------------------+
+| Control and maintenance | ``hw_l2_ctrl``    | 1           | APB registers, mask table with shadow and       |
+|                         |                   |             | commit, maintenance walker, sweeper, error      |
+|                         |                   |             | logs, interrupt                                 |
++-------------------------+-------------------+-------------+-------------------------------------------------+
+
+The request table index is the tag that a request carries through
+admission, the bank and the MSHR back to its response.
+
+The block keeps these invariants:
+
+* Every read returns the last value written to its address, and responses
+  keep AXI order per ID.
+* A fill for partition p lands only in a way that is enabled in p's mask at
+  fill time.
+* Replacement state is per way and ages only within the requester's mask.
+* With disjoint masks and reserved miss slots, a partition's per-request
+  hit and miss sequence is the same whether the other partitions are idle
+  or saturating.
+* The occupancy counters equal the valid lines owned by each partition.
+* A partition never holds more than its maximum of miss slots, and a
+  request within its reserved minimum enters a slot within 16 cycles
+  (section 7.2).
+
+2 Parameters
+============
+
+The build is set by the parameters of ``hw_l2_top`` listed below.
+
++--------------------+-----------+------------------------+-------------------------------------------+
+| Parameter          | Default   | Range                  | Meaning                                   |
++====================+===========+========================+===========================================+
+| ``NUM_BANKS``      | 4         | 1, 2, 4                | bank pipelines                            |
++--------------------+-----------+------------------------+-------------------------------------------+
+| ``NUM_WAYS``       | 16        | 8 to 16                | ways per set                              |
++--------------------+-----------+------------------------+-------------------------------------------+
+| ``SETS_PER_BANK``  | 1024      | power of two, 4 to     | sets in each bank                         |
+|                    |           | 4096                   |                                           |
++--------------------+-----------+------------------------+-------------------------------------------+
+| ``NUM_PARTITIONS`` | 64        | 8 to 64                | partition IDs accepted from AxUSER        |
++--------------------+-----------+------------------------+-------------------------------------------+
+| ``SAMPLED_SETS``   | 32        | 16, 32, 64             | sampled sets of every monitor group       |
++--------------------+-----------+------------------------+-------------------------------------------+
+| ``MSHRS_PER_BANK`` | 16        | 4 to 16                | miss slots per bank                       |
++--------------------+-----------+------------------------+-------------------------------------------+
+| ``MSHR_TARGETS``   | 4         | 2 to 4                 | read requests one MSHR can answer         |
++--------------------+-----------+------------------------+-------------------------------------------+
+| ``WBB_ENTRIES``    | 16        | 4 to 16                | write-back buffer entries per bank        |
++--------------------+-----------+------------------------+-------------------------------------------+
+| ``REQ_ENTRIES``    | 128       | 8 to 128, power of two | outstanding upstream requests             |
++--------------------+-----------+------------------------+-------------------------------------------+
+| ``ADDR_WIDTH``     | 40        | 33 to 48               | byte address width of both AXI ports      |
++--------------------+-----------+------------------------+-------------------------------------------+
+| ``EPOCH_CYCLES``   | 1,048,576 | 256 to 2^32 - 1        | reset value of the epoch length           |
++--------------------+-----------+------------------------+-------------------------------------------+
+
+The ranges of ``MSHRS_PER_BANK``, ``MSHR_TARGETS``, ``WBB_ENTRIES``,
+``REQ_ENTRIES`` and ``ADDR_WIDTH`` are elaboration ranges. The
+requirements fix them at their defaults, and only the defaults are
+measured against the performance targets. ``NUM_BANKS`` x
+``SETS_PER_BANK`` must be at least ``SAMPLED_SETS``, except in the formal
+build below.
+
+Three builds are named. Their settings are listed below.
+
++--------------+---------------------------------------------------+-----------+---------------------------------+
+| Build        | Settings (others at default)                      | Capacity  | Use                             |
++==============+===================================================+===========+=================================+
+| default      | none                                              | 4 MiB     | product                         |
++--------------+---------------------------------------------------+-----------+---------------------------------+
+| layout       | ``SETS_PER_BANK`` 64, ``SAMPLED_SETS`` 16         | 256 KiB   | placed and routed with the      |
+|              |                                                   |           | PDK's SRAM macros               |
++--------------+---------------------------------------------------+-----------+---------------------------------+
+| formal       | ``NUM_BANKS`` 1, ``NUM_WAYS`` 4,                  | 1 KiB     | proofs only, outside the        |
+|              | ``SETS_PER_BANK`` 4, ``NUM_PARTITIONS`` 4,        |           | supported ranges                |
+|              | ``MSHRS_PER_BANK`` 4, ``REQ_ENTRIES`` 8           |           |                                 |
++--------------+---------------------------------------------------+-----------+---------------------------------+
+
+Every unit elaborates at the formal size. There the sampling ratio of
+section 3.3 is 1, so every set is sampled.
+
+3 Address Map
+=============
+
+3.1 Fields
+----------
+
+A byte address ``addr`` of ``ADDR_WIDTH`` bits is split into the fields
+below, where b = log2(``NUM_BANKS``) and s = log2(``SETS_PER_BANK``). The
+line address is ``addr[ADDR_WIDTH-1:6]``. The low six bits of a request
+address are ignored, so a request always names the line that contains it.
+
++-------------+---------------------------------+----------------+--------------------------------------+
+| Field       | Bits                            | Default        | Use                                  |
++=============+=================================+================+======================================+
+| offset      | ``addr[5:0]``                   | ``addr[5:0]``  | byte in the line                     |
++-------------+---------------------------------+----------------+--------------------------------------+
+| bank field  | ``addr[5+b:6]`` (absent, b = 0) | ``addr[7:6]``  | folded into the bank index           |
++-------------+---------------------------------+----------------+--------------------------------------+
+| set         | ``addr[5+b+s:6+b]``             | ``addr[17:8]`` | set within the bank                  |
++-------------+---------------------------------+----------------+--------------------------------------+
+| tag         | ``addr[ADDR_WIDTH-1:6+b+s]``    | ``addr[39:18]``| tag, ``ADDR_WIDTH`` - 6 - b - s bits |
++-------------+---------------------------------+----------------+--------------------------------------+
+
+3.2 Bank Index
+--------------
+
+The bank is the XOR of the bank field with every other b-bit field of the
+address up to the top of the set, so sequential streams and power-of-two
+strides from 128 bytes to the set span spread evenly over the banks. Bit j
+of the bank is
+
+    ``bank[j] = XOR of addr[6 + j + b*i] for every i >= 0 with 6 + j + b*i <= 5 + b + s``
+
+which gives, for each bank count, the bits below.
+
++---------------+------------------------------------------------+---------------------------------------------+
+| ``NUM_BANKS`` | Bank                                           | Default (s = 10)                            |
++===============+================================================+=============================================+
+| 1             | 0                                              | 0                                           |
++---------------+------------------------------------------------+---------------------------------------------+
+| 2             | ``bank[0]`` = XOR of ``addr[6+s:6]``           | XOR of ``addr[16:6]``                       |
++---------------+------------------------------------------------+---------------------------------------------+
+| 4             | ``bank[0]`` = XOR of the even bits of          | ``bank[0]`` = XOR of ``addr[6]``,           |
+|               | ``addr[7+s:6]`` (6, 8, 10, ...),               | ``addr[8]`` ... ``addr[16]``,               |
+|               | ``bank[1]`` = XOR of the odd bits              | ``bank[1]`` = XOR of ``addr[7]``,           |
+|               | (7, 9, 11, ...)                                | ``addr[9]`` ... ``addr[17]``                |
++---------------+------------------------------------------------+---------------------------------------------+
+
+In terms of the fields, ``bank[j]`` is bank field bit j XOR every set bit
+``set[m]`` with m mod b = j. When a line address is rebuilt from a bank,
+set and tag (for a write-back, a walker op or an error log), the bank field
+is recovered as
+
+    ``field[j] = bank[j] XOR (XOR of set[m] for every m < s with m mod b = j)``
+
+and the address is ``{tag, set, field, 6'b0}``. Strides of the set span
+(256 KiB at default) and above map to one bank and one set, as in any
+set-associative cache.
+
+3.3 Global Set Index and Sampled Sets
+-------------------------------------
+
+Every set of the cache has a global set index ``g = set * NUM_BANKS +
+bank``, from 0 to T - 1 where T = ``NUM_BANKS`` x ``SETS_PER_BANK``. The
+monitors sample the sets chosen by a pure function of g. With
+``RATIO = max(1, T / SAMPLED_SETS)``, a power of two, set g is sampled when
+
+    ``(g mod RATIO) == ((g / RATIO) * 29) mod RATIO``
+
+and its shadow set index is ``g / RATIO``. Exactly one set in each block of
+RATIO consecutive global sets is sampled, so there are T / RATIO shadow
+sets (``SAMPLED_SETS``, or T in the formal build). The odd multiplier 29
+walks the sampled set across the banks and the low set bits. Every monitor
+group samples the same sets. The first sampled sets of the default build
+(RATIO 128) and the layout build (RATIO 16) are listed below as a check.
+
++------------+--------------+-----------------------------+----------------------------+
+| Shadow set | g / RATIO    | Default: g (bank, set)      | Layout: g (bank, set)      |
++============+==============+=============================+============================+
+| 0          | 0            | 0 (0, 0)                    | 0 (0, 0)                   |
++------------+--------------+-----------------------------+----------------------------+
+| 1          | 1            | 157 (1, 39)                 | 29 (1, 7)                  |
++------------+--------------+-----------------------------+----------------------------+
+| 2          | 2            | 314 (2, 78)                 | 42 (2, 10)                 |
++------------+--------------+-----------------------------+----------------------------+
+| 3          | 3            | 471 (3, 117)                | 55 (3, 13)                 |
++------------+--------------+-----------------------------+----------------------------+
+| 4          | 4            | 628 (0, 157)                | 68 (0, 17)                 |
++------------+--------------+-----------------------------+----------------------------+
+| last       | 31, 15       | 3,971 (3, 992)              | 243 (3, 60)                |
++------------+--------------+-----------------------------+----------------------------+
+
+4 Storage
+=========
+
+4.1 Tag Entry and States
+------------------------
+
+A tag entry holds the tag, a 2-bit state and the owner partition
+(ceil(log2(``NUM_PARTITIONS``)) bits). The states are listed below.
+
++-------------+----------+------------------------------------------------------------------+
+| State       | Encoding | Meaning                                                          |
++=============+==========+==================================================================+
+| invalid     | 0        | no line                                                          |
++-------------+----------+------------------------------------------------------------------+
+| pending     | 1        | reserved for an outstanding MSHR and holding that MSHR's tag. The|
+|             |          | data slot still holds the old line (the victim) until the fill   |
+|             |          | moves it out.                                                    |
++-------------+----------+------------------------------------------------------------------+
+| clean       | 2        | valid, equal to memory                                           |
++-------------+----------+------------------------------------------------------------------+
+| dirty       | 3        | valid, newer than memory                                         |
++-------------+----------+------------------------------------------------------------------+
+
+A valid line is one in the clean or dirty state. The owner of a valid line
+is the partition whose fill installed it, and a hit by another partition
+never changes it. A pending way counts as a line of no partition.
+
+4.2 Arrays
+----------
+
+Every array sits behind one of two RAM wrappers. The arrays of one bank and
+the shared arrays are listed below with their size in bits at the default
+and layout builds. TAG_W is the tag width of section 3.1 (22 at default, 26
+in the layout build).
+
++-------------------+--------------------------------------------+-------+--------------+--------------+
+| Array             | Rows x row                                 | RAM   | Default bits | Layout bits  |
++===================+============================================+=======+==============+==============+
+| Tag and state     | sets x ``NUM_WAYS`` x (TAG_W + 2 + owner)  | 1P    | 491,520      | 34,816       |
++-------------------+--------------------------------------------+-------+--------------+--------------+
+| Replacement       | sets x ``NUM_WAYS`` x 2-bit RRPV           | 1R1W  | 32,768       | 2,048        |
++-------------------+--------------------------------------------+-------+--------------+--------------+
+| Data              | (sets x ``NUM_WAYS``) x 576                | 1P    | 9,437,184    | 589,824      |
++-------------------+--------------------------------------------+-------+--------------+--------------+
+| MSHR line buffer  | ``MSHRS_PER_BANK`` x 512                   | 1R1W  | 8,192        | 8,192        |
++-------------------+--------------------------------------------+-------+--------------+--------------+
+| WBB data          | ``WBB_ENTRIES`` x 512                      | 1R1W  | 8,192        | 8,192        |
++-------------------+--------------------------------------------+-------+--------------+--------------+
+| Write data buffer | ``REQ_ENTRIES`` x (512 data + 64 strobes)  | 1R1W  | 73,728       | 73,728       |
++-------------------+--------------------------------------------+-------+--------------+--------------+
+| Response buffer   | ``REQ_ENTRIES`` x 512                      | 1R1W  | 65,536       | 65,536       |
++-------------------+--------------------------------------------+-------+--------------+--------------+
+| Shadow tags       | (4 x shadow sets) x ``NUM_WAYS`` x         | 1R1W  | 55,296       | 31,744       |
+|                   | (valid + TAG_W + LRU position)             |       |              |              |
++-------------------+--------------------------------------------+-------+--------------+--------------+
+
+The first five arrays are per bank, and the last three are in ingress and
+umon. WBB strobes and addresses, MSHR state and victim records are held in
+flops. A data row holds the line's eight 64-bit words in bits 511:0 (byte k
+of the line in bits 8k+7:8k) and their check bits in bits 575:512 (word i
+in bits 512+8i+7:512+8i).
+
+4.3 RAM Wrappers
+----------------
+
+Two wrappers hide the PDK's macros. Both have a synchronous read with one
+cycle of latency, no write mask and no reset of their contents. Their
+behaviour is given below.
+
++----------------+---------------------------------------------------+--------------------------------------------+
+| Wrapper        | Access                                            | Read data                                  |
++================+===================================================+============================================+
+| ``hw_ram_1p``  | one read or one write per cycle on one address    | valid from the cycle after a read and held |
+|                |                                                   | through later writes and idle cycles until |
+|                |                                                   | the next read                              |
++----------------+---------------------------------------------------+--------------------------------------------+
+| ``hw_ram_1r1w``| one read and one write per cycle, on independent  | valid from the cycle after a read and held |
+|                | addresses                                         | until the next read. A read and a write of |
+|                |                                                   | one address in the same cycle return       |
+|                |                                                   | undefined data.                            |
++----------------+---------------------------------------------------+--------------------------------------------+
+
+The simulation model of ``hw_ram_1r1w`` returns X for a read that meets a
+write of its address, so a design that uses such data fails in a four-state
+simulation. Designs forward the written row instead of reading it in that
+cycle. Because no macro has a write mask, every partial update is a
+read-modify-write in a pipeline, and narrower writes (the two 256-bit fill
+beats) are gathered in flops and written as one full row.
+
+In the layout build an array of more than 4,096 bits behind ``hw_ram_1p``
+is built from the PDK's one-port SRAM macros, and one behind
+``hw_ram_1r1w`` from its one-read, one-write register-file macros. The
+wrapper tiles the array over the macro sizes listed in the layout
+configuration. An array of 4,096 bits or fewer becomes flops. At the
+layout build the replacement array is therefore flops, and every other
+array of the table above is made of macros.
+
+4.4 Data Protection
+-------------------
+
+Each 64-bit data word carries eight SECDED check bits of a (72,64) Hsiao
+code. A word is encoded when it is written to the data array and checked
+every time the data array is read, which happens on a read hit, a partial
+write merge, a victim or walker write-back, a victim copy and a released
+data movement. A single-bit error is corrected in the data passed on and
+counted. A word with a double-bit error is uncorrectable, and every read
+that finds one is logged. Error handling is given in section 11.1.
+
+5 Request Flow
+==============
+
+5.1 Acceptance
+--------------
+
+Ingress accepts at most one request per cycle into the request table. When
+both AR and AW are valid they alternate, and this acceptance order is the
+order of the whole block. ARREADY and AWREADY depend only on reset, on a
+free request table entry and on the alternation. W beats pair with the
+accepted AWs in AW order. AxUSER[5:0] is the partition and AxUSER[7:6]
+the monitor group.
+
+An entry is allocated at the AR or AW handshake and freed when the last
+response beat of the request leaves (the R beat with RLAST, or the B
+handshake). A read becomes dispatchable at once, and a write when its W
+beat is in the write data buffer. Requests that fail the protocol checks of
+section 11.3 hold an entry and take their place in the per-ID response
+order, but never reach admission, a bank or a monitor. AxCACHE, AxPROT and
+AxQOS are ignored, and an exclusive access (AxLOCK set) is performed as a
+normal access and answered OKAY.
+
+Each accepted request is reported to the activity record of the allocator,
+and one whose monitor group is enabled and bound to its partition is
+passed to umon, both in acceptance order.
+
+5.2 Request Table Sharing
+-------------------------
+
+A throttled partition must not fill the request table with retried misses
+and block every other partition at the AR channel. Each partition p has a
+limit (``PART_REQ_LIMIT(p)``, 3 to ``REQ_ENTRIES``) and one global reserve
+(``REQ_RESERVE``) keeps entries for latency-class partitions. Ingress
+counts the entries each partition holds and drives
+``s_axi_part_full[p]`` from a register. The flag is asserted when either
+condition below holds in the previous cycle:
+
+* partition p holds ``PART_REQ_LIMIT(p)`` - 2 entries or more;
+* p is not latency-class and ``REQ_RESERVE`` + 2 or fewer entries are free.
+
+The coherence unit must not present a new request of partition p on AR or
+AW while ``s_axi_part_full[p]`` is asserted. A request already presented
+stays presented and is accepted normally. The margin of two covers the
+registered flag and one presented request on each channel. Ingress never
+refuses a presented request because of its partition, so a compliant
+coherence unit never exceeds a limit, never takes the reserved entries from
+latency-class partitions, and a throttled partition never blocks the AR
+channel. Requests with a partition at or above ``NUM_PARTITIONS`` count
+against the free entries only.
+
+5.3 Dispatch and the Bank Input
+-------------------------------
+
+Admission dispatches at most one lookup per bank per cycle (section 7). A
+write's data and strobes are read from the write data buffer at dispatch
+and travel with the lookup, so at most one write is dispatched per cycle
+over all banks.
+
+Each bank takes one op per cycle from four sources in this priority:
+
+1. a walker set op whose guaranteed slot is due (one slot in every eight
+   cycles while the walker has an op for the bank);
+2. a fill from the miss unit;
+3. a lookup or released data movement from admission;
+4. a walker set op.
+
+An op that needs a second access of a one-port array (a tag write, a
+partial-write merge or a data write after a data read) holds the bank input
+for one cycle per extra access. A read hit needs no extra access. Every op
+is subject to the same-set window of section 6.2.
+
+5.4 Lookup Outcomes
+-------------------
+
+A lookup reads the tag set, the replacement set and the requester's live
+mask, and compares the line against the tags, the MSHRs (line and victim
+address) and the WBB. A line is hit in any way of the set, in or outside
+the requester's mask. Only the replacement update is confined to the mask.
+The outcomes and their counted result are listed below. The counted result
+drives the partition counters ``CNT_ACCESSES`` (hit or miss) and
+``CNT_MISSES``.
+
++------------------------------------------+-----------------------------------------------------+------------+
+| Case                                     | Action                                              | Counted as |
++==========================================+=====================================================+============+
+| tag hit, read                            | data read and corrected, response                   | hit        |
++------------------------------------------+-----------------------------------------------------+------------+
+| tag hit, write                           | data written (a partial write by read, merge and    | hit        |
+|                                          | re-encode), state dirty, B response                 |            |
++------------------------------------------+-----------------------------------------------------+------------+
+| pending line, read, a target free        | merged as a read target of the MSHR                 | hit        |
++------------------------------------------+-----------------------------------------------------+------------+
+| pending line, write, or target list full | waits on the MSHR (section 5.9)                     | hit        |
++------------------------------------------+-----------------------------------------------------+------------+
+| miss, with a grant                       | victim chosen (section 5.6), tag written pending,   | miss       |
+|                                          | MSHR allocated with a line source (section 5.5)     |            |
++------------------------------------------+-----------------------------------------------------+------------+
+| miss, empty mask, with a grant           | MSHR allocated in bypass mode, no way reserved      | miss       |
++------------------------------------------+-----------------------------------------------------+------------+
+| miss, without a grant                    | retried (section 5.9), no effect on any array       | none       |
++------------------------------------------+-----------------------------------------------------+------------+
+
+A pending line is one whose tag matches a way in the pending state, and its
+MSHR is always live (not superseded). A line that is held only by a
+superseded MSHR, a bypass MSHR, a victim record or the WBB is a miss,
+because the tags do not hold it. A hit, merge or wait sets the way's RRPV
+to 0 when the way is in the requester's mask and leaves it unchanged
+otherwise. The read targets of an MSHR (``MSHR_TARGETS``) include the read
+that allocated it.
+
+5.5 Line Sources
+----------------
+
+An allocated MSHR gets its line from one of the five sources below, chosen
+by the lookup that allocates it.
+
++-----------------------------+----------------------------------------------------+-------------------------------------+
+| Source                      | Condition                                          | Line arrives                        |
++=============================+====================================================+=====================================+
+| memory                      | read or partial write of a line held nowhere in    | from two R beats                    |
+|                             | the bank                                           |                                     |
++-----------------------------+----------------------------------------------------+-------------------------------------+
+| WBB copy                    | the newest WBB entry of the line has full data     | copied from the entry, no memory    |
+|                             | (every strobe set)                                 | read                                |
++-----------------------------+----------------------------------------------------+-------------------------------------+
+| victim copy                 | the line is the victim of a pending MSHR           | copied from the pending way's data  |
+|                             |                                                    | slot in the same pipeline pass      |
++-----------------------------+----------------------------------------------------+-------------------------------------+
+| memory after write-back     | the newest WBB entry of the line has partial       | memory read issued after that       |
+|                             | strobes                                            | entry's B                           |
++-----------------------------+----------------------------------------------------+-------------------------------------+
+| write data                  | a write with all 64 strobes set                    | from the write data, no memory      |
++-----------------------------+----------------------------------------------------+-------------------------------------+
+
+A write takes the line from its source and merges its bytes over it. An
+MSHR without a pending way (superseded, in bypass mode, or past a fill that
+installed nothing) is called non-installing. When the line is also held by
+a non-installing MSHR, the new MSHR issues no memory read. It waits until
+that MSHR's fill has ended and then chooses its source by matching the line
+again. A victim copy moves the
+victim's dirty state and poison bits to the new MSHR, and the old MSHR's
+victim record is cancelled in the same pipeline pass, so its fill never
+writes that victim back. A WBB copy is clean, because the entry still
+writes the line to memory.
+
+An MSHR holds dirty data when it was allocated by a write or when it
+copied a dirty victim. Maintenance treats such an MSHR as a dirty line
+(section 10.3).
+
+Memory reads obey two rules. A memory read is never issued for a line while
+a WBB entry of that line is valid. While an MSHR that holds dirty data and
+will not install its line is outstanding, no lookup of that line issues a
+memory read.
+
+5.6 Replacement
+---------------
+
+Replacement is 2-bit SRRIP with one RRPV per way. The candidates for a
+victim are the ways of the requester's mask, pending ways included with
+their stored RRPV. An invalid candidate is taken first, lowest index
+first. Otherwise the candidate with the highest RRPV is taken (lowest index
+on a tie), and in the same write every candidate's RRPV is raised by 3
+minus that highest value. The reserved way gets RRPV 2. Ways outside the
+mask are neither aged nor chosen, so with disjoint masks one partition's
+traffic never changes another partition's victim choice. Fills, data
+movements and walker ops never change replacement state.
+
+A chosen way in the clean or dirty state becomes the new MSHR's victim
+record (address, dirty bit, owner and poison bits). The line stays in the
+data slot until the fill moves it out, and lookups can still copy it
+(section 5.5).
+
+Choosing a pending way supersedes its MSHR. The superseded MSHR keeps its
+read targets and its waiting requests, installs nothing, accepts no more
+merges and hands its victim record to the new MSHR, which moves the old
+victim out at its own fill. Marks of section 10.3 move with the record. The
+tag state after any sequence of lookups is therefore the same whether
+earlier fills have landed or not, and a partition's hit and miss sequence
+does not depend on how fast its fills return.
+
+5.7 Fills
+---------
+
+When the line buffer of an MSHR holds its line, the miss unit issues a
+fill op to the bank. The fill reads the requester's mask again, so a fill
+is always checked against the mask at fill time. The cases are listed
+below.
+
++--------------------------------------+-----------------------------------------------------------------+
+| Case                                 | Fill                                                            |
++======================================+=================================================================+
+| reserved way still in the mask       | victim moved out, line written with owner p, clean if the data  |
+|                                      | came from memory or a WBB copy, dirty if the MSHR holds dirty   |
+|                                      | data                                                            |
++--------------------------------------+-----------------------------------------------------------------+
+| reserved way has left the mask       | victim moved out, way invalid, nothing installed                |
++--------------------------------------+-----------------------------------------------------------------+
+| superseded                           | no way and no victim, nothing installed                         |
++--------------------------------------+-----------------------------------------------------------------+
+| bypass mode                          | nothing installed                                               |
++--------------------------------------+-----------------------------------------------------------------+
+| memory read error                    | victim moved out, way invalid, nothing installed, read targets  |
+|                                      | answered with the memory's response code                        |
++--------------------------------------+-----------------------------------------------------------------+
+
+Moving a victim out means sending a dirty victim to the WBB (the fill waits
+for a free entry) and dropping a clean one. A victim whose record was
+cancelled by a copy is not moved.
+
+An MSHR that holds dirty data and installs nothing sends its line to the
+WBB before the B of its write is sent. It sends the full line with every
+strobe set when memory data or a copied line was merged, and otherwise only
+the written bytes with their strobes (a bypass write, or a partial write
+whose memory read failed).
+
+The read targets are answered from the line buffer one per cycle, and may
+be answered as soon as the line buffer is complete. A fill ends with its
+tag write, or, for an MSHR without a way (superseded or in bypass mode),
+when any dirty data has been handed to the WBB. Requests waiting on the
+MSHR are released when its fill ends, and the MSHR frees when its fill has
+ended and every read target has been answered.
+
+5.8 Write-Back Buffer
+---------------------
+
+The WBB of a bank holds victims, walker write-backs, write-arounds and the
+lines of non-installing MSHRs, each with its line address, strobes, poison
+bits and charged partition. An entry leaves as one AW and two W beats and
+frees on its B. When two entries hold one line, the newer is issued only
+after the older has received its B, so the WBB never has two writes to one
+line in flight. A lookup that matches the WBB sees the newest entry of the
+line.
+
+5.9 Waits, Retries and Released Data Movement
+---------------------------------------------
+
+A retried request has had no effect on any array and goes through a full
+lookup when it is dispatched again (section 7.3). A request that waits has
+taken effect. It is counted and its replacement update is made, and only
+its data movement is left. A waiting request is released when the fill of
+the MSHR it waits on ends (section 5.7) or, for a WBB wait, when the entry
+gets its B.
+
+A released data movement matches the line again against the tags, the
+MSHRs, the victim records and the WBB, and acts as listed below. It never
+changes replacement state or the request's counted outcome.
+
++-----------------------------------+---------------------------------------------+---------------------------------------------+
+| Line found                        | Read                                        | Write                                       |
++===================================+=============================================+=============================================+
+| valid in a way                    | reads the line                              | merges its bytes, state dirty               |
++-----------------------------------+---------------------------------------------+---------------------------------------------+
+| pending in a live MSHR            | merges as a target, or waits again          | waits again                                 |
++-----------------------------------+---------------------------------------------+---------------------------------------------+
+| victim of a pending MSHR          | reads the data slot                         | merges into the data slot and marks the     |
+|                                   |                                             | victim record dirty                         |
++-----------------------------------+---------------------------------------------+---------------------------------------------+
+| in a non-installing MSHR          | waits on it again                           | waits on it again                           |
++-----------------------------------+---------------------------------------------+---------------------------------------------+
+| WBB, newest entry full            | reads the entry                             | waits for that entry's B                    |
++-----------------------------------+---------------------------------------------+---------------------------------------------+
+| WBB, newest entry partial         | waits for that entry's B                    | waits for that entry's B                    |
++-----------------------------------+---------------------------------------------+---------------------------------------------+
+| nowhere                           | fetched through a bypass MSHR               | write-around: a WBB entry with its strobes  |
++-----------------------------------+---------------------------------------------+---------------------------------------------+
+
+A write therefore leaves by write-around only when no copy of the line and
+no memory read of it is outstanding. The bypass fetch of a released read
+needs a grant like a miss of its partition (section 7.2), and waits for one
+as a retried request does. A write-around that finds the WBB full waits for
+a free entry. A read whose memory read failed is answered with the error.
+
+5.10 Write Responses and Visibility
+-----------------------------------
+
+A write's B is sent only when its bytes are visible to every later lookup.
+That is after the data write for a hit or a merge, after the fill for a
+write that allocated an MSHR (installed, or handed to the WBB), and when
+the WBB entry is written for a write-around. The WBB answers lookups, so a
+write-around needs no memory response before its B. A write response error
+from memory therefore cannot reach the original writer (section 11.2).
+
+6 Ordering and Hazards
+======================
+
+6.1 Dependency Chains
+---------------------
+
+At allocation each request table entry records two predecessors, listed
+below. An entry is not dispatchable until both have released it.
+
++--------------------+------------------------------------------------+--------------------------------------------+
+| Chain              | Predecessor                                    | Released when                              |
++====================+================================================+============================================+
+| partition and set  | youngest older entry of the same partition,    | its lookup has taken effect (hit, merge,   |
+|                    | bank and set                                   | wait or allocate)                          |
++--------------------+------------------------------------------------+--------------------------------------------+
+| line and ID        | youngest older entry to the same line with the | its response has been taken by ingress     |
+|                    | same ID on the same channel                    |                                            |
++--------------------+------------------------------------------------+--------------------------------------------+
+
+A response with an error code counts as completion for both chains. A
+retry releases neither. Requests that fail the protocol checks are in no
+chain. Each partition's requests to one set therefore take effect in
+acceptance order, which keeps replacement state and the monitors
+deterministic, and same-ID writes to one line are performed in acceptance
+order.
+
+6.2 Same-Set Window
+-------------------
+
+Each bank keeps a same-set window that holds every op from the cycle
+admission picks it to its last tag or replacement write. Admission does not
+pick a request whose set is in the window of its bank, including the sets
+it picked in the previous cycles, and the bank input applies the same check
+to fills, released data movements and walker set ops. No op reads tag or
+replacement state that an older op has yet to write. There is no state
+bypass.
+
+6.3 Order of Overlapping Requests
+---------------------------------
+
+A request accepted after the response of another request to its line has
+been sent sees that request's effect. Requests to one line that are
+outstanding together with different IDs, or on different channels, take
+effect in an unspecified order, each atomically for the whole line. For
+such requests a read returns either the data before or the data after each
+overlapping write, and the final memory image holds the writes in one of
+their orders.
+
+6.4 Response Order and In-Order Bypass
+--------------------------------------
+
+Ingress returns R in acceptance order per ARID and B in acceptance order
+per AWID. A response whose entry has no older outstanding response of the
+same ID and channel goes straight from the bank into the R or B register
+when that channel's register is free in that cycle. Any other response is
+written to the response buffer and leaves when it is next in its ID's
+order. Among the responses that are free to leave, and among the bank
+responses that compete for ingress in one cycle, latency-class partitions
+go first and then the oldest request.
+
+6.5 Mask Commit
+---------------
+
+The live masks (``PART_MASK``) change only by a commit, which copies every
+shadow mask (``PART_SHADOW``) in one cycle. A commit holds the bank inputs
+until every op that read the old masks has made its last tag write, then
+switches every mask, so a fill or an install is always checked against the
+mask it writes under. A commit is started by a write to ``MASK_COMMIT``, by
+``ALLOC_APPLY`` or by the allocator in automatic mode. Only masks go
+through the commit. Every other per-partition setting applies from the
+cycle after its register write.
+
+7 Admission and Miss Slots
+==========================
+
+7.1 Classes
+-----------
+
+Dispatch has two classes per bank. The urgent class holds the requests of
+latency-class partitions (``PART_CTRL.LATENCY``) and of partitions whose
+held plus granted slots in that bank are below their reserved minimum.
+Urgent requests go first, oldest first. The rest are served by weighted
+round-robin over partitions. The pointer stays on a partition for up to
+``PART_CTRL.WEIGHT`` consecutive picks while it has a dispatchable request
+for the bank, then moves to the next partition that has one. Within a
+partition the oldest dispatchable request is picked.
+
+7.2 Grants
+----------
+
+For each bank and partition, admission counts held slots (allocated MSHRs)
+and granted slots (dispatched requests still in the lookup). A grant to
+partition p in bank b needs every condition below:
+
+* an MSHR of the bank is free after all outstanding grants;
+* held plus granted of p is below its maximum (``PART_MSHR.MAX``);
+* held plus granted of p is below its minimum (``PART_MSHR.MIN``), or
+  the bank's unreserved pool is positive and fewer than two of p's MSHRs in
+  the bank are waiting for the memory port.
+
+The pool is the free MSHRs, less outstanding grants, less the unused
+reservation max(0, minimum - held - granted) of every partition, kept as a
+signed count. An MSHR with a memory source waits for the memory port from
+its allocation until its AR is issued. A hit, merge or wait returns the grant, and an allocation
+turns it into a held slot. A request dispatched without a grant still hits
+normally and is retried if it misses.
+
+The sum of the minima never exceeds ``MSHRS_PER_BANK``, because a
+``PART_MSHR`` write that would break it is refused. Quota writes apply to
+new grants, and slots already held drain normally. No grant ever takes a
+partition's held plus granted count above its maximum. A miss of a
+partition below its reserved minimum is dispatched with a grant ahead of
+all non-urgent traffic, and enters an MSHR within 16 cycles of its
+handshake when no older request of its partition waits on its set and at
+most four older urgent requests wait for its bank.
+
+7.3 Retries
+-----------
+
+Retried requests become dispatchable again, oldest first, whenever a grant
+for their partition in their bank is possible. The condition is checked
+every cycle rather than signalled as an event, so no release is lost when a
+woken request does not use its slot. A partition's retried miss may be
+woken as soon as the last R beat of one of its MSHRs arrives, so that its
+lookup reaches allocation as that MSHR frees.
+
+8 Memory Port and Regulator
+===========================
+
+8.1 Transfers
+-------------
+
+Reads come from the MSHRs and writes from the WBBs of every bank. Every
+line is one burst of two 256-bit beats with the fixed attributes below.
+
++-----------+---------------------------------------+------------------------------------------------+
+| Field     | Value                                 | Note                                           |
++===========+=======================================+================================================+
+| ARID      | {bank[1:0], MSHR[3:0]}                | bank bits zero where ``NUM_BANKS`` is below 4  |
++-----------+---------------------------------------+------------------------------------------------+
+| AWID      | {bank[1:0], WBB entry[3:0]}           | bank bits zero where ``NUM_BANKS`` is below 4  |
++-----------+---------------------------------------+------------------------------------------------+
+| AxADDR    | rebuilt line address (section 3.2)    | 64-byte aligned                                |
++-----------+---------------------------------------+------------------------------------------------+
+| AxLEN     | 1                                     | two beats, low half of the line first          |
++-----------+---------------------------------------+------------------------------------------------+
+| AxSIZE    | 5                                     | 32 bytes                                       |
++-----------+---------------------------------------+------------------------------------------------+
+| AxBURST   | INCR                                  |                                                |
++-----------+---------------------------------------+------------------------------------------------+
+| AxCACHE   | 4'b0011                               |                                                |
++-----------+---------------------------------------+------------------------------------------------+
+| AxPROT,   | 0                                     |                                                |
+| AxLOCK,   |                                       |                                                |
+| AxQOS     |                                       |                                                |
++-----------+---------------------------------------+------------------------------------------------+
+
+Responses may return out of order across IDs, and the two beats of one ID
+return in order. R beats are routed by RID into the line buffer of their
+MSHR and B responses by BID to their WBB entry. RREADY and BREADY are held
+high outside reset. The W beats of a write carry the entry's strobes, so a
+partial entry writes only its written bytes.
+
+8.2 Token Buckets
+-----------------
+
+Each partition has two token buckets counted in bytes: a minimum bucket
+that refills at ``PART_BW.MIN`` and a maximum bucket that refills at
+``PART_BW.MAX``. A share is in units of 1/256 of the port's 32 bytes per
+cycle, so a share of s adds s/8 bytes per cycle. Both buckets of every
+partition refill in every cycle, kept in eighths of a byte, so the refill
+is exact. Both saturate at the burst depth (``REG_BURST``, in 64-byte
+lines) and are signed, so a forced drain can take them below zero. Below zero a
+bucket saturates at -65,536 bytes.
+
+8.3 Selection
+-------------
+
+A candidate is a read of an MSHR that may issue or a WBB entry that may
+issue. A candidate is guaranteed when its partition's minimum bucket holds
+at least 64 bytes, excess when only the maximum bucket does, and held
+otherwise. The memory port issues at most one read on AR and one write on
+AW per cycle. Guaranteed candidates go before excess ones, round-robin over
+partitions within each class. Each issued line takes 64 bytes from both
+buckets of its charged partition, and reads and writes draw on the same
+buckets. When the sum of minimum shares exceeds 256, the guaranteed class
+is oversubscribed and is still served round-robin.
+
+8.4 Charging
+------------
+
+Every issued line is charged to one partition, as listed below, and the
+same 64 bytes are added to that partition's ``CNT_MEM_BYTES`` counter.
+
++---------------------------------------------------+----------------------------------------+
+| Transfer                                          | Charged to                             |
++===================================================+========================================+
+| line read of an MSHR                              | the requester of the MSHR              |
++---------------------------------------------------+----------------------------------------+
+| victim write-back caused by a fill                | the partition that missed              |
++---------------------------------------------------+----------------------------------------+
+| line of a non-installing MSHR, write-around       | the writer                             |
++---------------------------------------------------+----------------------------------------+
+| walker or sweeper write-back                      | the owner of the line                  |
++---------------------------------------------------+----------------------------------------+
+
+8.5 Forced Drain
+----------------
+
+When a fill or a walker set op waits for a WBB entry and the WBB of its
+bank is full, the oldest entry of that bank that has not been issued is
+issued whatever the tokens and is still charged, so the bucket may go
+negative. This keeps a partition with a small share from blocking other
+partitions' fills and the walk.
+
+9 Monitors and Allocation Engine
+================================
+
+9.1 Monitor Groups
+------------------
+
+Each monitor group g is bound to one partition and enabled by
+``MON_CTRL(g)``. A group observes an accepted request when it is enabled,
+AxUSER[7:6] equals g and AxUSER[5:0] equals the bound partition. Umon takes
+the observed requests in acceptance order, one per cycle, and keeps those
+whose global set is sampled (section 3.3). Reads and writes are observed
+alike.
+
+A kept access reads its shadow set, finds the tag's LRU position, updates
+every position of the set (true LRU over ``NUM_WAYS`` positions, position 0
+most recent) and writes the set back. A hit at position k increments
+``MON_HITS(g,k)``. A miss installs the tag at position 0 in an invalid way,
+or else in the way at the last position. Every kept access increments
+``MON_ACCESSES(g)``. Back-to-back accesses to one shadow set are forwarded,
+so umon keeps one access per cycle. Monitor counters saturate at
+2^32 - 1. The shadow tags hold the full tag, so each monitor is exact on its
+sampled sets.
+
+The scaled miss curve of group g at w ways is
+
+    ``misses(w) = (accesses - sum of hits[0 .. w-1]) * RATIO``
+
+A write to ``MON_CTRL(g)`` that changes the enable or the binding clears
+the group's live counters, which then count only requests accepted after
+the write, and keeps its shadow tags. No group observes a request accepted
+before ``STATUS.INIT_DONE`` is set.
+
+9.2 Epochs
+----------
+
+The first epoch ends ``EPOCH_LENGTH`` cycles after reset. A request belongs
+to the epoch in which it was accepted. At each epoch end every group's live
+counters are copied to its snapshot registers and cleared, whether the
+group is enabled or not, and the counts include every request accepted in
+the epoch. A write to ``EPOCH_LENGTH`` restarts the timer, so the current
+epoch ends the new length after the write.
+
+A partition is active in an epoch when a request of it was accepted in that
+epoch (protocol errors excluded) or its floor (``PART_ALLOC.FLOOR``) is
+nonzero. A partition is bound when an enabled group is bound to it, and it
+is sized from the lowest-numbered such group.
+
+9.3 Allocation
+--------------
+
+At each epoch end with ``ALLOC_CTRL.ENABLE`` set, the allocator runs the
+steps below on the snapshot counters. Floors and ceilings are
+``PART_ALLOC.FLOOR`` and ``PART_ALLOC.CEILING``.
+
+1. If the active partitions, or the sum over them of max(floor, 1), exceed
+   ``NUM_WAYS``, the result is infeasible and nothing is applied.
+2. Every active partition gets max(floor, 1) ways.
+3. Each remaining way goes to the bound active partition below its ceiling
+   with the largest marginal gain ``MON_HITS_SNAP(g,n)``, where n is the
+   partition's current way count (lowest partition index on a tie). With
+   no such partition it goes to the lowest-numbered active partition below
+   its ceiling, or to no one.
+4. The masks are laid out as in section 9.4. Inactive partitions get an
+   empty mask.
+
+A run ends within 256 cycles, so it always ends before the next epoch.
+
+9.4 Mask Layout
+---------------
+
+The new masks are built in partition order, from partition 0 upward, from
+the old live masks:
+
+1. Each active partition keeps those of its old ways that no
+   lower-numbered partition has already kept, lowest way first, up to its
+   new count.
+2. The shortfalls are then filled from the ways that no partition kept,
+   lowest partition first and lowest way first.
+
+The resulting masks are disjoint, and a bound assertion checks it. Old
+masks written by software may overlap, and this layout still yields
+disjoint masks. With disjoint old masks it moves only the ways lost and
+gained.
+
+9.5 Apply
+---------
+
+In automatic mode (``ALLOC_CTRL.MODE`` 1) a feasible result is written to
+every shadow mask and committed as one commit (section 6.5), which replaces
+any uncommitted shadow mask. In software mode the result waits in
+``ALLOC_RESULT`` with ``ALLOC_STATUS.RESULT_READY`` set until software
+applies it with ``ALLOC_APPLY`` or a later run replaces it. An infeasible
+run sets ``ALLOC_STATUS.INFEASIBLE`` and changes no mask.
+
+9.6 Partition Counters
+----------------------
+
+Umon keeps four counters per partition. ``CNT_OCCUPANCY`` is the exact
+number of valid lines owned by the partition over every bank, updated from
+every bank's tag writes (a way's contribution changes when its state or
+owner is written). ``CNT_ACCESSES`` and ``CNT_MISSES`` count lookups by
+their counted outcome (section 5.4), and ``CNT_MEM_BYTES`` counts the bytes
+charged by the regulator. The last three wrap at 2^32.
+
+10 Maintenance
+==============
+
+10.1 Operations
+---------------
+
+Maintenance operations are clean, invalidate and clean-and-invalidate, on
+one way of one set, on an address range or on one partition. They are
+started through ``MAINT_CTRL`` and described by the operand registers of
+Highworth-L2 Interface. One operation runs at a time.
+
++-----------------------+---------------------------------------------------------------+
+| Operation             | Effect on each selected valid way                             |
++=======================+===============================================================+
+| clean                 | a dirty line is written to the WBB and becomes clean          |
++-----------------------+---------------------------------------------------------------+
+| invalidate            | the way becomes invalid and dirty data is dropped             |
++-----------------------+---------------------------------------------------------------+
+| clean-and-invalidate  | a dirty line is written to the WBB, and the way becomes       |
+|                       | invalid                                                       |
++-----------------------+---------------------------------------------------------------+
+
+A way is selected by the set and way scope when it is the given way of the
+given bank and set, by the range scope when its rebuilt line address lies
+between the base and limit (both included), and by the partition scope when
+its owner is the given partition. Pending ways are never selected.
+
+10.2 Walk
+---------
+
+The walker visits every set of every bank, all banks in parallel, with one
+set op per bank at a time (a set and way operation visits one set). A set op
+reads the tag set, selects the matching valid ways, moves each selected
+dirty line to the WBB when cleaning (charged to the line's owner), and
+writes the new state. It waits for WBB entries as a fill does. The bank
+gives walker ops at least one input slot in every eight cycles, so a walk
+progresses under saturating traffic.
+
+When a set op passes a pending way, it marks that way's MSHR and the victim
+record the MSHR holds. This covers dirty data that is in flight in the set
+while the walk passes it.
+
+10.3 Completion
+---------------
+
+At the end of the walk every outstanding victim record and every MSHR
+holding dirty data is marked as well. A mark moves with its record on a
+supersede or a victim copy. For a clean or a clean-and-invalidate, a marked
+MSHR that holds dirty data and installs its line also writes the line to
+the WBB and installs it clean. The operation completes when all three
+conditions below hold:
+
+* every marked victim record has left its way, a dirty one by entering the
+  WBB or by being cancelled with its dirty data handed to a marked MSHR;
+* every marked MSHR that holds dirty data has finished its fill, which for
+  a clean or a clean-and-invalidate has written its line to the WBB;
+* every WBB entry that was valid at the end of the walk or was written from
+  marked data has received its B.
+
+``STATUS.MAINT_DONE`` is then set. Every write whose B was sent before a
+clean started is in memory when the clean completes. An invalidate drops
+dirty data, and lines that were pending when the walk passed are installed
+normally. This rule replaces waiting for the MSHRs that were busy at the
+end of the walk, which a supersede can defeat.
+
+10.4 Sweeper
+------------
+
+The sweeper uses the same walker. When a commit removes ways from a
+partition whose strict bit (``PART_CTRL.STRICT``) is set, a sweep starts. It
+clean-and-invalidates every valid line whose owner has the strict bit set
+and whose way is outside that owner's live mask. It completes as a clean-
+and-invalidate does, without setting ``STATUS.MAINT_DONE``, and
+``MAINT_STATUS.SWEEP_BUSY`` is set while it runs or waits. A commit during a
+sweep extends the sweep, which ends only after it has visited every set once
+after the latest such commit. A sweep requested during a maintenance
+operation runs after it, and a maintenance operation started during a sweep
+runs after the sweep pass. Fills that land after a mask change are checked
+against the mask at fill time (section 5.7), so the sweeper never races a
+fill into a lost way.
+
+11 Errors
+=========
+
+11.1 Data Errors
+----------------
+
+A single-bit error is corrected in every read, merge, copy and write-back
+and counted in ``ECC_CORR_COUNT``. An uncorrectable word is handled as
+follows:
+
+* A read hit returns SLVERR with the data as read, every correctable word
+  corrected.
+* A partial-write merge keeps the word uncorrectable unless the write
+  covers all eight of its bytes. The merged word is written with its
+  check bits XORed with 8'h03, which decodes as a double-bit error.
+* A victim or walker write-back writes the word to memory as read.
+* A victim copy, a WBB entry and an MSHR line buffer carry a poison bit per
+  word. A read answered from poisoned data returns SLVERR, an install
+  writes a poisoned word with the check bits XORed with 8'h03, and a write
+  that covers all eight bytes of a word clears its poison.
+
+Every uncorrectable error found in a data array read is logged with its
+address, bank, set and way in the ``ECC_ERR`` registers and sets
+``STATUS.UNCORR_ERR``.
+
+11.2 Memory Errors
+------------------
+
+A read response other than OKAY marks the MSHR with the first such code,
+and the fill follows section 5.7. Every read target gets the memory's code
+(SLVERR or DECERR) in each of its responses. A partial write that allocated
+the MSHR, or that was waiting on it, leaves through the WBB with its
+strobes, since it needs no memory data, and gets OKAY. A write response
+other than OKAY cannot reach the original writer, so it is logged with its
+address in the ``MEM_WERR`` registers and sets ``STATUS.UNCORR_ERR``.
+
+11.3 Upstream Protocol Errors
+-----------------------------
+
+A request with any of the faults below gets SLVERR and never reaches a bank
+or a monitor:
+
+* AxLEN other than 0;
+* AxSIZE other than 6 (64 bytes);
+* AxBURST FIXED (0) or the reserved value 3 (INCR and WRAP are both
+  accepted, and with one beat they mean the same);
+* a partition ID at or above ``NUM_PARTITIONS``.
+
+A read gets AxLEN + 1 R beats with SLVERR, zero data and RLAST on the last
+beat. A write takes its AWLEN + 1 W beats, discards them and gets one B
+with SLVERR. These requests keep their place in the per-ID order. WLAST is
+not checked. The beat count is taken from AWLEN.
+
+11.4 Memory-Side Protocol Errors
+--------------------------------
+
+The memory port relies on the DDR controller to return exactly two R beats
+for every AR and one B for every AW, with the IDs issued. Behaviour after a
+response with an ID that has no outstanding request is undefined, and a
+bound checker flags it in simulation.
+
+11.5 APB Errors
+---------------
+
+An access to an unmapped or unaligned address, a write of an out-of-range
+field and a write that breaks a rule of its register get PSLVERR, as listed
+in Highworth-L2 Interface. A refused write changes nothing, and an
+erroneous read returns 0.
+
+11.6 Interrupt
+--------------
+
+``irq`` is the OR of the sticky status bits ``STATUS.MAINT_DONE`` and
+``STATUS.UNCORR_ERR``, each under its bit of ``IRQ_ENABLE``. It is a level
+output, driven from a register.
+
+12 Reset and Initialization
+===========================
+
+The block has one clock and one reset. No domain or unit is reset alone, so
+every reset restarts the whole block, and the coherence unit, the DDR
+controller and the APB host must be reset with it.
+
+While ``rst_n`` is low, no port accepts or offers a transfer. AWREADY,
+WREADY, ARREADY, BVALID and RVALID of the slave, AWVALID, WVALID, ARVALID,
+RREADY and BREADY of the master, PREADY and ``irq`` are low, and
+``s_axi_part_full`` is all zero. A reset in mid-traffic abandons every
+transfer in flight on every port. Dirty lines are lost, and memory lines
+whose write-back was in flight hold undefined data.
+
+Reset clears all control state and no RAM contents. After reset each bank
+clears its tag and replacement arrays one set per cycle (``SETS_PER_BANK``
+cycles), and umon clears its shadow tags one row per cycle.
+``STATUS.INIT_DONE`` is set when both walks have finished. AXI requests are
+accepted into the request table from the first cycle after reset, and
+dispatch starts when ``STATUS.INIT_DONE`` is set. APB registers are usable from
+the first cycle after reset. A maintenance operation started during
+initialization starts its walk when initialization ends.
+
+13 Performance
+==============
+
+13.1 Targets
+------------
+
+The block meets the targets below at the default build. How each is
+measured is given in the Highworth-L2 Verification Plan.
+
++------------------------------------------+-----------------------------------------------------------+
+| Target                                   | Value                                                     |
++==========================================+===========================================================+
+| unloaded read hit                        | first R beat within 10 cycles of the AR handshake         |
++------------------------------------------+-----------------------------------------------------------+
+| latency-class hit, others saturating     | 99th percentile within 16 cycles                          |
++------------------------------------------+-----------------------------------------------------------+
+| hits spread over the banks               | at least 0.9 lines per cycle upstream                     |
++------------------------------------------+-----------------------------------------------------------+
+| miss stream, 128-cycle loaded latency    | memory port at least 85% busy                             |
++------------------------------------------+-----------------------------------------------------------+
+| oversubscribed memory port               | each partition within 5% of its configured share over     |
+|                                          | 8,192-cycle windows                                       |
++------------------------------------------+-----------------------------------------------------------+
+| monitor accuracy                         | scaled miss curve within 10% of the full-cache figure at  |
+|                                          | every way count with at least 1,000 misses                |
++------------------------------------------+-----------------------------------------------------------+
+| reserved minimum                         | a request within it enters an MSHR within 16 cycles       |
++------------------------------------------+-----------------------------------------------------------+
+
+13.2 Hit Pipeline
+-----------------
+
+The stage budget of an unloaded read hit is listed below. It leaves one
+cycle spare and holds only because an in-order response bypasses the
+response buffer (section 6.4).
+
++-------+-------------------------------------------------------------+
+| Cycle | Stage                                                       |
++=======+=============================================================+
+| 0     | AR handshake                                                |
++-------+-------------------------------------------------------------+
+| 1     | request table write, AxUSER decode                          |
++-------+-------------------------------------------------------------+
+| 2     | admission select                                            |
++-------+-------------------------------------------------------------+
+| 3     | dispatch register, tag and replacement RAM address          |
++-------+-------------------------------------------------------------+
+| 4     | tag and replacement RAM read                                |
++-------+-------------------------------------------------------------+
+| 5     | way compare, hit way, MSHR and WBB match                    |
++-------+-------------------------------------------------------------+
+| 6     | data RAM read                                               |
++-------+-------------------------------------------------------------+
+| 7     | SECDED correction                                           |
++-------+-------------------------------------------------------------+
+| 8     | bank output, in-order check, response select                |
++-------+-------------------------------------------------------------+
+| 9     | R register, RVALID                                          |
++-------+-------------------------------------------------------------+
+
+13.3 Miss Turnaround
+--------------------
+
+At a 128-cycle loaded latency, 85% of the port needs each of the 64 MSHRs
+to turn round in at most 150 cycles, from one allocation to the next. The
+budget is listed below. ``REQ_ENTRIES`` is 128 so that misses are waiting
+when MSHRs free, and the early wake of section 7.3 overlaps their lookup
+with the fill. With dirty victims each fill also holds a WBB entry for
+about 131 cycles, which the 16 entries per bank cover.
+
++--------------------------------------------+--------+
+| Step                                       | Cycles |
++============================================+========+
+| allocation to AR                           | 4      |
++--------------------------------------------+--------+
+| loaded memory latency                      | 128    |
++--------------------------------------------+--------+
+| two R beats                                | 2      |
++--------------------------------------------+--------+
+| last R beat to the MSHR freeing            | 6      |
++--------------------------------------------+--------+
+| freeing to the next allocation             | 6      |
++--------------------------------------------+--------+
+| total                                      | 146    |
++--------------------------------------------+--------+
+
+The clock period is 2.35 ns, about two 32-bit adder delays at the slow
+corner. The way compare with victim choice, admission selection over 128
+entries and the memory port's pick over every candidate each take two
+stages, and SECDED decode has its own stage.
+
+14 Protocol Models
+==================
+
+The messages between the request table, the bank, the MSHRs, the WBB and
+memory, and the bank pipeline cycle by cycle, are model-checked before the
+bank and miss handling RTL is written. The models, what they leave
+out, their findings and the rules their writer had to decide are given in
+Highworth-L2 Protocol Models. A rule decided there binds the design as if
+it were stated here, and each counterexample found there is a directed test
+of the Highworth-L2 Verification Plan.
+
+15 References
+=============
+
+The monitors and the allocator follow two published designs, cited below.
+Only their shadow-tag monitoring, set sampling and greedy capacity
+allocation are used.
+
++--------------------------------------------------------+-----------------------------------------------------+
+| Document                                               | Used for                                            |
++========================================================+=====================================================+
+| Hybrid L2 NUCA Design and Management Considering Data  | section IV-A, cache capacity allocation: virtual    |
+| Access Latency, Energy Efficiency, and Storage         | tags with per-recency hit counters, the stack       |
+| Lifetime                                               | property of LRU, greedy allocation with a minimum   |
+|                                                        | share per core                                      |
++--------------------------------------------------------+-----------------------------------------------------+
+| EnCache: A Dynamic Profiling Based Reconfiguration     | section 3.1, profiling cache design: tag-only       |
+| Technique for Improving Cache Energy Efficiency        | monitoring of sampled sets                          |
++--------------------------------------------------------+-----------------------------------------------------+
+
+The related documents of the block are Highworth-L2 Interface (ports and
+registers), Highworth-L2 Unit Interfaces (buses between the units),
+Highworth-L2 Protocol Models, Highworth-L2 Design Review and Highworth-L2
+Verification Plan.

@@ -1,0 +1,570 @@
+================================
+Highworth-L2 Verification Plan
+================================
+
+1 Approach
+==========
+
+Highworth-L2 is verified against the Highworth-L2 Specification by
+self-checking tests in SystemVerilog. The testbench and the transaction-level
+reference model are written from the specification and the Highworth-L2
+Interface, without reading the RTL. Where the RTL and the specification
+disagree, the specification decides which one is fixed. Expected values come
+from the reference model or from an independent implementation in the
+testbench, never from the design.
+
+Every test runs on a fixed seed, has a cycle watchdog that fails it, prints
+a line ``N passed, N failed`` at its end and stops with an error on any
+failed check or assertion. Every test runs with the bound checkers and the
+assertions of the RTL on, and compiles in both the simulator and Verilator,
+which measures coverage. Every top-level test also runs once from a random
+two-state initial state. A new test that fails stays in the suite and is
+entered in the known-issues list with its reason.
+
+2 Units and Testbenches
+=======================
+
+Only the hardest units have a testbench of their own. The next table lists
+where each unit is tested.
+
++--------------------------------+------------------------------------------+------------------------------------+
+| Unit                           | Testbench                                | Tests                              |
++================================+==========================================+====================================+
+| shared RTL (FIFO, arbiters,    | small unit tests, one per module         | ``common_*``, built                |
+| RAM wrappers, SECDED)          |                                          |                                    |
++--------------------------------+------------------------------------------+------------------------------------+
+| ingress                        | own testbench with a coherence-unit      | ``ingress_*``, built with ingress  |
+|                                | model and a bank response model          |                                    |
++--------------------------------+------------------------------------------+------------------------------------+
+| memory port                    | own testbench with candidate models and  | ``memport_*``, built with the      |
+|                                | the DDR model                            | memory port                        |
++--------------------------------+------------------------------------------+------------------------------------+
+| admit, bank, miss, umon,       | top level only                           | ``top_*``, each with its unit      |
+| alloc, ctrl                    |                                          |                                    |
++--------------------------------+------------------------------------------+------------------------------------+
+
+The ingress tests are listed below.
+
++------------------------------+------------------------------------------+------------------------------------------+
+| Test                         | Stimulus                                 | Checks                                   |
++==============================+==========================================+==========================================+
+| ``ingress_smoke``            | single reads and writes, one ID          | data path, one response each             |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``ingress_alternation``      | AR and AW valid together for long runs   | acceptance order alternates, one request |
+|                              |                                          | per cycle                                |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``ingress_order``            | many IDs, bank responses in random order | R and B in acceptance order per ID,      |
+|                              |                                          | every entry answered once                |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``ingress_bypass``           | in-order responses on an idle channel    | response on R or B the cycle after it is |
+|                              |                                          | taken                                    |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``ingress_protocol_errors``  | each fault of the specification's        | SLVERR, AxLEN + 1 beats, ID order kept,  |
+|                              | upstream protocol checks, AxLEN up to    | nothing presented to admission           |
+|                              | 255                                      |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``ingress_part_full``        | limits and reserve rewritten under       | flags equal the reference count rule, no |
+|                              | traffic, a compliant sender              | limit exceeded, reserve kept             |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``ingress_backpressure``     | random RREADY and BREADY, full table     | no loss, ARREADY and AWREADY only on     |
+|                              |                                          | free entries                             |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``ingress_reset``            | reset in mid-traffic, AR and AW in the   | no transfer during reset, clean restart  |
+|                              | first cycle after reset                  |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``ingress_random``           | all of the above mixed, fixed seeds      | reference ordering model                 |
++------------------------------+------------------------------------------+------------------------------------------+
+
+The memory port tests are listed below.
+
++------------------------------+------------------------------------------+------------------------------------------+
+| Test                         | Stimulus                                 | Checks                                   |
++==============================+==========================================+==========================================+
+| ``memport_smoke``            | single reads and writes from each bank   | fixed AXI fields, IDs, beat routing      |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``memport_ids``              | every MSHR and WBB entry busy, DDR out   | R beats and B routed by ID, no candidate |
+|                              | of order across IDs                      | issued twice                             |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``memport_share``            | every partition oversubscribing, shares  | issued bytes per partition against a     |
+|                              | set                                      | reference bucket model                   |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``memport_forced_drain``     | full WBB of a partition without tokens,  | oldest entry issued and charged, bucket  |
+|                              | a waiting fill                           | negative                                 |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``memport_read_error``       | SLVERR and DECERR on R beats             | code routed to the MSHR with the beat    |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``memport_write_error``      | error on B                               | error event with the line address        |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``memport_backpressure``     | random AWREADY, WREADY, ARREADY          | stable payload, W after AW, no loss      |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``memport_reset``            | reset in mid-traffic, candidate in the   | no valid during reset, clean restart     |
+|                              | first cycle after reset                  |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+
+3 Testbench
+===========
+
+The top-level testbench contains these models:
+
+* per-core traffic generators behind a coherence-unit model, mixing loops,
+  Zipf reuse and streams per partition, and obeying ``s_axi_part_full``
+  unless a test turns that off;
+* a DDR controller model with random latency, out-of-order responses across
+  IDs, backpressure and error responses;
+* an APB host;
+* an error injector that flips stored bits through the RAM models.
+
+3.1 Reference Model
+-------------------
+
+The transaction-level reference model predicts the items below. It does not
+model timing or the general replacement state, so occupancy, placement and
+replacement confinement are checked by the bound checkers of section 3.2.
+
++------------------+------------------------------------------------------------+--------------------------------+
+| Item             | Reference model                                            | Checked by                     |
++==================+============================================================+================================+
+| read data        | flat byte memory. A read may return the value before or    | scoreboard on R                |
+|                  | after each write that was outstanding together with it on  |                                |
+|                  | another ID or channel, and must see every write whose B    |                                |
+|                  | preceded its handshake                                     |                                |
++------------------+------------------------------------------------------------+--------------------------------+
+| response codes   | SLVERR for protocol faults, injected double-bit errors and | scoreboard on R and B          |
+|                  | poisoned words, the DDR model's code for reads of a line   |                                |
+|                  | whose fetch it failed                                      |                                |
++------------------+------------------------------------------------------------+--------------------------------+
+| order            | acceptance order per ID on R and B, one response per       | scoreboard                     |
+|                  | request                                                    |                                |
++------------------+------------------------------------------------------------+--------------------------------+
+| memory image     | final image after a clean of everything, with writes of    | end of test                    |
+|                  | overlapping requests in either order                       |                                |
++------------------+------------------------------------------------------------+--------------------------------+
+| masks            | shadow and live masks, commits, allocator layout           | APB reads, placement checker   |
++------------------+------------------------------------------------------------+--------------------------------+
+| monitors         | exact LRU stack per group on the sampled sets in           | ``MON_*`` registers, exact     |
+|                  | acceptance order, epochs, rebinding                        |                                |
++------------------+------------------------------------------------------------+--------------------------------+
+| monitor curve    | LRU stack over every set of the partition (full cache)     | ``top_umon_curve``, within 10% |
++------------------+------------------------------------------------------------+--------------------------------+
+| allocator        | steps of the allocation and the mask layout from the       | ``ALLOC_RESULT``,              |
+|                  | snapshot counters                                          | ``PART_MASK``                  |
++------------------+------------------------------------------------------------+--------------------------------+
+| isolation        | 2-bit SRRIP within the mask with supersede, for disjoint   | per-request hit or miss of the |
+|                  | masks and disjoint address ranges                          | tested partition               |
++------------------+------------------------------------------------------------+--------------------------------+
+| regulator        | expected bytes per partition and window                    | ``top_share_*``                |
++------------------+------------------------------------------------------------+--------------------------------+
+| accesses         | one per accepted request without a protocol fault          | ``CNT_ACCESSES``, exact at     |
+|                  |                                                            | rest                           |
++------------------+------------------------------------------------------------+--------------------------------+
+
+3.2 Bound Checkers
+------------------
+
+Invariants that the reference model cannot see are checked by SystemVerilog
+checkers bound to the units, listed below. The array checkers rebuild each
+array from its write ports.
+
++------------------------+----------------+----------------------------------------------------------------------+
+| Checker                | Bound to       | Property                                                             |
++========================+================+======================================================================+
+| ``hw_l2_axi_chk``      | both AXI ports | valid held until ready, stable payload, beat counts, RLAST, ID order |
+|                        |                | on the slave                                                         |
++------------------------+----------------+----------------------------------------------------------------------+
+| ``hw_l2_apb_chk``      | APB            | access phases, PSLVERR cases, no PREADY in reset                     |
++------------------------+----------------+----------------------------------------------------------------------+
+| ``hw_l2_memport_chk``  | memory port    | fixed fields, each candidate issued once, no valid or ready in reset |
++------------------------+----------------+----------------------------------------------------------------------+
+| placement              | bank           | every tag write that installs a line with owner p writes a way of    |
+|                        |                | p's live mask in that cycle                                          |
++------------------------+----------------+----------------------------------------------------------------------+
+| occupancy              | bank, umon     | a copy of every tag array rebuilt from the write ports gives         |
+|                        |                | ``CNT_OCCUPANCY`` of every partition, one cycle behind               |
++------------------------+----------------+----------------------------------------------------------------------+
+| replacement            | bank           | RRPV writes change only ways of the requester's mask, the victim is  |
+|                        |                | a candidate, the aging rule holds                                    |
++------------------------+----------------+----------------------------------------------------------------------+
+| same-set window        | admit, bank    | no op reads a set whose tag or RRPV write by an older op is          |
+|                        |                | outstanding                                                          |
++------------------------+----------------+----------------------------------------------------------------------+
+| quota                  | admit          | no grant takes held plus granted above the maximum, a grant needs a  |
+|                        |                | free MSHR, the sum of minima fits                                    |
++------------------------+----------------+----------------------------------------------------------------------+
+| WBB                    | miss           | no two writes of one line in flight, no memory read of a line with a |
+|                        |                | valid WBB entry                                                      |
++------------------------+----------------+----------------------------------------------------------------------+
+| MSHR                   | miss           | one live MSHR per pending line, no memory read while a               |
+|                        |                | non-installing MSHR with dirty data holds the line, a write's B only |
+|                        |                | after its bytes are visible                                          |
++------------------------+----------------+----------------------------------------------------------------------+
+| request table          | ingress        | ``s_axi_part_full`` follows its rule, entry counts per partition     |
++------------------------+----------------+----------------------------------------------------------------------+
+| allocator              | alloc          | new masks disjoint, a run ends within 256 cycles                     |
++------------------------+----------------+----------------------------------------------------------------------+
+| RAM wrappers           | every RAM      | one access per cycle on 1P, no read of an address written in the     |
+|                        |                | same cycle whose data is used                                        |
++------------------------+----------------+----------------------------------------------------------------------+
+| FIFOs, arbiters,       | shared RTL     | no overflow or underflow, one grant, at most one corrected bit       |
+| SECDED                 |                |                                                                      |
++------------------------+----------------+----------------------------------------------------------------------+
+
+4 Top-Level Tests
+=================
+
+The top-level tests are listed below. The finding column names the row of
+the Highworth-L2 Design Review that the test covers, and each of those rows
+has its directed test here. The corner cases named in the requirements are
+``top_shrink_sweep``, ``top_wbb_victim_read``, ``top_one_way_conflict``,
+``top_umon_rebind`` and ``top_clean_min_hold``. Every counterexample of
+Highworth-L2 Protocol Models becomes one more directed test, named
+``top_model_`` followed by the counterexample's name.
+
++------------------------------+---------+-----------------------------------------------------------------------+
+| Test                         | Finding | Stimulus                                                              |
++==============================+=========+=======================================================================+
+| ``top_smoke``                |         | each lookup outcome and line source once                              |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_random``               |         | mixed loops, Zipf reuse and streams per partition, random masks, DDR  |
+|                              |         | latency and backpressure, full reference checks                       |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_id_order``             |         | many requests per ID over all banks, hits and misses mixed            |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_overlap_order``        |         | reads and writes of one line on different IDs and channels            |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_bypass_mode``          |         | empty masks, reads and partial and full writes                        |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_supersede``            |         | chains of supersedes in one set, with merges and waits                |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_errors``               |         | DDR read and write errors at random                                   |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_protocol_errors``      |         | every upstream protocol fault in traffic                              |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_ecc``                  |         | single and double-bit errors injected through the RAM model on hits,  |
+|                              |         | merges, copies and write-backs                                        |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_apb_regs``             |         | reset value of every field, PSLVERR cases, refused writes             |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_counters``             |         | partition counters against the model and the checkers                 |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_reset_traffic``        |         | reset in mid-traffic on every port, then traffic again                |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_reset_first_access``   |         | AR, AW and APB accesses in the first cycle after reset                |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_maint_ops``            |         | each operation on each scope, memory checked at the interrupt         |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_sweep_commit``         |         | commit during a sweep, sweep requested during maintenance             |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_alloc_auto``           |         | automatic mode over several epochs                                    |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_alloc_software``       |         | software mode and ``ALLOC_APPLY``                                     |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_alloc_infeasible``     |         | too many active partitions, floors above the ways                     |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_shrink_sweep``         |         | a strict partition's mask shrinks while its misses are in flight and  |
+|                              |         | the sweeper runs                                                      |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_wbb_victim_read``      |         | a read of a victim still in the WBB, full and partial entries         |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_one_way_conflict``     | DR-2    | a one-way partition under a 16-line set conflict                      |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_umon_rebind``          |         | a monitor group rebound mid-epoch                                     |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_clean_min_hold``       |         | a range clean while other partitions' reserved minima hold every MSHR |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_same_set_pairs``       | DR-1    | same-set pairs from two partitions at pick spacings 0 to 4            |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_isolation``            | DR-2    | disjoint masks and reserved slots, others idle and saturating         |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_retry_wake``           | DR-3    | cap of 1, two retries, the first woken request merges                 |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_quota_random``         | DR-3    | random quotas and traffic, watchdog                                   |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_commit_offsets``       | DR-4    | commits at each cycle offset from fills and installs                  |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_partial_write_set``    | DR-5    | read behind a partial-write miss in the same set                      |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_fetch_error_chain``    | DR-6    | failed fetch with a waiting partial write and a chained successor     |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_clean_pending_victim`` | DR-7    | range clean over a dirty victim of a pending miss                     |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_quota_rewrite``        | DR-8    | quota rewrites under saturating traffic                               |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_hit_throughput``       | DR-9    | hits spread over the banks                                            |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_hit_latency``          | DR-10   | unloaded read hits                                                    |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_miss_stride``          | DR-11   | miss streams at 64, 128, 256 and 1,024-byte strides, clean and dirty  |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_share_90_10``          | DR-12   | two partitions at 90% and 10% streaming misses                        |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_nonfill_write``        | DR-13   | write in an MSHR that installs nothing: supersede, way left the mask, |
+|                              |         | bypass, fetch error                                                   |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_victim_copy_dirty``    | DR-14   | dirty victim copied, written and written back before the old fill     |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_wait_rematch``         | DR-15   | waiting write released after a supersede and a new miss of its line   |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_clean_supersede``      | DR-16   | range clean while a dirty victim is handed on by a supersede          |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_alloc_overlap``        | DR-17   | allocation from overlapping old masks                                 |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_part_full``            | DR-18   | a throttled partition with a full share of retried misses,            |
+|                              |         | latency-class reads beside it                                         |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_latency_class``        |         | latency-class hits while the others saturate every bank               |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_share_windows``        |         | every partition oversubscribing the memory port                       |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_umon_curve``           |         | loops and Zipf reuse per group over many epochs                       |
++------------------------------+---------+-----------------------------------------------------------------------+
+| ``top_min_entry``            |         | misses within reserved minima under saturation                        |
++------------------------------+---------+-----------------------------------------------------------------------+
+
+There is one clock and one reset, so the reset tests reset the whole block
+together with every model. ``top_reset_traffic`` asserts reset with
+transfers in flight on every port, and ``top_reset_first_access`` presents
+an AR, an AW with its W beat and an APB access in the first cycle after
+reset.
+
+5 Cover Points
+==============
+
+The cover points below are collected in Verilator and must all be hit by
+the test suite.
+
++----------------------------------------------------------------------------------+----------------------+
+| Cover point                                                                      | Where                |
++==================================================================================+======================+
+| every row of the lookup outcome table, for reads and writes, in and outside the  | bank                 |
+| mask                                                                             |                      |
++----------------------------------------------------------------------------------+----------------------+
+| every line source, including a new MSHR waiting on a non-installing one          | bank, miss           |
++----------------------------------------------------------------------------------+----------------------+
+| supersede of a pending way, of a way superseded before, of an MSHR with waiters  | bank                 |
++----------------------------------------------------------------------------------+----------------------+
+| victim copy of a clean and of a dirty victim                                     | bank, miss           |
++----------------------------------------------------------------------------------+----------------------+
+| every row of the released data movement table                                    | bank, miss           |
++----------------------------------------------------------------------------------+----------------------+
+| every fill case, fill waiting for a WBB entry                                    | miss                 |
++----------------------------------------------------------------------------------+----------------------+
+| two WBB entries of one line, newer held for the older's B                        | miss                 |
++----------------------------------------------------------------------------------+----------------------+
+| forced drain, a bucket below zero                                                | memport              |
++----------------------------------------------------------------------------------+----------------------+
+| grant refused for each of its conditions, pool negative                          | admit                |
++----------------------------------------------------------------------------------+----------------------+
+| retry woken by a free, by an early wake, by a quota write                        | admit                |
++----------------------------------------------------------------------------------+----------------------+
+| same-set block at each pick spacing 0 to 4, for fills and walker ops             | admit, bank          |
++----------------------------------------------------------------------------------+----------------------+
+| in-order bypass on R and on B, response buffer full                              | ingress              |
++----------------------------------------------------------------------------------+----------------------+
+| request table full, ``s_axi_part_full`` for the limit and for the reserve        | ingress              |
++----------------------------------------------------------------------------------+----------------------+
+| each upstream protocol fault                                                     | ingress              |
++----------------------------------------------------------------------------------+----------------------+
+| single and double-bit error on a read, a merge, a copy and a write-back, poison  | bank                 |
+| cleared by a full write                                                          |                      |
++----------------------------------------------------------------------------------+----------------------+
+| memory read error with a waiting partial write, memory write error               | miss, memport        |
++----------------------------------------------------------------------------------+----------------------+
+| each maintenance operation on each scope, a set op waiting for the WBB           | ctrl                 |
++----------------------------------------------------------------------------------+----------------------+
+| completion waiting on a marked record, a mark moved by supersede and by copy     | ctrl, miss           |
++----------------------------------------------------------------------------------+----------------------+
+| sweep extended by a commit, sweep after maintenance, maintenance after a sweep   | ctrl                 |
++----------------------------------------------------------------------------------+----------------------+
+| commit held by an op in flight                                                   | ctrl, bank           |
++----------------------------------------------------------------------------------+----------------------+
+| allocator infeasible, overlapping old masks, a way given to no one               | alloc                |
++----------------------------------------------------------------------------------+----------------------+
+| monitor rebound mid-epoch, counter saturated, back-to-back forwarding            | umon                 |
++----------------------------------------------------------------------------------+----------------------+
+| reset with traffic on every port, access in the first cycle after reset          | top                  |
++----------------------------------------------------------------------------------+----------------------+
+
+6 Parameter Corners
+===================
+
+The top-level tests run at both ends of every parameter range in the builds
+listed below.
+
++--------------+----------------------------------------------------+------------------------------------------+
+| Build        | Parameters (others at default)                     | Tests                                    |
++==============+====================================================+==========================================+
+| default      | none                                               | every top-level test                     |
++--------------+----------------------------------------------------+------------------------------------------+
+| banks_1      | ``NUM_BANKS`` 1                                    | ``top_random``, ``top_isolation``,       |
+|              |                                                    | ``top_umon_curve``                       |
++--------------+----------------------------------------------------+------------------------------------------+
+| banks_2      | ``NUM_BANKS`` 2                                    | ``top_random``, ``top_miss_stride``      |
++--------------+----------------------------------------------------+------------------------------------------+
+| ways_8       | ``NUM_WAYS`` 8                                     | ``top_random``, ``top_isolation``,       |
+|              |                                                    | ``top_alloc_auto``                       |
++--------------+----------------------------------------------------+------------------------------------------+
+| parts_8      | ``NUM_PARTITIONS`` 8                               | ``top_random``, ``top_share_windows``,   |
+|              |                                                    | ``top_alloc_auto``                       |
++--------------+----------------------------------------------------+------------------------------------------+
+| sampled_16   | ``SAMPLED_SETS`` 16                                | ``top_random``, ``top_umon_curve``       |
++--------------+----------------------------------------------------+------------------------------------------+
+| sampled_64   | ``SAMPLED_SETS`` 64                                | ``top_random``, ``top_umon_curve``       |
++--------------+----------------------------------------------------+------------------------------------------+
+| layout       | ``SETS_PER_BANK`` 64, ``SAMPLED_SETS`` 16          | ``top_random``, ``top_smoke``            |
++--------------+----------------------------------------------------+------------------------------------------+
+| small        | ``NUM_BANKS`` 1, ``NUM_WAYS`` 8,                   | ``top_random``, ``top_maint_ops``        |
+|              | ``NUM_PARTITIONS`` 8, ``SAMPLED_SETS`` 16,         |                                          |
+|              | ``SETS_PER_BANK`` 64                               |                                          |
++--------------+----------------------------------------------------+------------------------------------------+
+
+7 Targets
+=========
+
+The performance targets of the specification are measured by tests of
+``make test``, as listed below. A missed target fails its test and is
+entered in the known-issues list. A target is never rewritten from a
+result.
+
++--------------------+------------------------+----------------------------------------------+------------------------+
+| Target             | Test                   | Measurement                                  | Pass                   |
++====================+========================+==============================================+========================+
+| unloaded read hit  | ``top_hit_latency``    | cycles from the AR handshake to the first R  | every sample 10 or     |
+|                    |                        | beat of the same request, one request        | less                   |
+|                    |                        | outstanding, line resident, RREADY high,     |                        |
+|                    |                        | 1,000 samples over all banks                 |                        |
++--------------------+------------------------+----------------------------------------------+------------------------+
+| latency-class hit, | ``top_latency_class``  | the same latency for a latency-class         | 99th percentile 16 or  |
+| 99th percentile    |                        | partition whose lines are resident, while    | less                   |
+|                    |                        | other partitions stream misses and hits into |                        |
+|                    |                        | every bank, at least 10,000 samples          |                        |
++--------------------+------------------------+----------------------------------------------+------------------------+
+| hit throughput     | ``top_hit_throughput`` | R beats per cycle over 20,000 cycles after   | 0.9 or more            |
+|                    |                        | warm-up, reads of resident lines spread over |                        |
+|                    |                        | the banks, 64 IDs, RREADY high               |                        |
++--------------------+------------------------+----------------------------------------------+------------------------+
+| memory port busy   | ``top_miss_stride``    | R data beats per cycle over 20,000 cycles    | 0.85 or more in every  |
+|                    |                        | after warm-up, DDR latency fixed at 128      | run                    |
+|                    |                        | cycles without backpressure, clean and dirty |                        |
+|                    |                        | victims                                      |                        |
++--------------------+------------------------+----------------------------------------------+------------------------+
+| bandwidth share    | ``top_share_windows``, | bytes of each partition's lines on the       | within 5% of the       |
+|                    | ``top_share_90_10``    | memory port per 8,192-cycle window over the  | configured share,      |
+|                    |                        | window's total, minimum equal to maximum     | relative, in every     |
+|                    |                        | share, shares summing to 256, after one      | window                 |
+|                    |                        | warm-up window                               |                        |
++--------------------+------------------------+----------------------------------------------+------------------------+
+| monitor accuracy   | ``top_umon_curve``     | scaled miss curve from the snapshot          | within 10% at every    |
+|                    |                        | registers against the model's full-cache LRU | way count where the    |
+|                    |                        | misses of the bound partition over the same  | model has 1,000 misses |
+|                    |                        | epoch                                        | or more                |
++--------------------+------------------------+----------------------------------------------+------------------------+
+| reserved minimum   | ``top_min_entry``      | cycles from the AR or AW handshake to the    | every sample 16 or     |
+|                    |                        | MSHR allocation of a miss within its         | less                   |
+|                    |                        | partition's reserved minimum, under the      |                        |
+|                    |                        | conditions of the specification              |                        |
++--------------------+------------------------+----------------------------------------------+------------------------+
+
+8 Coverage
+==========
+
+``make coverage`` runs the test suite in Verilator and requires 90% of the
+RTL's lines and branches and every cover point of section 5. Every
+exclusion is listed with its reason.
+
+9 Mutants
+=========
+
+The mutant campaign applies 30 one-line faults to the RTL, half of them in
+control logic. A script draws the lines once with ``shuf`` over the files of
+each unit and picks each line's fault from a fixed list of operators
+(comparison, logic and arithmetic operator swaps, dropped inversions,
+flipped constants). The table of faults holds the unit, file, line, old
+text, new text and the test that must catch the fault, and it is committed
+before any run. A row leaves the table only when it does not build or its
+line is gone, and later draws only add rows. Each fault is applied to a
+copy of the RTL and run against its test. A surviving fault gets a new test
+or is proved equivalent with eqy or mcy, and at most two are waived, each
+with its reason. The shares of the units are listed below. A unit's share
+joins CI in the landing where its own tests first pass.
+
++------------+----------+--------------------------------------+
+| Unit       | Faults   | Joins CI with                        |
++============+==========+======================================+
+| ingress    | 5        | ingress testbench                    |
++------------+----------+--------------------------------------+
+| memport    | 3        | memport testbench                    |
++------------+----------+--------------------------------------+
+| admit      | 4        | admission at the top level           |
++------------+----------+--------------------------------------+
+| bank       | 5        | bank at the top level                |
++------------+----------+--------------------------------------+
+| miss       | 5        | miss handling at the top level       |
++------------+----------+--------------------------------------+
+| umon       | 3        | monitors at the top level            |
++------------+----------+--------------------------------------+
+| alloc      | 2        | allocator at the top level           |
++------------+----------+--------------------------------------+
+| ctrl       | 3        | control at the top level             |
++------------+----------+--------------------------------------+
+| total      | 30       |                                      |
++------------+----------+--------------------------------------+
+
+10 Formal Properties
+====================
+
+SymbiYosys proves the properties below on the formal build (1 bank, 4 ways,
+4 sets, 4 partitions, 4 MSHRs, 8 request entries). Each property is a
+clocked assertion of one expression and is also written as concurrent SVA
+that runs in simulation. A proof is either complete (induction or PDR) or
+bounded, and a bounded proof states its depth. An undecided proof is a
+failure.
+
++------------------------+--------------+------------------------------------------------------------------------+
+| Property               | Unit         | Statement                                                              |
++========================+==============+========================================================================+
+| placement              | bank         | a tag write that installs a line with owner p writes a way of p's live |
+|                        |              | mask                                                                   |
++------------------------+--------------+------------------------------------------------------------------------+
+| quota                  | admit        | a grant never takes held plus granted above the maximum, and needs an  |
+|                        |              | MSHR free after all grants                                             |
++------------------------+--------------+------------------------------------------------------------------------+
+| occupancy              | bank, umon   | every occupancy counter equals the valid ways it owns, one cycle       |
+|                        |              | behind the tag writes                                                  |
++------------------------+--------------+------------------------------------------------------------------------+
+| ID order               | ingress      | R and B of one ID leave in acceptance order                            |
++------------------------+--------------+------------------------------------------------------------------------+
+| no loss or duplicate   | ingress      | every accepted request gets exactly one last response beat, and no     |
+|                        |              | response is sent for a free entry                                      |
++------------------------+--------------+------------------------------------------------------------------------+
+| request table          | ingress      | with a sender that obeys ``s_axi_part_full``, no partition holds more  |
+|                        |              | than its limit and a non-latency-class partition never takes the       |
+|                        |              | reserve                                                                |
++------------------------+--------------+------------------------------------------------------------------------+
+| same-set window        | admit        | no two ops of one bank and set are in the window together              |
++------------------------+--------------+------------------------------------------------------------------------+
+| progress               | admit, bank  | a miss within its reserved minimum enters an MSHR within 16 cycles     |
+|                        |              | under the specification's conditions                                   |
++------------------------+--------------+------------------------------------------------------------------------+
+| disjoint masks         | alloc        | the mask layout gives disjoint masks from any old masks                |
++------------------------+--------------+------------------------------------------------------------------------+
+
+11 Continuous Integration
+=========================
+
+From the first RTL on, CI runs ``make lint``, ``make test`` and
+``make elab``, aiming at ten minutes. Once every unit runs at the top level
+it adds ``make coverage``, ``make formal`` and ``make mutants``, aiming at
+half an hour. ``make model`` runs the protocol models outside CI. A check
+that cannot run fails. The results of each run, and what was not run, are
+reported in the README.
+
+12 Status
+=========
+
+At this revision the ``common_*`` unit tests run in ``make test``. The
+ingress and memory port testbenches are written with those units, and
+their mutant shares join CI with them. Every ``top_*`` test, the formal
+properties, the coverage run and the mutant shares of the other units are
+planned and come with their units. Until then they stand in the
+known-issues list as features not yet built.
+
