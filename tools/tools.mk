@@ -32,3 +32,8 @@ tool-check:
 	@command -v gatesyn >/dev/null || { echo "missing tool: gatesyn" >&2; exit 1; }
 	@$(SIM_VERSION_CMD)
 	@$(SYNTH_VERSION_CMD)
+
+# -----------------------------------------------------------------------------
+# Synthesis of one unit: $(call synth_cmd,TOP,FILELIST,OUTDIR)
+# -----------------------------------------------------------------------------
+synth_cmd = tools/synth.sh $(1) $(2) $(3) "$(ASAP7_SS_LIBS)" "$(SYNTH_BLACKBOXES)" syn/constraints.sdc
