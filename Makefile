@@ -3,6 +3,7 @@
 # =============================================================================
 
 include tools/tools.mk
+include syn/asap7.mk
 
 .DEFAULT_GOAL := all
 
@@ -40,7 +41,7 @@ MUTANT_UNITS := ingress memport
 
 MODELS := model/hw_l2_msgs.m model/hw_l2_pipe.m
 
-.PHONY: all ci lint test elab model mutants clean
+.PHONY: all ci lint test elab model mutants synth clean
 
 all: lint elab test
 
@@ -97,6 +98,19 @@ model:
 # -----------------------------------------------------------------------------
 mutants:
 	$(PYTHON) scripts/mutants.py run $(MUTANT_UNITS)
+
+# -----------------------------------------------------------------------------
+# Synthesis at 425 MHz, ASAP7 slow corner, unit by unit (outside CI)
+# -----------------------------------------------------------------------------
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(BUILD)/synth
+	@set -e; : > $(BUILD)/synth/summary.txt; for unit in $(SYNTH_UNITS); do \
+	  IFS=: read -r top list <<< "$$unit"; \
+	  $(call synth_cmd,$$top,$$list,$(BUILD)/synth) | tee -a $(BUILD)/synth/summary.txt; \
+	done
+	@if grep -q 'slack_ps=-' $(BUILD)/synth/summary.txt; then echo "synth: negative slack"; exit 1; fi
+	@echo "synth: every unit meets the clock"
 
 clean:
 	rm -rf $(BUILD)
