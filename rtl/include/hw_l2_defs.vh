@@ -42,6 +42,7 @@
 `define HW_L2_BURST_FIXED     2'b00
 `define HW_L2_BURST_INCR      2'b01
 `define HW_L2_BURST_WRAP      2'b10
+`define HW_L2_BURST_RESERVED  2'b11
 
 `define HW_L2_SIZE_LINE       3'd6
 `define HW_L2_SIZE_BEAT       3'd5
@@ -77,6 +78,40 @@
 `define HW_L2_OP_WALK         3'd5
 
 // -----------------------------------------------------------------------------
+// Lookup outcomes
+// -----------------------------------------------------------------------------
+`define HW_L2_OUT_W           3
+`define HW_L2_OUT_HIT         3'd0
+`define HW_L2_OUT_MERGE       3'd1
+`define HW_L2_OUT_WAIT_MSHR   3'd2
+`define HW_L2_OUT_WAIT_WBB    3'd3
+`define HW_L2_OUT_ALLOC       3'd4
+`define HW_L2_OUT_RETRY       3'd5
+`define HW_L2_OUT_RETRY_WBB   3'd6
+`define HW_L2_OUT_DONE        3'd7
+
+// -----------------------------------------------------------------------------
+// MSHR line sources and WBB pushes
+// -----------------------------------------------------------------------------
+`define HW_L2_SRC_W           2
+`define HW_L2_SRC_RESOLVE     2'd0
+`define HW_L2_SRC_VICTIM_COPY 2'd1
+`define HW_L2_SRC_WRITE_DATA  2'd2
+
+`define HW_L2_PUSH_W          2
+`define HW_L2_PUSH_VICTIM     2'd0
+`define HW_L2_PUSH_LINE       2'd1
+`define HW_L2_PUSH_WALK       2'd2
+`define HW_L2_PUSH_AROUND     2'd3
+
+// -----------------------------------------------------------------------------
+// Window, poison and counts
+// -----------------------------------------------------------------------------
+`define HW_L2_WIN_SLOTS       8
+`define HW_L2_POISON_W        8
+`define HW_L2_COUNT_W         5
+
+// -----------------------------------------------------------------------------
 // Memory charge classes
 // -----------------------------------------------------------------------------
 `define HW_L2_CHARGE_W        2
@@ -97,6 +132,8 @@
 `define HW_L2_SCOPE_SET_WAY   2'd0
 `define HW_L2_SCOPE_RANGE     2'd1
 `define HW_L2_SCOPE_PARTITION 2'd2
+// Walker rule only, never in a maintenance request
+`define HW_L2_SCOPE_SWEEP     2'd3
 
 // -----------------------------------------------------------------------------
 // SECDED (72,64) rows
