@@ -10,7 +10,9 @@ from the side that drives the valid signal. A unit that sends on a bus uses
 the ``m_`` prefix for it and the receiving unit uses ``s_``. Every bus is
 registered at its source unless a row below says otherwise, so a receiver
 may use the signals combinationally in the cycle they arrive. All units run
-on ``clk`` and are reset by the synchronous, active-low ``rst_n``.
+on ``clk`` and are reset by the synchronous, active-low ``rst_n``. Every
+internal valid is low from the first clock edge of a reset until the reset
+ends, so a receiver ignores its inputs only in the first cycle of a reset.
 
 The widths below use these names, derived from the build parameters and
 the shared definitions header (``rtl/include/hw_l2_defs.vh``).
@@ -135,8 +137,9 @@ bank. It carries both read data and write completions, and ingress knows
 from its table which one an entry is. Ingress takes at most one response
 per cycle over all banks, latency-class partitions first, then the oldest
 request. A taken response goes straight into the R or B register when its
-entry has no older outstanding response of the same ID and channel and the
-channel register is free in that cycle, otherwise into the response buffer.
+entry has no older outstanding response of the same ID and channel, the
+channel register is free in that cycle and no buffered response of higher
+priority waits for that channel, otherwise into the response buffer.
 A response taken in cycle 8 of the hit budget is on R in cycle 9.
 
 .. list-table:: Bank response port (one per bank)
@@ -278,9 +281,9 @@ candidates it has issued until their pending bit has dropped.
 --------------------
 
 Every write-back buffer entry is a write candidate, with the partition it
-is charged to and its charge class. A bank whose fill waits for a WBB entry
-while its WBB is full asserts ``s_wr_force`` with its oldest entry, which
-the memory port then issues ahead of the others.
+is charged to and its charge class. A bank whose fill or walker set op waits
+for a WBB entry while its WBB is full asserts ``s_wr_force`` with its oldest
+entry, which the memory port then issues ahead of the others.
 
 .. list-table:: Write candidates (miss units to memory port)
    :header-rows: 1
@@ -423,11 +426,1358 @@ partition for the per-partition byte counters.
      - 1, ``PART_W``
      - a write was issued for the partition
 
-4 Units to come
-===============
+4 Admission and Banks
+=====================
 
-Admission, bank, miss handling, the monitors, the allocator and the control
-unit join with the main path. The buses of sections 2 and 3 are their ends
-of ingress and the memory port and will not change. The bank-side buses
-(dispatch to a bank, window export, grants, fills and walker ops, tag write
-events for occupancy) are added here with those units.
+4.1 Naming and Bank Timing
+--------------------------
+
+From this section on, each table names a bus at the unit that drives its
+valid signal, with the ``m_`` prefix, and the receiving unit uses the same
+name with ``s_``. A ready signal, and data returned at a fixed latency on
+the same bus, keep the bus's name. Level signals driven from configuration
+registers carry ``cfg_``. A bank-side module (``hw_l2_bank``,
+``hw_l2_miss``) has one copy of each signal. Admission, umon, the allocator
+and the control unit see every bank, so their ports are flattened by bank
+as in section 1 and marked "each" in the width column.
+
+The further widths below are used in sections 4 to 9.
+
+.. list-table:: Further derived widths
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Default
+   * - ``WAY_W``
+     - ceil(log2(``NUM_WAYS``))
+     - 4
+   * - ``WIN_SLOTS``
+     - 8, the most ops one bank can hold in its same-set window
+     - 8
+   * - ``POISON_W``
+     - 8, one poison bit per 64-bit word of a line
+     - 8
+   * - ``COUNT_W``
+     - 5, a count of MSHRs or ways (0 to 16)
+     - 5
+
+Every bank takes at most one op per cycle at its input, from the walker,
+the miss unit or admission (Highworth-L2 Specification, section 5.3). The
+buses of sections 4 to 6 are timed from the cycle an op is taken. The table
+below gives those cycles for a lookup, numbered as in the hit pipeline of
+the specification (section 13.2), so an op taken in cycle 3 has its outcome
+in cycle 7. The bank designer may add stages only where no bus below is
+timed.
+
+.. list-table:: Bank stages of a lookup
+   :header-rows: 1
+
+   * - Cycle
+     - Bank stage
+     - Bus activity
+   * - 3
+     - op taken, tag and replacement RAM address
+     - ``m_op`` taken, or ``m_fill_op`` or ``m_walk``
+   * - 4
+     - tag and replacement RAM read
+     - ``m_cam`` request to the miss unit, write data buffer read by
+       admission
+   * - 5
+     - way compare, first victim choice stage
+     - ``m_cam`` results, write data at the bank
+   * - 6
+     - second victim choice stage, data RAM read
+     - ``m_forward`` request
+   * - 7
+     - SECDED correction, outcome register
+     - ``m_out``, ``m_alloc``, ``m_merge``, ``m_victim_dirty``,
+       ``m_count``, forwarded data returned
+   * - 8
+     - response register
+     - ``m_rsp`` (earliest), ``m_copy``, write-around push
+
+4.2 Dispatch
+------------
+
+Admission presents at most one op per bank per cycle. An op is taken when
+``m_op_valid`` and ``m_op_ready`` are both high. An op that is not taken
+may be withdrawn or replaced in the next cycle, because admission re-picks
+every cycle and a withdrawn op has read no state. A grant counts as
+outstanding only from the cycle its op is taken. Admission presents a write
+op (``WRITE`` or ``MOVE_WRITE``) to at most one bank in any cycle, so at
+most one write is taken per cycle over all banks.
+
+The bank drives ``m_op_ready`` from its own registers and from
+``m_op_set``. It is low in a cycle in which the walker's guaranteed slot or
+a fill takes the input, the input is held for a second array access, a mask
+commit holds the input (section 8.2), the bank is initializing, the bank's
+response queue has no free slot for the op, or an op taken earlier with the
+set ``m_op_set`` has not ended its window by the previous cycle (section
+4.5). Every taken op of admission reserves one slot of the bank's response
+queue until its response leaves or its outcome needs none, so the queue
+never overflows and the pipeline never stalls behind ``m_rsp_ready``.
+
+.. list-table:: Dispatch (admission to bank b)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_op_valid[b]``
+     - 1
+     - an op for bank b
+   * - ``m_op_ready[b]``
+     - 1
+     - the op is taken in this cycle (driven by the bank)
+   * - ``m_op_entry``
+     - ``ENTRY_W`` each
+     - request table entry
+   * - ``m_op_code``
+     - ``HW_L2_OP_W`` each
+     - ``HW_L2_OP_READ``, ``HW_L2_OP_WRITE`` (lookups),
+       ``HW_L2_OP_MOVE_READ``, ``HW_L2_OP_MOVE_WRITE`` (released data
+       movements)
+   * - ``m_op_partition``
+     - ``PART_W`` each
+     - requester
+   * - ``m_op_set``, ``m_op_tag``
+     - ``SET_W``, ``TAG_W`` each
+     - line of the request (the bank is b)
+   * - ``m_op_grant``
+     - 1 each
+     - the op carries an MSHR grant for its partition in bank b
+   * - ``m_op_latency``
+     - 1 each
+     - the partition is latency-class, for the bank's response priority
+
+4.3 Write Data
+--------------
+
+The write data and strobes of a taken write op come from the write data
+buffer of ingress (section 2.2). Admission asserts ``s_wdb_rd_en`` with the
+op's entry in the cycle after the op is taken (cycle 4), from a register
+set by the take, and ingress returns the row in cycle 5. The read data
+output of ingress is connected to every bank, and a bank takes it in the
+second cycle after it took a write op. No other unit reads the write data
+buffer.
+
+.. list-table:: Write data at the bank
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``s_op_wdata``
+     - 512
+     - ``s_wdb_rd_data`` of ingress, valid two cycles after a write op is
+       taken
+   * - ``s_op_wstrb``
+     - 64
+     - ``s_wdb_rd_strb`` of ingress, same cycle
+
+A released ``MOVE_WRITE`` reads the buffer again when it is taken, so a
+write that waits or is retried needs no copy of its data outside ingress.
+
+4.4 Lookup Outcomes
+-------------------
+
+The bank reports one outcome for every op of admission, in cycle 7 of that
+op and in the order the ops were taken. Admission takes every outcome in
+the cycle it arrives. The codes are listed below. Their names are those of
+the ``HW_L2_OUT_*`` codes of the shared definitions.
+
+.. list-table:: Outcome codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+     - ``m_out_index``
+   * - 0
+     - ``HIT``
+     - lookup hit in a way, the bank sends the response
+     - none
+   * - 1
+     - ``MERGE``
+     - read merged as a target, the miss unit sends the response
+     - MSHR
+   * - 2
+     - ``WAIT_MSHR``
+     - the request waits on an MSHR
+     - MSHR
+   * - 3
+     - ``WAIT_WBB``
+     - the request waits for the B of a WBB entry
+     - WBB entry
+   * - 4
+     - ``ALLOC``
+     - an MSHR was allocated for the request (memory, copy, bypass fetch)
+     - MSHR
+   * - 5
+     - ``RETRY``
+     - miss or bypass fetch without a grant, no effect on any array
+     - none
+   * - 6
+     - ``RETRY_WBB``
+     - write-around found no free WBB entry, no effect on any array
+     - none
+   * - 7
+     - ``DONE``
+     - released data movement completed by the bank, which sends the
+       response
+     - none
+
+The outcome drives the scheduling state of the entry as follows:
+
+* ``HIT``, ``MERGE``, ``WAIT_MSHR`` and ``ALLOC`` of a lookup (``READ`` or
+  ``WRITE``) release its partition-and-set chain. A data movement never
+  releases it again, and ``RETRY`` releases nothing.
+* ``ALLOC`` turns the op's grant into a held slot of the partition in that
+  bank in the same cycle. Every other outcome of an op with a grant returns
+  the grant. ``ALLOC`` only occurs with a grant.
+* ``RETRY`` leaves the entry retried with its op code, so a retried
+  ``MOVE_READ`` is dispatched again as a ``MOVE_READ``. ``RETRY_WBB`` only
+  occurs for ``MOVE_WRITE``, and such an entry becomes dispatchable again
+  while ``m_wbb_free`` of its bank is high (section 5.1).
+* ``WAIT_MSHR`` and ``WAIT_WBB`` leave the entry waiting until the release
+  of that MSHR or WBB entry in that bank (section 5.3). It is then
+  dispatched as ``MOVE_READ`` or ``MOVE_WRITE``.
+
+The outcome bus is listed below.
+
+.. list-table:: Outcome (bank b to admission)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_out_valid[b]``
+     - 1
+     - outcome of the op of entry ``m_out_entry``
+   * - ``m_out_entry``
+     - ``ENTRY_W`` each
+     - request table entry
+   * - ``m_out_code``
+     - 3 each
+     - outcome code
+   * - ``m_out_index``
+     - 4 each
+     - MSHR or WBB entry, as listed for the code
+
+4.5 Same-Set Window Export
+--------------------------
+
+Each bank exports the sets of the ops in its window, so that admission's
+pick stages can leave them out. An op's window ends with the last of its
+writes to the tag, replacement or data arrays, its WBB push (section 6.7)
+and its fill completion (section 6.6). In cycle t the export holds the set
+of every op taken before cycle t whose window ends in cycle t + 1 or later.
+An op picked in cycle t against this export is presented in cycle t + 1 and
+finds its set free of older ops, except for a fill or walker op taken in
+cycle t. That case is caught by the set check of ``m_op_ready`` (section
+4.2), and the op waits at the input without having read any state. The bank
+input is therefore the point where the window rule is enforced, and the
+export keeps such waits rare.
+
+.. list-table:: Window export (bank b to admission)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_window_valid``
+     - ``WIN_SLOTS`` each
+     - slot holds an op in the window
+   * - ``m_window_set``
+     - ``WIN_SLOTS`` x ``SET_W`` each
+     - set of that op
+
+Data-array writes are part of the window because a write hit on a dirty
+line, and a released write into a victim's data slot, change data without a
+tag or replacement write. A same-set op taken one cycle later would read
+the data RAM before the merge is written. WBB pushes and fill completions
+are part of it because a write-around or a fill without a way changes what
+a later op of the set must find in the CAM, and the CAM shows a change from
+the cycle after it is sent.
+
+5 Miss Units and Admission
+==========================
+
+5.1 Slot Accounting
+-------------------
+
+Admission counts the held MSHRs of each partition in each bank. A slot
+becomes held on an ``ALLOC`` outcome (section 4.4), so the grant is turned
+into a held slot in one step, and it is released by a free event from the
+miss unit. The miss unit frees at most one MSHR per cycle and reports it in
+the cycle the MSHR becomes allocatable again. Admission's count of free
+MSHRs therefore never exceeds the number physically free.
+
+The miss unit also reports, per partition, whether two or more of its MSHRs
+in the bank wait for the memory port. An MSHR waits from its allocation
+until its AR is issued, or until it has taken its line from a copy or from
+the write data instead (the miss unit may only learn its source after a
+non-installing MSHR of the line has ended). ``m_wbb_free`` tells admission
+when a write-around can find a WBB entry.
+
+.. list-table:: Slot state (miss unit of bank b to admission)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_free_valid[b]``
+     - 1
+     - an MSHR of bank b was freed
+   * - ``m_free_partition``
+     - ``PART_W`` each
+     - partition that held it (the requester of its allocation)
+   * - ``m_free_mshr``
+     - ``MSHR_W`` each
+     - MSHR, for checkers
+   * - ``m_port_waiting``
+     - ``NUM_PARTITIONS`` each
+     - bit p: two or more of p's MSHRs in the bank wait for the memory port
+   * - ``m_wbb_free[b]``
+     - 1
+     - at least one WBB entry is free and not reserved
+
+``m_port_waiting`` and ``m_wbb_free`` are registered levels. They describe
+the state of the previous cycle, and admission checks them every cycle
+together with the other grant conditions of the specification (section
+7.2).
+
+5.2 Early Wake
+--------------
+
+When the line buffer of an MSHR becomes complete (its last R beat, or the
+end of a copy), the miss unit reports the MSHR's partition. Admission then
+pre-selects the oldest retried request of that partition in the bank, so
+that the request stands at the last pick stage when the MSHR frees. The
+grant is still checked against the live counts, which include the free
+event, so no grant is ever made for an MSHR that is not yet free. From a
+free event in cycle F the woken request can be taken at the bank in cycle F
++ 1 and allocate in cycle F + 5, inside the six cycles of the miss
+turnaround budget (specification section 13.3).
+
+.. list-table:: Early wake (miss unit of bank b to admission)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_wake_valid[b]``
+     - 1
+     - the line of an MSHR of partition ``m_wake_partition`` is complete
+   * - ``m_wake_partition``
+     - ``PART_W`` each
+     - requester of that MSHR
+
+5.3 Releases
+------------
+
+A request that waits is released by the miss unit of its bank. The release
+of an MSHR is sent in the cycle after the miss unit receives the MSHR's
+fill completion (section 6.6). A WBB entry leaves the CAM in the cycle
+after its B is taken, its release is sent three cycles after the B, and the
+entry is not allocated again before the cycle after its release. A request
+that matched the entry in the CAM before the B has then had its outcome
+reported, and a forwarding read that it made has been answered from intact
+data.
+
+Every ``WAIT_MSHR`` or ``WAIT_WBB`` outcome reaches admission no later than
+the release it waits for. When an outcome and the matching release arrive
+in the same cycle, admission applies the outcome first, so the entry is
+released at once. For an MSHR the order follows from the same-set window,
+because the line of the MSHR is in the set of every request that can wait
+on it, and every fill passes the bank input under the window check.
+
+.. list-table:: Releases (miss unit of bank b to admission)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_release_mshr_valid[b]``
+     - 1
+     - requests waiting on MSHR ``m_release_mshr`` are released
+   * - ``m_release_mshr``
+     - ``MSHR_W`` each
+     - MSHR
+   * - ``m_release_wbb_valid[b]``
+     - 1
+     - requests waiting on WBB entry ``m_release_wbb`` are released
+   * - ``m_release_wbb``
+     - ``WBB_W`` each
+     - WBB entry
+
+6 Bank and Miss Unit
+====================
+
+6.1 CAM Lookup and WBB Reservation
+----------------------------------
+
+Every lookup, data movement and walker op compares its line against the
+MSHRs, the victim records and the WBB of its bank. The bank sends the line
+in cycle 4 from its pipeline register, the miss unit compares it in that
+cycle and returns registered results in cycle 5. Fills make no CAM request.
+
+The miss unit matches only MSHRs whose fill has not ended. Because every
+change to the MSHRs and victim records of a set is made by an op of that
+set, and the window keeps such ops apart, a result stays true for the rest
+of the op's pass. The only exception is a WBB entry freed by its B, which
+is covered by the release rule of section 5.3.
+
+The request also reserves a WBB entry where the op may need one. A
+``MOVE_WRITE`` reserves one for a possible write-around and a cleaning
+walker op reserves one for a possible dirty line. A reservation is all or
+nothing. Every granted reservation ends in exactly one push or one cancel
+(section 6.7). A walker op marks every MSHR that holds a way of its set,
+with the victim record it holds (specification section 10.2).
+
+.. list-table:: CAM request (bank to miss unit, cycle 4)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_cam_valid``
+     - 1
+     - compare the line ``m_cam_set``, ``m_cam_tag``
+   * - ``m_cam_set``, ``m_cam_tag``
+     - ``SET_W``, ``TAG_W``
+     - line
+   * - ``m_cam_wbb_need``
+     - 1
+     - reserve one WBB entry
+   * - ``m_cam_mark``
+     - 1
+     - walker op: mark the MSHRs holding a way of this set and their victim
+       records
+   * - ``m_cam_mark_clean``
+     - 1
+     - the walker op cleans (clean, or clean and invalidate)
+
+The results below describe the line as the miss unit held it in cycle 4.
+
+.. list-table:: CAM results (miss unit to bank, cycle 5)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_cam_live_valid``
+     - 1
+     - a live MSHR holds the line (its way is pending)
+   * - ``m_cam_live_mshr``
+     - ``MSHR_W``
+     - that MSHR
+   * - ``m_cam_live_target_free``
+     - 1
+     - that MSHR has a free read target and accepts merges
+   * - ``m_cam_noinstall_valid``
+     - 1
+     - a non-installing MSHR whose fill has not ended holds the line
+   * - ``m_cam_noinstall_mshr``
+     - ``MSHR_W``
+     - that MSHR
+   * - ``m_cam_victim_valid``
+     - 1
+     - the line is the victim record of a pending MSHR
+   * - ``m_cam_victim_mshr``
+     - ``MSHR_W``
+     - that MSHR
+   * - ``m_cam_victim_way``
+     - ``WAY_W``
+     - the pending way whose data slot holds the victim
+   * - ``m_cam_wbb_valid``
+     - 1
+     - a WBB entry holds the line
+   * - ``m_cam_wbb_entry``
+     - ``WBB_W``
+     - the newest such entry
+   * - ``m_cam_wbb_full``
+     - 1
+     - that entry has every strobe set
+   * - ``m_cam_wbb_granted``
+     - 1
+     - the requested WBB entry is reserved
+
+The bank combines the results with its tag compare as in the specification
+(sections 5.4 and 5.9). A lookup that misses never needs the WBB and
+non-installing results, because the miss unit resolves the line source of
+the MSHR it allocates (section 6.2).
+
+6.2 Allocation, Merge and Victim Updates
+----------------------------------------
+
+The miss unit presents one MSHR that the bank may allocate. After an
+allocation it presents a different one from the next cycle, so the bank can
+allocate in every cycle. The bank sends an allocation, a merge or a victim
+update in cycle 7, together with the op's outcome. At most one of the three
+is sent per cycle.
+
+.. list-table:: Next MSHR (miss unit to bank)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_next_mshr_valid``
+     - 1
+     - an MSHR is free
+   * - ``m_next_mshr``
+     - ``MSHR_W``
+     - the MSHR the next allocation takes
+
+An allocation names the line source from the bank's point of view. The miss
+unit chooses among the sources it holds itself (memory, WBB copy, memory
+after write-back, or waiting for a non-installing MSHR of the line and
+matching again) from its own state in the cycle the allocation arrives. The
+codes are those of ``HW_L2_SRC_*``.
+
+.. list-table:: Source codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Line arrives
+   * - 0
+     - ``RESOLVE``
+     - chosen by the miss unit, as above
+   * - 1
+     - ``VICTIM_COPY``
+     - from the data slot of ``m_alloc_copy_mshr``'s victim, on the copy
+       bus in cycle 8 (section 6.3)
+   * - 2
+     - ``WRITE_DATA``
+     - from ``m_alloc_wdata`` (a write with every strobe set)
+
+The miss unit applies an allocation in this order: the victim record named
+by ``m_alloc_copy_mshr`` is cancelled and its dirty state, poison and mark
+move to the new MSHR, then a superseded MSHR hands its remaining victim
+record and mark to the new MSHR, then the victim given by the bank (if any)
+becomes the new MSHR's record. A superseded MSHR is found by its set and
+way, since a pending way belongs to exactly one live MSHR.
+
+.. list-table:: Allocation (bank to miss unit, cycle 7)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_alloc_valid``
+     - 1
+     - allocate MSHR ``m_alloc_mshr``
+   * - ``m_alloc_mshr``
+     - ``MSHR_W``
+     - the MSHR presented on ``m_next_mshr``
+   * - ``m_alloc_entry``
+     - ``ENTRY_W``
+     - request that allocates it (first read target, or the write)
+   * - ``m_alloc_write``
+     - 1
+     - the request is a write
+   * - ``m_alloc_latency``
+     - 1
+     - latency class of the requester
+   * - ``m_alloc_partition``
+     - ``PART_W``
+     - requester, which holds the slot and is charged for the read
+   * - ``m_alloc_set``, ``m_alloc_tag``
+     - ``SET_W``, ``TAG_W``
+     - line
+   * - ``m_alloc_bypass``
+     - 1
+     - no way reserved (empty mask, or the bypass fetch of a released read)
+   * - ``m_alloc_way``
+     - ``WAY_W``
+     - reserved way, written pending in this cycle
+   * - ``m_alloc_supersede``
+     - 1
+     - the reserved way was pending, and its MSHR is superseded
+   * - ``m_alloc_victim_valid``
+     - 1
+     - the reserved way held a valid line, which becomes the victim record
+   * - ``m_alloc_victim_tag``
+     - ``TAG_W``
+     - tag of the victim (its set is ``m_alloc_set``)
+   * - ``m_alloc_victim_dirty``
+     - 1
+     - the victim is dirty
+   * - ``m_alloc_source``
+     - 2
+     - source code
+   * - ``m_alloc_copy_mshr``
+     - ``MSHR_W``
+     - MSHR whose victim is copied, for ``VICTIM_COPY``
+   * - ``m_alloc_wdata``, ``m_alloc_wstrb``
+     - 512, 64
+     - write data and strobes, merged over the line when it arrives
+
+The poison bits of a victim are not in the record. They are found when its
+data slot is read, by a copy or when the fill moves the victim out.
+
+A read that merges, and a released write that changes a victim's data slot,
+are sent on the signals below.
+
+.. list-table:: Merge and victim update (bank to miss unit, cycle 7)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_merge_valid``
+     - 1
+     - add entry ``m_merge_entry`` as a read target of ``m_merge_mshr``
+   * - ``m_merge_mshr``
+     - ``MSHR_W``
+     - MSHR (a result of ``m_cam_live_mshr`` with a free target)
+   * - ``m_merge_entry``
+     - ``ENTRY_W``
+     - request table entry
+   * - ``m_merge_latency``
+     - 1
+     - latency class of the requester
+   * - ``m_victim_dirty_valid``
+     - 1
+     - a released write was merged into the victim data slot of
+       ``m_victim_dirty_mshr``, whose victim record becomes dirty
+   * - ``m_victim_dirty_mshr``
+     - ``MSHR_W``
+     - MSHR holding that victim record
+
+6.3 Victim Copy Data
+--------------------
+
+A lookup that allocates with ``VICTIM_COPY`` reads the data slot of the
+pending way in cycle 6 and sends the corrected line in cycle 8. A word that
+was uncorrectable is sent as read with its poison bit set.
+
+.. list-table:: Copy data (bank to miss unit, cycle 8)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_copy_valid``
+     - 1
+     - line for MSHR ``m_copy_mshr``
+   * - ``m_copy_mshr``
+     - ``MSHR_W``
+     - MSHR allocated in the previous cycle
+   * - ``m_copy_data``
+     - 512
+     - line
+   * - ``m_copy_poison``
+     - ``POISON_W``
+     - poison bit of each word
+
+6.4 Forwarding Reads
+--------------------
+
+A released read whose line is found only in a WBB entry with full data is
+answered from that entry. The bank asks for the entry in cycle 6 and the
+miss unit returns it in cycle 7, with priority over every other read of the
+WBB data array. The bank then sends the response from its own response
+queue, where the op already holds a slot.
+
+.. list-table:: Forwarding read (bank to miss unit)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_forward_valid``
+     - 1
+     - read WBB entry ``m_forward_entry``
+   * - ``m_forward_entry``
+     - ``WBB_W``
+     - entry (``m_cam_wbb_entry`` of the op)
+   * - ``m_forward_data``
+     - 512
+     - entry data, in the cycle after ``m_forward_valid``
+   * - ``m_forward_poison``
+     - ``POISON_W``
+     - poison bits, same cycle
+
+6.5 Fill Ops
+------------
+
+Every MSHR issues exactly one fill op, including a superseded or bypass
+MSHR, which has no way. The miss unit presents the fill op when the line
+buffer is complete (or the memory read has failed) and the WBB entries it
+may need are reserved: one for a dirty victim and one for the line of an
+MSHR that holds dirty data. While the WBB is full and such a fill waits,
+the miss unit asserts ``s_wr_force`` of section 3.2.
+
+The fill op is taken when ``m_fill_op_valid`` and ``m_fill_op_ready`` are
+both high. Until it is taken, the miss unit may change its fields or
+withdraw it, and it does so from the cycle after a victim copy, a victim
+update or a supersede of that MSHR arrives. The bank sends every such
+message no later than the last tag, replacement or data write of the op
+that causes it, so the window keeps the fill out until the fields are
+current. A fill op without a way reads no array but is checked against the
+window of its set like every fill.
+
+At the take the bank reads the requester's live mask. The line is installed
+when the MSHR has a way, no memory error was reported, and the way is in
+the mask. The bank then moves a valid victim out, writes the tag and sends
+the fill completion.
+
+.. list-table:: Fill op (miss unit to bank)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_fill_op_valid``
+     - 1
+     - a fill op of MSHR ``m_fill_op_mshr``
+   * - ``m_fill_op_ready``
+     - 1
+     - taken in this cycle (driven by the bank)
+   * - ``m_fill_op_mshr``
+     - ``MSHR_W``
+     - MSHR
+   * - ``m_fill_op_set``, ``m_fill_op_tag``
+     - ``SET_W``, ``TAG_W``
+     - line
+   * - ``m_fill_op_partition``
+     - ``PART_W``
+     - requester: owner of an installed line, mask checked, partition
+       charged for the write-backs
+   * - ``m_fill_op_has_way``
+     - 1
+     - the MSHR holds a pending way (not superseded, not bypass)
+   * - ``m_fill_op_way``
+     - ``WAY_W``
+     - that way
+   * - ``m_fill_op_error``
+     - 1
+     - the memory read failed, nothing is installed
+   * - ``m_fill_op_dirty``
+     - 1
+     - the MSHR holds dirty data
+   * - ``m_fill_op_clean``
+     - 1
+     - marked by a cleaning operation: an installed dirty line is also
+       pushed to the WBB and installed clean
+   * - ``m_fill_op_victim_valid``
+     - 1
+     - the MSHR holds a victim record
+   * - ``m_fill_op_victim_tag``
+     - ``TAG_W``
+     - victim tag (same set)
+   * - ``m_fill_op_victim_dirty``
+     - 1
+     - the victim is dirty and is pushed to the WBB
+   * - ``m_fill_op_data``
+     - 512
+     - line buffer, in the cycle after the take
+   * - ``m_fill_op_poison``
+     - ``POISON_W``
+     - poison bits of the line buffer, same cycle
+
+A line that is not installed and holds dirty data, and an installed line
+with ``m_fill_op_clean``, is pushed with the ``LINE`` kind of section 6.7,
+whose data the miss unit takes from its own line buffer.
+
+6.6 Fill Completion
+-------------------
+
+The bank reports the end of every fill op: with its tag write for an MSHR
+with a way, and with its line push (or in its last stage, if there is none)
+for an MSHR without a way. The miss unit stops matching the MSHR in the CAM
+from the next cycle, sends the release of section 5.3, answers the B of an
+allocating write, and frees the MSHR when every read target has been
+answered.
+
+.. list-table:: Fill completion (bank to miss unit)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_fill_done_valid``
+     - 1
+     - the fill of ``m_fill_done_mshr`` has ended
+   * - ``m_fill_done_mshr``
+     - ``MSHR_W``
+     - MSHR
+   * - ``m_fill_done_installed``
+     - 1
+     - the line was installed
+
+6.7 WBB Pushes
+--------------
+
+The bank is the only unit that writes new WBB entries. It pushes at most
+one line per cycle, each into an entry reserved for it, either by the CAM
+request of its op or by the miss unit for a fill op. Unused reservations
+are returned on ``m_wbb_cancel``. A pushed entry is visible in the CAM from
+the next cycle. A victim record leaves the CAM in the same cycle as its
+push becomes visible, and an MSHR without a way ends in that cycle too, so
+a line is never absent from every structure between the two. A push ends
+its op's window no earlier than the push itself (section 4.5), so every op
+that enters the window later sees it.
+
+.. list-table:: Push kinds
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Data from
+     - Charge class
+   * - 0
+     - ``VICTIM``
+     - bank, data slot of the victim of ``m_wbb_push_mshr``'s fill
+     - ``HW_L2_CHARGE_FILL_WB``
+   * - 1
+     - ``LINE``
+     - miss unit, line buffer and strobes of ``m_wbb_push_mshr``
+     - ``HW_L2_CHARGE_WRITE``
+   * - 2
+     - ``WALK``
+     - bank, data slot of a dirty line selected by a walker op
+     - ``HW_L2_CHARGE_WALK_WB``
+   * - 3
+     - ``AROUND``
+     - bank, write data and strobes of a released write
+     - ``HW_L2_CHARGE_WRITE``
+
+The miss unit marks an entry pushed from marked data (the victim record or
+the line of a marked MSHR) for the completion rule of section 8.4.
+
+.. list-table:: WBB push (bank to miss unit)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_wbb_push_valid``
+     - 1
+     - write one WBB entry
+   * - ``m_wbb_push_kind``
+     - 2
+     - push kind
+   * - ``m_wbb_push_mshr``
+     - ``MSHR_W``
+     - MSHR of the fill, for ``VICTIM`` and ``LINE``
+   * - ``m_wbb_push_set``, ``m_wbb_push_tag``
+     - ``SET_W``, ``TAG_W``
+     - line written back
+   * - ``m_wbb_push_partition``
+     - ``PART_W``
+     - partition charged (requester of the fill, owner of a walked line,
+       writer of a write-around)
+   * - ``m_wbb_push_data``
+     - 512
+     - line, for ``VICTIM``, ``WALK`` and ``AROUND``
+   * - ``m_wbb_push_strb``
+     - 64
+     - strobes, all set except for ``AROUND``
+   * - ``m_wbb_push_poison``
+     - ``POISON_W``
+     - poison bits, for ``VICTIM`` and ``WALK``
+   * - ``m_wbb_cancel``
+     - 2
+     - reservations returned in this cycle (0 to 2)
+
+6.8 Answers and the Response Port
+---------------------------------
+
+The miss unit sends the responses it owns to its bank: read targets from
+the line buffer (with SLVERR for a poisoned word, or the memory's code
+after a failed read), and the B of a write that allocated an MSHR, once the
+fill has ended. The bank drives the response port of section 2.3 from one
+register, loaded each cycle from its own response queue or from the answer
+bus. Latency-class responses go first, and within a class the bank
+alternates between the two sources, so neither can starve the other. A
+response of the bank's own pipeline with nothing ahead of it goes straight
+into the register in cycle 8, which keeps the hit budget.
+
+.. list-table:: Answers (miss unit to bank)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_answer_valid``
+     - 1
+     - a response for entry ``m_answer_entry``
+   * - ``m_answer_ready``
+     - 1
+     - taken in this cycle (driven by the bank)
+   * - ``m_answer_entry``
+     - ``ENTRY_W``
+     - request table entry
+   * - ``m_answer_resp``
+     - 2
+     - OKAY, SLVERR or the memory's code
+   * - ``m_answer_data``
+     - 512
+     - read data, ignored for a write
+   * - ``m_answer_latency``
+     - 1
+     - latency class of the requester
+
+At the bank the response port of section 2.3 is ``m_rsp_valid``,
+``m_rsp_ready``, ``m_rsp_entry``, ``m_rsp_resp`` and ``m_rsp_data``.
+
+7 Monitors and Allocation
+=========================
+
+7.1 Occupancy Events
+--------------------
+
+Every tag write of a bank changes at most one way's state or owner, and the
+bank reports it in the cycle of the write, from the registers that drive
+the tag RAM's write port. Umon updates ``CNT_OCCUPANCY`` in the same cycle,
+so the counters are one cycle behind the tag arrays. A valid way is one in
+the clean or dirty state, so a pending way counts for no partition. The
+initialization walk after reset sends no events.
+
+.. list-table:: Occupancy event (bank b to umon)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_occ_valid[b]``
+     - 1
+     - a tag write in this cycle
+   * - ``m_occ_old_valid``, ``m_occ_old_owner``
+     - 1, ``PART_W`` each
+     - the way was valid, and its owner
+   * - ``m_occ_new_valid``, ``m_occ_new_owner``
+     - 1, ``PART_W`` each
+     - the way is written valid, and its owner
+
+Umon subtracts one from the old owner and adds one to the new owner when
+the respective valid bit is set. Up to ``NUM_BANKS`` events arrive in one
+cycle.
+
+7.2 Lookup Counts
+-----------------
+
+Each lookup that takes effect is counted once, with the outcome's counted
+result of the specification (section 5.4). The bank reports it with the
+outcome in cycle 7. ``HIT``, ``MERGE`` and ``WAIT_MSHR`` of a lookup count
+as hits and ``ALLOC`` as a miss. Data movements and retries are not
+counted. The memory byte counters are fed by the charge events of section
+3.5.
+
+.. list-table:: Lookup count (bank b to umon)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_count_valid[b]``
+     - 1
+     - a lookup of ``m_count_partition`` took effect
+   * - ``m_count_partition``
+     - ``PART_W`` each
+     - requester
+   * - ``m_count_miss``
+     - 1 each
+     - counted as a miss
+
+7.3 Epochs and Snapshots
+------------------------
+
+The allocator holds the epoch timer. It pulses ``m_epoch_valid`` in the
+last cycle of each epoch. A request reported on ``m_mon_valid`` or
+``m_act_valid`` (section 2.5) in that cycle or earlier belongs to the
+ending epoch. Umon finishes the accesses of the ending epoch still in its
+pipeline, copies every group's live counters to the snapshot registers,
+clears the live counters, and pulses ``m_snap_valid`` within 8 cycles of
+the epoch pulse. With the counters it copies the binding they were counted
+under, so a rebinding in the epoch's last cycle cannot pair old counts with
+a new partition. The activity record for the allocator is kept in the
+allocator itself from ``m_act_valid`` of ingress.
+
+.. list-table:: Epoch and snapshot
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_epoch_valid``
+     - 1
+     - allocator to umon and the control unit: last cycle of an epoch
+   * - ``m_snap_valid``
+     - 1
+     - umon to allocator: the snapshot registers hold the ended epoch
+   * - ``m_snap_hits``
+     - 4 x ``NUM_WAYS`` x 32
+     - ``MON_HITS_SNAP(g,k)`` at index g x ``NUM_WAYS`` + k
+   * - ``m_snap_enable``
+     - 4
+     - each group was enabled while it counted
+   * - ``m_snap_partition``
+     - 4 x ``PART_W``
+     - partition each group was bound to while it counted
+
+The snapshot outputs are the snapshot registers themselves and hold their
+value until the next ``m_snap_valid``.
+
+7.4 Counter Read Port
+---------------------
+
+The control unit reads the counters held in umon for the APB through one
+read port. The address is the word offset from 0x2000, which covers the
+partition counter table and the monitor group rows (APB address bits 12:2
+of 0x2000 to 0x3FFF), and the value returns in the next cycle.
+
+.. list-table:: Counter read (control unit to umon)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_counter_rd_valid``
+     - 1
+     - read one counter
+   * - ``m_counter_rd_addr``
+     - 11
+     - word offset, ``PADDR[12:2]``
+   * - ``m_counter_rd_data``
+     - 32
+     - counter value, in the next cycle
+
+7.5 Allocator Results
+---------------------
+
+A run starts after ``m_snap_valid`` when ``cfg_alloc_enable`` was set at
+the epoch end, and ends within 256 cycles of the epoch pulse. The allocator
+keeps the masks of the last feasible run in registers, which the control
+unit reads for ``ALLOC_RESULT`` and copies for ``ALLOC_APPLY``. In
+automatic mode a feasible run also requests an apply. The control unit
+takes the request in a cycle when no commit is pending, writes every
+``PART_SHADOW`` row from ``m_result_mask`` and starts the commit in that
+cycle.
+
+.. list-table:: Allocator to control unit
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_run_start``
+     - 1
+     - a run starts (clears ``RESULT_READY`` and ``INFEASIBLE``)
+   * - ``m_run_done``
+     - 1
+     - the run has ended
+   * - ``m_run_infeasible``
+     - 1
+     - with ``m_run_done``: infeasible, no result
+   * - ``m_running``
+     - 1
+     - ``ALLOC_STATUS.RUNNING``
+   * - ``m_result_mask``
+     - ``NUM_PARTITIONS`` x ``NUM_WAYS``
+     - masks of the last feasible run, partition p at index p
+   * - ``m_apply_valid``
+     - 1
+     - automatic mode: apply ``m_result_mask``, held until taken
+   * - ``m_apply_ready``
+     - 1
+     - the apply is taken (driven by the control unit)
+
+8 Control
+=========
+
+8.1 Configuration
+-----------------
+
+The control unit drives every setting from its registers. A receiver
+samples it every cycle, and a change applies from the cycle after the
+register write, except the masks, which change only by a commit (section
+8.2). Ingress takes the signals of section 2.6. The others are listed below
+with their receivers.
+
+.. list-table:: Configuration outputs
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Receivers
+     - Meaning
+   * - ``cfg_latency_class``
+     - ``NUM_PARTITIONS``
+     - ingress, admission
+     - ``PART_CTRL.LATENCY``
+   * - ``cfg_weight``
+     - 4 x ``NUM_PARTITIONS``
+     - admission
+     - ``PART_CTRL.WEIGHT``
+   * - ``cfg_mshr_min``, ``cfg_mshr_max``
+     - ``COUNT_W`` x ``NUM_PARTITIONS`` each
+     - admission
+     - ``PART_MSHR.MIN`` and ``MAX``
+   * - ``cfg_part_mask``
+     - ``NUM_WAYS`` x ``NUM_PARTITIONS``
+     - banks, allocator
+     - live masks ``PART_MASK``
+   * - ``cfg_strict``
+     - ``NUM_PARTITIONS``
+     - banks
+     - ``PART_CTRL.STRICT``, for the sweep rule
+   * - ``cfg_bw_min``, ``cfg_bw_max``
+     - 9 x ``NUM_PARTITIONS`` each
+     - memory port
+     - ``PART_BW.MIN`` and ``MAX``
+   * - ``cfg_burst``
+     - 8
+     - memory port
+     - ``REG_BURST``
+   * - ``cfg_group_partition``, ``cfg_group_enable``
+     - ``PART_W`` x 4, 4
+     - ingress, umon
+     - ``MON_CTRL``
+   * - ``cfg_floor``, ``cfg_ceiling``
+     - ``COUNT_W`` x ``NUM_PARTITIONS`` each
+     - allocator
+     - ``PART_ALLOC.FLOOR`` and ``CEILING``
+   * - ``cfg_alloc_enable``, ``cfg_alloc_mode``
+     - 1, 1
+     - allocator
+     - ``ALLOC_CTRL``, sampled at the epoch end
+   * - ``cfg_epoch_length``
+     - 32
+     - allocator
+     - ``EPOCH_LENGTH``
+   * - ``cfg_init_done``
+     - 1
+     - admission, umon
+     - ``STATUS.INIT_DONE``
+
+Two pulses go with the settings. ``m_epoch_restart`` is asserted to the
+allocator in the first cycle of a new ``EPOCH_LENGTH`` value, and the
+current epoch then ends that many cycles later. ``m_group_clear[g]`` is
+asserted to umon in the first cycle of a ``MON_CTRL(g)`` value that changes
+the enable or the binding. Umon clears the live counters of group g and
+counts no access of group g reported on ``m_mon_valid`` in that cycle or
+the next, which were accepted under the old setting. When the clear
+coincides with an epoch end, the snapshot takes the counters before the
+clear.
+
+8.2 Mask Commit
+---------------
+
+A commit uses a hold and drain handshake with every bank. The control unit
+raises ``m_commit_hold`` to all banks, and each bank stops taking ops from
+every source (admission, fill, walker). A bank raises ``m_commit_drained``
+when it sees the hold and every op it took earlier has made its last tag
+write. In the cycle after all banks show drained, ``cfg_part_mask`` carries
+the new masks and the hold is low, both switched by the same clock edge.
+Every op taken afterwards reads the new masks, so each victim choice and
+each fill is checked against the mask it writes under.
+
+.. list-table:: Commit (control unit to bank b)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_commit_hold``
+     - 1
+     - to every bank: take no op at the bank input
+   * - ``m_commit_drained``
+     - ``NUM_BANKS``
+     - driven by the bank: the hold is seen and no op taken before it has a
+       tag write to come
+
+``MASK_COMMIT.PENDING`` is set from the commit request to the cycle after
+the switch. Ops presented during the hold wait, and none is lost or
+reordered.
+
+8.3 Walker Set Ops
+------------------
+
+The walker sends one set op per bank at a time and sends the next op of a
+bank after the previous one is done. A set op selects ways by the rule and
+operands below and handles at most one selected way that changes state or
+must be written back, the lowest first. Its done report says whether
+selected ways remain, and the walker then sends the same set again. A
+cleaning op that was refused its WBB reservation also reports remaining
+ways. A set with no selected way takes one op. One way per op keeps each
+tag write to a single way (section 7.1) and each op to one WBB entry, and a
+full walk stays within the time the memory port needs for the write-backs
+anyway.
+
+The operands are common to all banks and stay constant from the first op of
+an operation or sweep to its last done report. The rule code extends the
+scope codes of ``MAINT_CTRL`` with the sweep rule, whose code is
+``HW_L2_SCOPE_SWEEP``.
+
+.. list-table:: Walker rules
+   :header-rows: 1
+
+   * - Code
+     - Rule
+     - A valid way is selected when
+   * - 0
+     - set and way
+     - it is way ``m_walk_way`` (the set is that of the op)
+   * - 1
+     - range
+     - its rebuilt line address lies between ``m_walk_base`` and
+       ``m_walk_limit``, both included
+   * - 2
+     - partition
+     - its owner is ``m_walk_partition``
+   * - 3
+     - sweep
+     - its owner has ``cfg_strict`` set and the way is outside the owner's
+       ``cfg_part_mask``
+
+The walker bus is listed below.
+
+.. list-table:: Walker (control unit to bank b)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_walk_valid[b]``
+     - 1
+     - a set op for bank b
+   * - ``m_walk_ready[b]``
+     - 1
+     - taken in this cycle (driven by the bank)
+   * - ``m_walk_set``
+     - ``SET_W`` each
+     - set
+   * - ``m_walk_op``
+     - ``HW_L2_MAINT_OP_W`` each
+     - ``HW_L2_MAINT_CLEAN``, ``HW_L2_MAINT_INVAL`` or
+       ``HW_L2_MAINT_CLEAN_INV``
+   * - ``m_walk_rule``
+     - 2 each
+     - rule code
+   * - ``m_walk_way``
+     - ``WAY_W``
+     - operand of rule 0
+   * - ``m_walk_base``, ``m_walk_limit``
+     - ``LINE_W`` each
+     - operands of rule 1
+   * - ``m_walk_partition``
+     - ``PART_W``
+     - operand of rule 2
+   * - ``m_walk_done_valid[b]``
+     - 1
+     - driven by the bank: the op has made its last tag write
+   * - ``m_walk_done_again``
+     - 1 each
+     - selected ways remain, send the set again
+
+A dirty line moved by a walker op is pushed with the ``WALK`` kind of
+section 6.7, charged to its owner, and the way is then written clean or
+invalid. Pending ways are never selected, but a walker op marks their MSHRs
+through its CAM request (section 6.1). The miss unit asserts ``s_wr_force``
+of section 3.2 after refusing a walker op's reservation while its WBB is
+full, until a later walker op of the bank gets its reservation or the walk
+ends.
+
+8.4 Completion Marks
+--------------------
+
+The completion rule of the specification (section 10.3) is kept by the miss
+units. When a walk has finished (every bank has reported done without
+``again`` for its last set), the control unit pulses ``m_mark_valid`` to
+all miss units. Each then marks every outstanding victim record, every MSHR
+holding dirty data and every valid WBB entry, and ``m_mark_clean`` tells
+whether marked MSHRs holding dirty data must push their line at install.
+Marks move with a record on a supersede or a victim copy, and WBB entries
+pushed from marked data are marked (section 6.7).
+
+A miss unit holds ``m_mark_busy`` high while any marked victim record has
+not left its way, any marked MSHR holding dirty data has not finished its
+fill, or any marked WBB entry has not received its B. The operation
+completes when every bank's ``m_mark_busy`` is low, sampled from the second
+cycle after ``m_mark_valid``.
+
+.. list-table:: Completion marks
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_mark_valid``
+     - 1
+     - control unit to every miss unit: the walk has ended, mark now
+   * - ``m_mark_clean``
+     - 1
+     - the operation cleans (clean, clean and invalidate, or a sweep)
+   * - ``m_mark_busy``
+     - ``NUM_BANKS``
+     - driven by each miss unit: marked items remain
+
+9 Errors and Initialization
+===========================
+
+9.1 Error Reports
+-----------------
+
+Each bank reports every data-array line read that found an uncorrectable
+word, and every one that corrected a word and found none uncorrectable, in
+the cycle after the SECDED stage. A bank reads at most one line per cycle.
+The control unit logs the lowest-numbered reporting bank and adds the
+number of reports to the counts (Highworth-L2 Interface, section 9.6). The
+memory write error of section 3.5 goes to the control unit as well.
+
+.. list-table:: Data error report (bank b to control unit)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_ecc_valid[b]``
+     - 1
+     - a line read found an uncorrectable word
+   * - ``m_ecc_line``
+     - ``LINE_W`` each
+     - line address of the data read (the request, the victim or the walked
+       line)
+   * - ``m_ecc_set``, ``m_ecc_way``
+     - ``SET_W``, ``WAY_W`` each
+     - location of the data slot
+   * - ``m_ecc_corr_valid[b]``
+     - 1
+     - a line read corrected at least one word and found none
+       uncorrectable
+
+9.2 Initialization
+------------------
+
+After reset each bank clears its tag and replacement arrays and umon clears
+its shadow tags. Each raises its init-done signal when its walk has
+finished and keeps it high until the next reset. The control unit sets
+``STATUS.INIT_DONE`` when all are high and drives ``cfg_init_done``.
+Admission dispatches nothing, and umon counts no request, before
+``cfg_init_done`` is high. The bank inputs are not ready during the
+initialization walk, and the walker starts a pending operation when
+``STATUS.INIT_DONE`` is set.
+
+.. list-table:: Initialization done
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_bank_init_done``
+     - ``NUM_BANKS``
+     - driven by each bank: tag and replacement arrays cleared
+   * - ``m_umon_init_done``
+     - 1
+     - driven by umon: shadow tags cleared
+
+During reset every valid and ready signal of sections 4 to 9 is low, every
+level signal is at its idle value (no window slot, no port waiting, no
+WBB free, not drained, not busy, not done), and the allocator's result
+masks are zero.
