@@ -109,7 +109,8 @@ def read_table():
     if not os.path.exists(TABLE):
         return []
     with open(TABLE) as handle:
-        rows = [row for row in csv.DictReader(handle, delimiter="\t") if not row["id"].startswith("#")]
+        lines = [line for line in handle if not line.startswith("#")]
+        rows = list(csv.DictReader(lines, delimiter="\t"))
     return rows
 
 
