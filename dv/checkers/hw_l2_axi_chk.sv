@@ -69,6 +69,13 @@ module hw_l2_axi_chk #(
   end
   wire in_reset_settled = started && !rst_n && (int'(reset_cycles) >= RESET_LAG);
 
+  // Handshake rules restart after a reset. The rules are also off in the
+  // cycle after a reset, because a one-cycle pulse released by a nonblocking
+  // write at the same edge is not seen by disable iff.
+  logic rst_n_q;
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+  wire rules_off = !rst_n || !rst_n_q;
+
   wire [DATA_W-1:0] wdata_mask;
   genvar byte_index;
   generate
@@ -91,29 +98,29 @@ module hw_l2_axi_chk #(
   // Valid held until ready
   // ---------------------------------------------------------------------------
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid);
+  assert property (@(posedge clk) disable iff (rules_off) awvalid && !awready |=> awvalid);
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid);
+  assert property (@(posedge clk) disable iff (rules_off) wvalid && !wready |=> wvalid);
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid);
+  assert property (@(posedge clk) disable iff (rules_off) arvalid && !arready |=> arvalid);
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid);
+  assert property (@(posedge clk) disable iff (rules_off) rvalid && !rready |=> rvalid);
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid);
+  assert property (@(posedge clk) disable iff (rules_off) bvalid && !bready |=> bvalid);
 
   // ---------------------------------------------------------------------------
   // Payload stable while stalled
   // ---------------------------------------------------------------------------
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> $stable(aw_payload));
+  assert property (@(posedge clk) disable iff (rules_off) awvalid && !awready |=> $stable(aw_payload));
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> $stable(w_payload));
+  assert property (@(posedge clk) disable iff (rules_off) wvalid && !wready |=> $stable(w_payload));
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> $stable(ar_payload));
+  assert property (@(posedge clk) disable iff (rules_off) arvalid && !arready |=> $stable(ar_payload));
   a_r_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> $stable(r_payload));
+  assert property (@(posedge clk) disable iff (rules_off) rvalid && !rready |=> $stable(r_payload));
   a_b_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> $stable(b_payload));
+  assert property (@(posedge clk) disable iff (rules_off) bvalid && !bready |=> $stable(b_payload));
 
   // ---------------------------------------------------------------------------
   // No valid during reset
@@ -126,23 +133,23 @@ module hw_l2_axi_chk #(
   // Known control and payload
   // ---------------------------------------------------------------------------
   a_known_control :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (rules_off) !$isunknown(
       {awvalid, awready, wvalid, wready, arvalid, arready, rvalid, rready, bvalid, bready}
   ));
   a_known_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> !$isunknown(aw_payload));
+  assert property (@(posedge clk) disable iff (rules_off) awvalid |-> !$isunknown(aw_payload));
   a_known_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> !$isunknown(ar_payload));
+  assert property (@(posedge clk) disable iff (rules_off) arvalid |-> !$isunknown(ar_payload));
   a_known_w :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (rules_off) wvalid |-> !$isunknown(
       {wstrb, wlast}
   ) && !$isunknown(
       wdata & wdata_mask
   ));
   a_known_r :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> !$isunknown(r_payload));
+  assert property (@(posedge clk) disable iff (rules_off) rvalid |-> !$isunknown(r_payload));
   a_known_b :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> !$isunknown(b_payload));
+  assert property (@(posedge clk) disable iff (rules_off) bvalid |-> !$isunknown(b_payload));
 
   // ---------------------------------------------------------------------------
   // Burst bookkeeping
@@ -183,14 +190,14 @@ module hw_l2_axi_chk #(
   end
 
   a_r_orphan :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> !r_orphan);
+  assert property (@(posedge clk) disable iff (rules_off) rvalid |-> !r_orphan);
   a_r_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rules_off)
       rvalid && !r_orphan |-> rlast == r_last_expected);
   a_b_orphan :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> !b_orphan);
+  assert property (@(posedge clk) disable iff (rules_off) bvalid |-> !b_orphan);
   a_b_after_w :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !b_orphan |-> !b_early);
+  assert property (@(posedge clk) disable iff (rules_off) bvalid && !b_orphan |-> !b_early);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -15,6 +15,14 @@ module hw_arb_age_chk #(
     input logic [        N*N-1:0] older
 );
 
+  // Rules restart one cycle after a reset, because disable iff sees a reset
+  // pulse released at the same edge only as its new value
+  logic rst_n_q;
+  logic rules_off;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+  assign rules_off = !rst_n || !rst_n_q;
+
   // Strict total order over the entries
   function automatic bit order_consistent(input logic [N*N-1:0] matrix);
     for (int i = 0; i < N; i++) begin
@@ -56,43 +64,43 @@ module hw_arb_age_chk #(
 
   // Grant shape
   a_grant_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
+  assert property (@(posedge clk) disable iff (rules_off) $onehot0(grant))
   else $error("hw_arb_age: grant %b not one-hot", grant);
 
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0)
+  assert property (@(posedge clk) disable iff (rules_off) (grant & ~request) == '0)
   else $error("hw_arb_age: grant %b without request %b", grant, request);
 
   a_work_conserving :
-  assert property (@(posedge clk) disable iff (!rst_n) (|request) |-> (|grant))
+  assert property (@(posedge clk) disable iff (rules_off) (|request) |-> (|grant))
   else $error("hw_arb_age: request %b left without grant", request);
 
   // Age order
   a_alloc_index_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> (int'(alloc_index) < N))
+  assert property (@(posedge clk) disable iff (rules_off) alloc_valid |-> (int'(alloc_index) < N))
   else $error("hw_arb_age: allocation index %0d out of range", alloc_index);
 
   a_order_consistent :
-  assert property (@(posedge clk) disable iff (!rst_n) order_consistent(older))
+  assert property (@(posedge clk) disable iff (rules_off) order_consistent(older))
   else $error("hw_arb_age: age matrix is not a total order");
 
   a_alloc_youngest :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rules_off)
       alloc_valid |=> older_than_allocated == ~(N'(1) << previous_index))
   else $error("hw_arb_age: allocated entry is not the youngest");
 
   a_grant_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rules_off)
       (|grant) |-> (request & older_than_granted) == '0)
   else $error("hw_arb_age: grant %b passes an older requester", grant);
 
   // Coverage
   c_all_request :
-  cover property (@(posedge clk) disable iff (!rst_n) &request);
+  cover property (@(posedge clk) disable iff (rules_off) &request);
   c_alloc_while_request :
-  cover property (@(posedge clk) disable iff (!rst_n) alloc_valid && request[alloc_index]);
+  cover property (@(posedge clk) disable iff (rules_off) alloc_valid && request[alloc_index]);
   c_alloc_oldest_granted :
-  cover property (@(posedge clk) disable iff (!rst_n) alloc_valid && grant[alloc_index]);
+  cover property (@(posedge clk) disable iff (rules_off) alloc_valid && grant[alloc_index]);
 
 endmodule
 

@@ -17,6 +17,14 @@ module hw_fifo_chk #(
     input logic [COUNT_WIDTH-1:0] count
 );
 
+  // Rules restart one cycle after a reset, because disable iff sees a reset
+  // pulse released at the same edge only as its new value
+  logic rst_n_q;
+  logic rules_off;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+  assign rules_off = !rst_n || !rst_n_q;
+
   logic push;
   logic pop;
 
@@ -46,45 +54,45 @@ module hw_fifo_chk #(
 
   // Occupancy
   a_count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(count) <= DEPTH)
+  assert property (@(posedge clk) disable iff (rules_off) int'(count) <= DEPTH)
   else $error("hw_fifo: count %0d above depth", count);
 
   a_count_update :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> int'(count) == predicted_count)
+  assert property (@(posedge clk) disable iff (rules_off) 1'b1 |=> int'(count) == predicted_count)
   else $error("hw_fifo: count %0d inconsistent with handshakes", count);
 
   a_ready_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) s_ready == (int'(count) != DEPTH))
+  assert property (@(posedge clk) disable iff (rules_off) s_ready == (int'(count) != DEPTH))
   else $error("hw_fifo: s_ready disagrees with count %0d", count);
 
   a_valid_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid == (count != '0))
+  assert property (@(posedge clk) disable iff (rules_off) m_valid == (count != '0))
   else $error("hw_fifo: m_valid disagrees with count %0d", count);
 
   // Overflow and underflow
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> int'(count) < DEPTH)
+  assert property (@(posedge clk) disable iff (rules_off) push |-> int'(count) < DEPTH)
   else $error("hw_fifo: push while full");
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> count != '0)
+  assert property (@(posedge clk) disable iff (rules_off) pop |-> count != '0)
   else $error("hw_fifo: pop while empty");
 
   // Output held under backpressure
   a_m_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rules_off)
       m_valid && !m_ready |=> m_valid && (m_data === previous_data))
   else $error("hw_fifo: m_data changed while stalled");
 
   // Coverage
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) int'(count) == DEPTH);
+  cover property (@(posedge clk) disable iff (rules_off) int'(count) == DEPTH);
   c_full_push_blocked :
-  cover property (@(posedge clk) disable iff (!rst_n) s_valid && !s_ready);
+  cover property (@(posedge clk) disable iff (rules_off) s_valid && !s_ready);
   c_full_pop :
-  cover property (@(posedge clk) disable iff (!rst_n) (int'(count) == DEPTH) && pop);
+  cover property (@(posedge clk) disable iff (rules_off) (int'(count) == DEPTH) && pop);
   c_push_pop :
-  cover property (@(posedge clk) disable iff (!rst_n) push && pop);
+  cover property (@(posedge clk) disable iff (rules_off) push && pop);
 
 endmodule
 
