@@ -15,6 +15,8 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants.tsv"
+WAIVERS = "dv/mutants_waived.txt"
+MAX_WAIVERS = 2
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # Share of the 30 faults per unit
@@ -183,7 +185,8 @@ def run(args):
     rows = [row for row in read_table() if row["unit"] in args.units]
     if not rows:
         sys.exit("no faults for " + " ".join(args.units))
-    killed = survived = 0
+    killed = survived = waived = 0
+    waivers = read_waivers()
     for row in rows:
         lines, index = locate(row)
         if index is None:
@@ -224,12 +227,31 @@ def run(args):
         if result.returncode != 0:
             print(f"{row['id']}  KILLED      {row['file']}:{row['line']}  by {row['test']}")
             killed += 1
+        elif row["id"] in waivers:
+            print(f"{row['id']}  WAIVED      {row['file']}:{row['line']}  {waivers[row['id']]}")
+            waived += 1
         else:
             print(f"{row['id']}  SURVIVED    {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}")
             survived += 1
-    print(f"mutants: {killed} killed, {survived} not killed")
+    print(f"mutants: {killed} killed, {waived} waived, {survived} not killed")
     print(f"{killed} passed, {survived} failed")
     sys.exit(1 if survived else 0)
+
+
+def read_waivers():
+    waivers = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS) as handle:
+            for raw in handle:
+                line = raw.split("#", 1)[0].strip()
+                if line:
+                    name, _, reason = line.partition(" ")
+                    if not reason.strip():
+                        sys.exit(f"waiver {name} has no reason")
+                    waivers[name] = reason.strip()
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit(f"{len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
+    return waivers
 
 
 def builds(root, pattern, command):
