@@ -87,7 +87,7 @@ model:
 	@set -e; for m in $(MODELS); do \
 	  name=$$(basename $$m .m); \
 	  echo "model $$name"; \
-	  rumur --output $(BUILD)/model/$$name.c $$m; \
+	  rumur --deadlock-detection stuck --output $(BUILD)/model/$$name.c $$m; \
 	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
 	  $(BUILD)/model/$$name | tee $(BUILD)/model/$$name.log | tail -n 12; \
 	  grep -q "No error found" $(BUILD)/model/$$name.log; \
