@@ -14,6 +14,14 @@ show with a failing case. The architecture was then fixed, and the fixes
 are stated as rules in the Highworth-L2 Specification. Changes to the
 architecture made later got the same review, which found DR-13 to DR-18.
 
+A second review then took the Highworth-L2 Specification itself, with the
+unit interfaces written from it, and worked its rules through the same
+kind of cases. Its findings are DR-19 to DR-30, each fixed in the
+specification. The protocol models of Highworth-L2 Protocol Models, run on
+the architecture's protocol, found the faults DR-31 to DR-33 and four more
+already listed (DR-13 to DR-16). Their rules are stated in the
+specification.
+
 2 Findings
 ==========
 
@@ -169,4 +177,143 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       |                                    |              | margin of two. Ingress never       | ``top_part_full`` comes with   |
 |       |                                    |              | refuses a presented request        | the top level.                 |
 |       |                                    |              | because of its partition.          |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-19 | Dirty line X was the victim of p's | data         | One match order for lookups,       | ``top_source_order``: both     |
+|       | pending MSHR while an older WBB    | corruption   | released movements and re-matches: | cases, each with a read after  |
+|       | entry of X held stale data. A read |              | tag, victim record, non-installing | the B. Comes with bank and     |
+|       | of X could copy the WBB entry, and |              | MSHR, newest WBB entry, nowhere. A | miss.                          |
+|       | a full-line write of X that took   |              | miss that finds a victim record    |                                |
+|       | its write data left the victim     |              | copies it and cancels the record,  |                                |
+|       | record, whose write-back then      |              | full-line writes included.         |                                |
+|       | landed after the write's B.        |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-20 | A one-way partition alternated     | hang         | A write that finds its line        | ``top_write_bounce``: the      |
+|       | misses to X and Y in one set while |              | pending merges its bytes into the  | sequence above with the        |
+|       | a partial write of X waited on X's |              | MSHR's line buffer under a byte    | watchdog and a read after the  |
+|       | MSHR. Every X MSHR was superseded  |              | mask, as a target sharing          | B. Comes with bank and miss.   |
+|       | before it installed, so the        |              | ``MSHR_TARGETS`` with reads, and a |                                |
+|       | released write found another       |              | released write merges into a       |                                |
+|       | pending or non-installing MSHR and |              | non-installing MSHR alike. Its B   |                                |
+|       | waited again without end.          |              | follows that fill. It waits only   |                                |
+|       |                                    |              | when the targets are full.         |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-21 | Partition a, with a maximum share  | share target | A forced drain never issues an     | ``memport_forced_own``         |
+|       | of 1/256, streamed full-line write |              | entry charged to the waiting op's  | (memport testbench) and        |
+|       | misses over its own dirty lines.   |              | own partition, which waits for its | ``top_drain_share``. Come with |
+|       | Its own fills forced its WBB       |              | own tokens. Buckets are 32-bit     | the memory port regulator and  |
+|       | entries out at about 16 times its  |              | signed counts with no floor in     | miss.                          |
+|       | share, and its bucket stopped at   |              | reach, so every forced line is     |                                |
+|       | the -65,536-byte floor, so the     |              | repaid.                            |                                |
+|       | excess was never repaid.           |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-22 | Partition a left bank 0's WBB full | hang,        | Every WBB entry that another       | ``top_forced_waits``: each     |
+|       | of unissued entries with no        | isolation    | operation waits on is issued       | wait against a partition at    |
+|       | tokens. A clean's completion, a    |              | whatever the tokens and still      | zero tokens, each ending       |
+|       | write-around of partition r and    |              | charged: a full WBB for a fill,    | within 1,000 cycles. Comes     |
+|       | r's read waiting for a partial     |              | walker op or write-around, a B     | with the memory port           |
+|       | entry's B each waited about        |              | awaited by an MSHR or a released   | regulator, miss and ctrl.      |
+|       | 525,000 cycles for a's refill,     |              | movement, and every entry a        |                                |
+|       | since only fills and walker ops    |              | completion counts. The             |                                |
+|       | forced a drain.                    |              | own-partition exception of DR-21   |                                |
+|       |                                    |              | applies.                           |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-23 | Partition A (minimum 75%) used the | share target | An excess issue takes 64 bytes     | ``memport_late_start``         |
+|       | idle port alone, and every excess  |              | from the maximum bucket and takes  | (memport testbench): A alone,  |
+|       | line drained its minimum bucket to |              | the minimum bucket only down to    | then B, both shares within 5%  |
+|       | the floor. When B (25%) started, A |              | zero. A guaranteed issue takes     | from the first window after B  |
+|       | got at most 58% of the port in the |              | from both.                         | starts. Comes with the memory  |
+|       | first 8,192-cycle window.          |              |                                    | port regulator.                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-24 | A miss within p's reserved minimum | 16-cycle     | Fills and urgent lookups alternate | ``top_min_entry_stress``: the  |
+|       | waited about 30 cycles behind      | bound        | at the bank input and within a     | four cases, commits at every   |
+|       | another partition's back-to-back   |              | contended set, and the oldest      | offset, every sample within 16 |
+|       | fills, 45 to 60 when those fills   |              | urgent lookup waits at the input.  | cycles. Comes with admit,      |
+|       | were to its set, 17 behind a       |              | The walker's priority slot is one  | bank, miss and ctrl.           |
+|       | walker op writing back 16 ways,    |              | cycle in eight and a set op moves  |                                |
+|       | and a memory round trip behind a   |              | one way. Fills wait for WBB        |                                |
+|       | commit held by a fill waiting for  |              | entries ahead of the input, so a   |                                |
+|       | a WBB entry. The stated conditions |              | commit waits only for the          |                                |
+|       | excluded none of these. The same   |              | pipeline. The remaining conditions |                                |
+|       | gap was found in the fill priority |              | are stated with a cycle budget.    |                                |
+|       | at the bank input.                 |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-25 | A clean started during a sweep     | hang         | A waiting maintenance operation    | ``top_sweep_starve``: the      |
+|       | waited for the sweep pass, and     |              | runs at the end of the current     | sequence above, the clean done |
+|       | commits that moved a way of a      |              | pass, and the commits made         | within two passes. Comes with  |
+|       | strict partition every 300 cycles  |              | meanwhile are swept in one full    | ctrl.                          |
+|       | kept extending the sweep. The      |              | pass after it. Only a commit that  |                                |
+|       | clean never started, and every     |              | removes ways from a strict         |                                |
+|       | maintenance register write got     |              | partition asks for a pass.         |                                |
+|       | PSLVERR.                           |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-26 | After reset p's line sat in way 12 | isolation    | The invariant carries its          | ``top_isolation_commit``:      |
+|       | when software committed disjoint   | invariant    | precondition: disjoint masks and   | commits before the             |
+|       | masks that gave way 12 to r. p's   |              | lines, every valid line in its     | precondition holds, sequences  |
+|       | next read hit with r idle and      |              | owner's mask (masks unchanged      | compared once it holds. Comes  |
+|       | missed with r saturating, and with |              | since the lines were installed, or | with bank and ctrl.            |
+|       | STRICT set it depended on how fast |              | a completed sweep), and no         |                                |
+|       | the sweep ran under r's load.      |              | maintenance running.               |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-27 | p had a maximum of 1, and the last | quota        | The wake only pre-selects the      | ``top_wake_max1``: maximum 1,  |
+|       | R beat of its MSHR woke p's        | invariant,   | request for the last pick stage.   | the fill held for a WBB entry, |
+|       | retried miss. If the grant counted | busy target  | Its grant is checked against the   | targets held by R              |
+|       | that MSHR as free, p held two      |              | live counts at dispatch, which     | backpressure, quota checker    |
+|       | MSHRs while the fill waited for a  |              | include the free.                  | on. Comes with admit and miss. |
+|       | WBB entry. If not, the woken       |              |                                    |                                |
+|       | lookup retried and the wake gained |              |                                    |                                |
+|       | nothing.                           |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-28 | In a build with 4 WBB entries a    | hang         | A set op handles one selected way  | ``top_walk_dirty_set`` in the  |
+|       | clean reached a set with 16 dirty  |              | and one WBB entry, and the walker  | wbb_4 build, under dirty-miss  |
+|       | ways. A set op that had to hold an |              | sends the set again until no       | traffic. Comes with ctrl and   |
+|       | entry for every dirty way could    |              | selected way is left. A refused op | bank.                          |
+|       | never proceed, and at 16 entries   |              | changes nothing and is helped by   |                                |
+|       | it needed the whole WBB free at    |              | the forced drain.                  |                                |
+|       | once under fill traffic.           |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-29 | A write hit on a dirty line merged | data         | The window runs to the op's last   | ``top_same_set_data``: each of |
+|       | its bytes with no tag or           | corruption   | write of the set's state: a tag,   | those ops followed at spacings |
+|       | replacement write, so its window   |              | replacement or data array write, a | 0 to 4 by a read or copy of    |
+|       | ended before the data write, and a |              | WBB push or the end of a fill that | the line. Comes with bank and  |
+|       | read hit or victim copy of the     |              | installs nothing.                  | miss.                          |
+|       | line taken next read the old data. |              |                                    |                                |
+|       | A write-around push and the end of |              |                                    |                                |
+|       | a fill that installed nothing left |              |                                    |                                |
+|       | the same gap in the CAM.           |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-30 | The window property was stated at  | verification | The property is checked at the     | Formal same-set window         |
+|       | admission as no two ops of one set |              | bank input: no op is taken while   | property and its SVA on the    |
+|       | in the window together. With       |              | an op of its set has not ended its | bank. Comes with bank.         |
+|       | withdrawable dispatch a picked op  |              | window.                            |                                |
+|       | may wait at the bank input beside  |              |                                    |                                |
+|       | a same-set fill taken in that      |              |                                    |                                |
+|       | cycle, so the property failed a    |              |                                    |                                |
+|       | correct design and missed the bank |              |                                    |                                |
+|       | input, where the hazard is.        |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-31 | A dirty line was copied from a     | data (clean  | A marked MSHR that holds dirty     | top_model_clean_copied_dirty   |
+|       | victim slot into a new MSHR, the   | guarantee)   | data and installs its line also    | (the sequence above, memory    |
+|       | walk of a clean found both ways    |              | writes it to the WBB (the entry is | checked at the interrupt).     |
+|       | pending and marked only that MSHR, |              | marked) and installs it clean, and | Comes with miss and ctrl.      |
+|       | and the clean completed while the  |              | completion waits for that entry's  |                                |
+|       | copy was still only in the MSHR,   |              | B.                                 |                                |
+|       | so memory held the old data at the |              |                                    |                                |
+|       | interrupt.                         |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-32 | A fill entered the bank input in   | data         | A fill or walker op taken in the   | top_model_fill_pick_same_cycle |
+|       | the cycle admission picked a write | corruption,  | cycle of a same-set pick enters    | (fill and pick of one set at   |
+|       | of the same set, when both saw an  | hang         | the window first, and the picked   | every offset 0 to 4). Comes    |
+|       | empty window. The write compared   |              | op waits at the bank input without | with admit and bank.           |
+|       | against a row read before the      |              | having read any state.             |                                |
+|       | fill's install and would have      |              |                                    |                                |
+|       | waited on a freed MSHR or written  |              |                                    |                                |
+|       | the row back with a pending way    |              |                                    |                                |
+|       | and no MSHR.                       |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-33 | A read matched a partial WBB entry | hang         | An MSHR whose source is memory     | top_model_wbb_b_after_compare  |
+|       | in its compare, the entry's B      |              | after write-back checks every      | (memory B delayed 0 to 3       |
+|       | arrived in that cycle, and the     |              | cycle that no WBB entry holds its  | cycles after the compare).     |
+|       | read's MSHR was allocated to wait  |              | line, and a released request's     | Comes with miss.               |
+|       | for a B that never came.           |              | wait ends at the first B after its |                                |
+|       |                                    |              | match.                             |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+

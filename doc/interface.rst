@@ -38,7 +38,7 @@ build is 4 MiB with 64-byte lines.
 +--------------------+-----------+-------------------------+-----------------------------------------+
 | ``MSHRS_PER_BANK`` | 16        | 4 to 16                 | miss slots per bank                     |
 +--------------------+-----------+-------------------------+-----------------------------------------+
-| ``MSHR_TARGETS``   | 4         | 2 to 4                  | read requests one MSHR can answer       |
+| ``MSHR_TARGETS``   | 4         | 2 to 4                  | read and write targets of one MSHR      |
 +--------------------+-----------+-------------------------+-----------------------------------------+
 | ``WBB_ENTRIES``    | 16        | 4 to 16                 | write-back buffer entries per bank      |
 +--------------------+-----------+-------------------------+-----------------------------------------+
@@ -345,9 +345,14 @@ Specification, section 5.4.
 | the mask before the fill, bypass   |                                                        |
 | mode, failed memory read)          |                                                        |
 +------------------------------------+--------------------------------------------------------+
-| write that waits on an MSHR        | its data movement has merged the bytes into the        |
-|                                    | installed line, or written them to a write-back buffer |
+| write whose line is pending in an  | the fill of that MSHR has written the line, with the   |
+| MSHR (merged as a target)          | write's bytes merged, to the data array, or written    |
+|                                    | the line or the written bytes to a write-back buffer   |
 |                                    | entry                                                  |
++------------------------------------+--------------------------------------------------------+
+| write that waits on an MSHR whose  | its data movement has merged the bytes into the line   |
+| targets are all taken              | or an MSHR, as in the rows above, or written them to a |
+|                                    | write-back buffer entry                                |
 +------------------------------------+--------------------------------------------------------+
 | protocol error (section 4.5)       | the last of its AxLEN + 1 W beats has been accepted    |
 +------------------------------------+--------------------------------------------------------+
@@ -379,8 +384,11 @@ The response codes are listed below.
 +------------------------------------------+--------------+---------------------------------------+
 
 A request with a protocol error is answered inside ingress. It never reaches
-a bank, a monitor or the partition counters, and its W beats are discarded.
-It keeps its place in the response order of its ID. A memory read that
+a bank, a monitor or the partition counters of section 9.10, and its W beats
+are discarded. It holds a request table entry until its response has left,
+and that entry counts against its partition's limit of section 4.6 when the
+partition field is below ``NUM_PARTITIONS``. It keeps its place in the
+response order of its ID. A memory read that
 fails is answered to every read merged on it with the RRESP of the first
 beat that was not OKAY.
 
@@ -431,8 +439,9 @@ presenting them. W beats follow AW order.
 Each ARID and each AWID has at most one request outstanding, so the memory
 may return responses out of order across IDs, and the two R beats of one
 read arrive in order. A read is never issued for a line while a write of
-that line is outstanding, and two writes of one line are never outstanding
-together, so the memory needs no ordering between IDs. RREADY and BREADY
+that line is outstanding, a write is never issued for a line while a read
+of that line is outstanding, and two writes of one line are never
+outstanding together, so the memory needs no ordering between IDs. RREADY and BREADY
 are held high outside reset. R beats are routed by RID to their MSHR and
 counted there, and RLAST is not checked.
 
@@ -551,8 +560,9 @@ The cases below involve only requests from the coherence unit.
 | an older request of p to the same bank | access) after the older one, in acceptance order             |
 | and set                                |                                                              |
 +----------------------------------------+--------------------------------------------------------------+
-| requests of different partitions to    | take effect in either order. With disjoint masks, and each   |
-| one set                                | partition within its reserved MSHRs, neither changes the     |
+| requests of different partitions to    | take effect in either order. Under the conditions of the     |
+| one set                                | Highworth-L2 Specification, section 5.11 (disjoint masks and |
+|                                        | lines, every line in its owner's mask), neither changes the  |
 |                                        | other's hit and miss sequence.                               |
 +----------------------------------------+--------------------------------------------------------------+
 | request of partition q that hits a     | a hit for q. The owner stays p and ``CNT_OCCUPANCY`` does    |
@@ -621,11 +631,13 @@ that are in flight.
 | is set                                |                                                              |
 +---------------------------------------+--------------------------------------------------------------+
 | automatic allocator apply while a     | waits until that commit has switched, then writes every      |
-| commit is pending                     | ``PART_SHADOW`` row and commits                              |
+| commit is pending                     | ``PART_SHADOW`` row and commits. A run that ends meanwhile   |
+|                                       | replaces the waiting result with its own.                    |
 +---------------------------------------+--------------------------------------------------------------+
-| software ``PART_SHADOW`` write in the | the allocator's value is kept                                |
-| cycle the allocator writes the shadow |                                                              |
-| table                                 |                                                              |
+| software ``PART_SHADOW`` or           | OKAY. The automatic apply is never taken in the cycle such a |
+| ``MASK_COMMIT`` write when an         | write completes, so the write is performed first and the     |
+| automatic apply is ready              | apply then overwrites every shadow row, and the allocator's  |
+|                                       | value is kept.                                               |
 +---------------------------------------+--------------------------------------------------------------+
 | commit that removes ways from a       | starts a sweep (section 8.3). A partition without ``STRICT`` |
 | partition with ``STRICT`` set         | keeps its lines in removed ways until they are evicted, and  |
@@ -693,8 +705,9 @@ progresses under saturating traffic. The cases are listed below.
 | sweep requested while an operation    | the sweep runs after the operation                           |
 | runs                                  |                                                              |
 +---------------------------------------+--------------------------------------------------------------+
-| commit during a sweep                 | the sweep is extended to a full pass that starts after that  |
-|                                       | commit                                                       |
+| commit that removes ways from a       | one more full pass runs after the current one, and after a   |
+| partition with ``STRICT`` set while a | maintenance operation that waits for the current one. Other  |
+| sweep pass runs                       | commits do not extend the sweep.                             |
 +---------------------------------------+--------------------------------------------------------------+
 | sweep pass                            | every valid line whose owner has ``STRICT`` set and whose    |
 |                                       | way is outside that owner's live mask is cleaned and         |
@@ -716,7 +729,7 @@ The cases below involve error responses from the memory or the data array.
 | together when its memory read fails   | the failed read, the result of a new memory read of the      |
 |                                       | line. The memory may therefore see the line read again.      |
 +---------------------------------------+--------------------------------------------------------------+
-| write waiting on a line whose memory  | performed by writing its bytes with their strobes to memory  |
+| write merged on a line whose memory   | performed by writing its bytes with their strobes to memory  |
 | read fails                            | through a write-back buffer entry, and answered OKAY         |
 +---------------------------------------+--------------------------------------------------------------+
 | memory write error                    | logged (section 5.3). A model treats the bytes that write    |
@@ -728,6 +741,10 @@ The cases below involve error responses from the memory or the data array.
 +---------------------------------------+--------------------------------------------------------------+
 | read hit on a line with an            | SLVERR with the data as read, logged in ``ECC_ERR_*``        |
 | uncorrectable word                    |                                                              |
++---------------------------------------+--------------------------------------------------------------+
+| line with an uncorrectable word       | the word is written to memory as read. A later read of the   |
+| written back to memory                | line from memory returns OKAY, and a model treats that       |
+|                                       | word's bytes as unknown until they are written again.        |
 +---------------------------------------+--------------------------------------------------------------+
 | partial write to a line with an       | performed and answered OKAY. The word stays uncorrectable    |
 | uncorrectable word                    | unless the write covers all of its bytes.                    |
@@ -1217,7 +1234,7 @@ listed below and wrap at 2^32.
 | Register             | Field     | Bits | Access | Reset | Description                                           |
 +======================+===========+======+========+=======+=======================================================+
 | ``CNT_OCCUPANCY(p)`` | ``COUNT`` | 31:0 | RO     | 0     | lines in clean or dirty state whose owner is p, over  |
-|                      |           |      |        |       | every bank, exact in every cycle                      |
+|                      |           |      |        |       | every bank, exact one cycle after each tag write      |
 +----------------------+-----------+------+--------+-------+-------------------------------------------------------+
 | ``CNT_ACCESSES(p)``  | ``COUNT`` | 31:0 | RO     | 0     | lookups of p that took effect (counted as hit or      |
 |                      |           |      |        |       | miss). Retried lookups and requests answered with a   |

@@ -65,7 +65,7 @@ The units and their contents are listed in the next table.
 |                         |                   |             | way compare, RRIP within the mask, owner field, |
 |                         |                   |             | SECDED, op arbitration                          |
 +-------------------------+-------------------+-------------+-------------------------------------------------+
-| Miss handling           | ``hw_l2_miss``    | NUM_BANKS   | MSHRs with read-target merging, victim records, |
+| Miss handling           | ``hw_l2_miss``    | NUM_BANKS   | MSHRs with target merging, victim records,      |
 |                         |                   |             | line buffers, write-back buffer (WBB)           |
 +-------------------------+-------------------+-------------+-------------------------------------------------+
 | Memory port             | ``hw_l2_memport`` | 1           | AXI4 master, selection over every bank,         |
@@ -93,11 +93,12 @@ The block keeps these invariants:
 * Replacement state is per way and ages only within the requester's mask.
 * With disjoint masks and reserved miss slots, a partition's per-request
   hit and miss sequence is the same whether the other partitions are idle
-  or saturating.
-* The occupancy counters equal the valid lines owned by each partition.
-* A partition never holds more than its maximum of miss slots, and a
-  request within its reserved minimum enters a slot within 16 cycles
-  (section 7.2).
+  or saturating, under the precondition of section 5.11.
+* The occupancy counters equal the valid lines owned by each partition,
+  one cycle after each tag write.
+* No grant takes a partition above the maximum of miss slots in force when
+  it is made, and a miss within its reserved minimum enters a slot within
+  16 cycles under the conditions of section 7.4.
 
 2 Parameters
 ============
@@ -120,7 +121,7 @@ The build is set by the parameters of ``hw_l2_top`` listed below.
 +--------------------+-----------+------------------------+-------------------------------------------+
 | ``MSHRS_PER_BANK`` | 16        | 4 to 16                | miss slots per bank                       |
 +--------------------+-----------+------------------------+-------------------------------------------+
-| ``MSHR_TARGETS``   | 4         | 2 to 4                 | read requests one MSHR can answer         |
+| ``MSHR_TARGETS``   | 4         | 2 to 4                 | read and write targets of one MSHR        |
 +--------------------+-----------+------------------------+-------------------------------------------+
 | ``WBB_ENTRIES``    | 16        | 4 to 16                | write-back buffer entries per bank        |
 +--------------------+-----------+------------------------+-------------------------------------------+
@@ -416,27 +417,42 @@ over all banks.
 
 Each bank takes one op per cycle from four sources in this priority:
 
-1. a walker set op whose guaranteed slot is due (one slot in every eight
-   cycles while the walker has an op for the bank);
-2. a fill from the miss unit;
+1. a walker set op in its priority slot, which opens in exactly one cycle
+   of every eight while the walker has an op for the bank and lasts until
+   that op is taken, or lapses while its set is in the window or must
+   yield to an urgent lookup;
+2. a fill from the miss unit, except that a fill and an urgent lookup
+   (section 7.1) that can both be taken alternate, the lookup first;
 3. a lookup or released data movement from admission;
-4. a walker set op.
+4. a walker set op outside its priority slot.
+
+Admission presents the oldest urgent lookup of a bank at the bank input
+even while its set is in the window (section 6.2), and presents no other op
+to that bank while that lookup waits. While it waits, a fill or walker set
+op of its set is taken ahead of it only when that op was already waiting
+when the previous urgent lookup of the set was taken. The ops of a
+contended set therefore alternate between urgent lookups and the fills and
+walker ops that yielded to them.
 
 An op that needs a second access of a one-port array (a tag write, a
 partial-write merge or a data write after a data read) holds the bank input
-for one cycle per extra access. A read hit needs no extra access. Every op
-is subject to the same-set window of section 6.2.
+for one cycle per extra access, and no op holds it for more than three
+cycles. A read hit needs no extra access. Every op is subject to the
+same-set window of section 6.2, and every op's window ends within five
+cycles of its take, so another op of its set can be taken six cycles after
+it. These limits and the alternation keep the bound of section 7.4.
 
 5.4 Lookup Outcomes
 -------------------
 
 A lookup reads the tag set, the replacement set and the requester's live
 mask, and compares the line against the tags, the MSHRs (line and victim
-address) and the WBB. A line is hit in any way of the set, in or outside
-the requester's mask. Only the replacement update is confined to the mask.
-The outcomes and their counted result are listed below. The counted result
-drives the partition counters ``CNT_ACCESSES`` (hit or miss) and
-``CNT_MISSES``.
+address) and the WBB. The outcome is decided by the first match in the line
+match order of section 5.5. A line is hit in any way of the set, in or
+outside the requester's mask. Only the replacement update is confined to
+the mask. The outcomes and their counted result are listed below. The
+counted result drives the partition counters ``CNT_ACCESSES`` (hit or miss)
+and ``CNT_MISSES``.
 
 +------------------------------------------+-----------------------------------------------------+------------+
 | Case                                     | Action                                              | Counted as |
@@ -446,9 +462,9 @@ drives the partition counters ``CNT_ACCESSES`` (hit or miss) and
 | tag hit, write                           | data written (a partial write by read, merge and    | hit        |
 |                                          | re-encode), state dirty, B response                 |            |
 +------------------------------------------+-----------------------------------------------------+------------+
-| pending line, read, a target free        | merged as a read target of the MSHR                 | hit        |
+| pending line, a target free              | merged as a target of the MSHR (section 5.7)        | hit        |
 +------------------------------------------+-----------------------------------------------------+------------+
-| pending line, write, or target list full | waits on the MSHR (section 5.9)                     | hit        |
+| pending line, target list full           | waits on the MSHR (section 5.9)                     | hit        |
 +------------------------------------------+-----------------------------------------------------+------------+
 | miss, with a grant                       | victim chosen (section 5.6), tag written pending,   | miss       |
 |                                          | MSHR allocated with a line source (section 5.5)     |            |
@@ -463,52 +479,84 @@ MSHR is always live (not superseded). A line that is held only by a
 superseded MSHR, a bypass MSHR, a victim record or the WBB is a miss,
 because the tags do not hold it. A hit, merge or wait sets the way's RRPV
 to 0 when the way is in the requester's mask and leaves it unchanged
-otherwise. The read targets of an MSHR (``MSHR_TARGETS``) include the read
-that allocated it.
+otherwise. The targets of an MSHR (``MSHR_TARGETS``) are the requests it
+answers, reads and writes alike, including the request that allocated it.
 
-5.5 Line Sources
-----------------
+5.5 Line Match and Line Sources
+-------------------------------
 
-An allocated MSHR gets its line from one of the five sources below, chosen
-by the lookup that allocates it.
+A lookup, a released data movement and an MSHR that matches its line again
+all look for the line in the order below and act on the first place that
+holds it:
 
-+-----------------------------+----------------------------------------------------+-------------------------------------+
-| Source                      | Condition                                          | Line arrives                        |
-+=============================+====================================================+=====================================+
-| memory                      | read or partial write of a line held nowhere in    | from two R beats                    |
-|                             | the bank                                           |                                     |
-+-----------------------------+----------------------------------------------------+-------------------------------------+
-| WBB copy                    | the newest WBB entry of the line has full data     | copied from the entry, no memory    |
-|                             | (every strobe set)                                 | read                                |
-+-----------------------------+----------------------------------------------------+-------------------------------------+
-| victim copy                 | the line is the victim of a pending MSHR           | copied from the pending way's data  |
-|                             |                                                    | slot in the same pipeline pass      |
-+-----------------------------+----------------------------------------------------+-------------------------------------+
-| memory after write-back     | the newest WBB entry of the line has partial       | memory read issued after that       |
-|                             | strobes                                            | entry's B                           |
-+-----------------------------+----------------------------------------------------+-------------------------------------+
-| write data                  | a write with all 64 strobes set                    | from the write data, no memory      |
-+-----------------------------+----------------------------------------------------+-------------------------------------+
+1. a way of the set whose tag matches, valid or pending;
+2. the victim record of a pending MSHR;
+3. a non-installing MSHR whose fill has not ended;
+4. the newest WBB entry of the line;
+5. nowhere in the bank.
 
-A write takes the line from its source and merges its bytes over it. An
-MSHR without a pending way (superseded, in bypass mode, or past a fill that
-installed nothing) is called non-installing. When the line is also held by
-a non-installing MSHR, the new MSHR issues no memory read. It waits until
-that MSHR's fill has ended and then chooses its source by matching the line
-again. A victim copy moves the
-victim's dirty state and poison bits to the new MSHR, and the old MSHR's
-victim record is cancelled in the same pipeline pass, so its fill never
-writes that victim back. A WBB copy is clean, because the entry still
-writes the line to memory.
+An MSHR that will not install its line (superseded, in bypass mode, or
+whose fill found its way outside the mask) is called non-installing. A
+victim record is newer than every WBB entry of its line, and a
+non-installing MSHR is newer than every WBB entry as well, so the first
+match is always the newest copy of the line. A line is never both a victim
+record and in a non-installing MSHR, so the order between those two steps
+never decides.
 
-An MSHR holds dirty data when it was allocated by a write or when it
-copied a dirty victim. Maintenance treats such an MSHR as a dirty line
+A lookup that misses (its line is not in a way) allocates an MSHR with one
+of the sources below, chosen by its first match.
+
++-------------------------+-------------------------------------------------+---------------------------------------------+
+| Source                  | First match and request                         | Line arrives                                |
++=========================+=================================================+=============================================+
+| victim copy             | victim record, any read or write                | copied from the pending way's data slot in  |
+|                         |                                                 | the same pipeline pass                      |
++-------------------------+-------------------------------------------------+---------------------------------------------+
+| match again             | non-installing MSHR, any read or write          | no memory read. When that MSHR's fill has   |
+|                         |                                                 | ended the line is matched again and a       |
+|                         |                                                 | source chosen.                              |
++-------------------------+-------------------------------------------------+---------------------------------------------+
+| WBB copy                | WBB entry with every strobe set, read or        | copied from the entry, no memory read       |
+|                         | partial write with a way                        |                                             |
++-------------------------+-------------------------------------------------+---------------------------------------------+
+| memory after write-back | WBB entry with partial strobes, read or partial | memory read issued after that entry's B     |
+|                         | write with a way                                |                                             |
++-------------------------+-------------------------------------------------+---------------------------------------------+
+| memory                  | nowhere, read or partial write with a way       | from two R beats                            |
++-------------------------+-------------------------------------------------+---------------------------------------------+
+| write data              | WBB entry or nowhere, write with every strobe   | from the write data, no memory read         |
+|                         | set or write in bypass mode                     |                                             |
++-------------------------+-------------------------------------------------+---------------------------------------------+
+
+A victim copy moves the victim's dirty state, poison bits and mark to the
+new MSHR, and the old MSHR's victim record is cancelled in the same
+pipeline pass, so its fill never writes that victim back. This holds for a
+write with every strobe set too, which would otherwise leave the old
+victim to be written back after its own newer data. When the way the lookup
+reserves is the pending way whose victim it copies, the record is cancelled
+before the supersede (section 5.6), so the line is installed by the new
+MSHR and is not written back. A WBB copy is clean, because the entry still
+writes the line to memory. A write in bypass mode never reads memory. Its
+MSHR holds only the written bytes and hands them to the WBB with their
+strobes, charged to the requester.
+
+Every write target of an MSHR (the allocating write and every write merged
+later, section 5.7) is kept in the line buffer under a byte mask, and data
+from the line source fills only the bytes that no target has written.
+
+An MSHR holds dirty data when it has a write target or when it copied a
+dirty victim. Maintenance treats such an MSHR as a dirty line
 (section 10.3).
 
-Memory reads obey two rules. A memory read is never issued for a line while
+Memory reads obey the rules below. A memory read is never issued for a line while
 a WBB entry of that line is valid. While an MSHR that holds dirty data and
 will not install its line is outstanding, no lookup of that line issues a
-memory read.
+memory read. An MSHR whose source is memory after write-back checks in
+every cycle that no WBB entry holds its line and then issues its read, so a
+B that arrives between its match and its allocation is never missed. While
+a memory read of a line is outstanding, its MSHR holds the line, so the
+line is neither valid in a way nor found nowhere, and no WBB entry of that
+line is written until the read has returned.
 
 5.6 Replacement
 ---------------
@@ -529,20 +577,29 @@ data slot until the fill moves it out, and lookups can still copy it
 (section 5.5).
 
 Choosing a pending way supersedes its MSHR. The superseded MSHR keeps its
-read targets and its waiting requests, installs nothing, accepts no more
-merges and hands its victim record to the new MSHR, which moves the old
-victim out at its own fill. Marks of section 10.3 move with the record. The
-tag state after any sequence of lookups is therefore the same whether
-earlier fills have landed or not, and a partition's hit and miss sequence
-does not depend on how fast its fills return.
+targets and its waiting requests, installs nothing, takes no more lookup
+merges (a released write may still merge, section 5.9) and hands its victim
+record, unless a copy in the same pass has cancelled it, to the new MSHR,
+which moves the old victim out at its own fill. Marks of section 10.3 move
+with the record. The tag state after any sequence of lookups is therefore
+the same whether earlier fills have landed or not, and a partition's hit
+and miss sequence does not depend on how fast its fills return.
 
-5.7 Fills
----------
+5.7 Merges and Fills
+--------------------
 
-When the line buffer of an MSHR holds its line, the miss unit issues a
-fill op to the bank. The fill reads the requester's mask again, so a fill
-is always checked against the mask at fill time. The cases are listed
-below.
+A read or write that finds its line pending in an MSHR with a free target
+merges as a target. A merged write's bytes are written into the line buffer
+under its byte mask, over any data already there, and the MSHR then holds
+dirty data. Reads and writes share the ``MSHR_TARGETS`` slots, and a
+request that finds them all taken waits (section 5.9).
+
+When the line buffer of an MSHR holds its line and the WBB entries the fill
+may need are reserved, the miss unit presents a fill op to the bank. Until
+then the fill waits in the miss unit, ahead of the bank input, and holds no
+set in the window, no bank input and no commit. The fill reads the
+requester's live mask when it is taken, so a fill is always checked
+against the mask at fill time. The cases are listed below.
 
 +--------------------------------------+-----------------------------------------------------------------+
 | Case                                 | Fill                                                            |
@@ -561,22 +618,23 @@ below.
 |                                      | answered with the memory's response code                        |
 +--------------------------------------+-----------------------------------------------------------------+
 
-Moving a victim out means sending a dirty victim to the WBB (the fill waits
-for a free entry) and dropping a clean one. A victim whose record was
+Moving a victim out means sending a dirty victim to the WBB and dropping a
+clean one. A victim whose record was
 cancelled by a copy is not moved.
 
 An MSHR that holds dirty data and installs nothing sends its line to the
-WBB before the B of its write is sent. It sends the full line with every
-strobe set when memory data or a copied line was merged, and otherwise only
-the written bytes with their strobes (a bypass write, or a partial write
-whose memory read failed).
+WBB before the B of any of its writes is sent. It sends the full line with
+every strobe set when memory data or a copied line filled the unwritten
+bytes, and otherwise only the written bytes with their strobes (a bypass
+write, or writes whose memory read failed).
 
-The read targets are answered from the line buffer one per cycle, and may
-be answered as soon as the line buffer is complete. A fill ends with its
-tag write, or, for an MSHR without a way (superseded or in bypass mode),
-when any dirty data has been handed to the WBB. Requests waiting on the
-MSHR are released when its fill ends, and the MSHR frees when its fill has
-ended and every read target has been answered.
+Read targets are answered from the line buffer one per cycle, and may be
+answered as soon as the line buffer is complete. A fill ends with its tag
+write, or, for an MSHR without a way (superseded or in bypass mode), when
+any dirty data has been handed to the WBB. Every write target gets its B
+when the fill has ended. Requests waiting on the MSHR are released when its
+fill ends, and the MSHR frees when its fill has ended and every target has
+been answered.
 
 5.8 Write-Back Buffer
 ---------------------
@@ -587,7 +645,9 @@ bits and charged partition. An entry leaves as one AW and two W beats and
 frees on its B. When two entries hold one line, the newer is issued only
 after the older has received its B, so the WBB never has two writes to one
 line in flight. A lookup that matches the WBB sees the newest entry of the
-line.
+line. An op that has matched a full entry reads or copies its data even
+when the entry's B arrives first, because an entry is not written again
+while an op of its set is in the window.
 
 5.9 Waits, Retries and Released Data Movement
 ---------------------------------------------
@@ -597,10 +657,14 @@ lookup when it is dispatched again (section 7.3). A request that waits has
 taken effect. It is counted and its replacement update is made, and only
 its data movement is left. A waiting request is released when the fill of
 the MSHR it waits on ends (section 5.7) or, for a WBB wait, when the entry
-gets its B.
+gets its B. A WBB wait ends at the first B of that entry after the match,
+even one that arrives in the cycle of the match, and the entry is not
+written again until every request waiting on it has been released, so a
+wait is never lost or carried over to the entry's next line.
 
 A released data movement matches the line again against the tags, the
-MSHRs, the victim records and the WBB, and acts as listed below. It never
+MSHRs, the victim records and the WBB in the order of section 5.5, and
+acts as listed below. It never
 changes replacement state or the request's counted outcome.
 
 +-----------------------------------+---------------------------------------------+---------------------------------------------+
@@ -608,12 +672,14 @@ changes replacement state or the request's counted outcome.
 +===================================+=============================================+=============================================+
 | valid in a way                    | reads the line                              | merges its bytes, state dirty               |
 +-----------------------------------+---------------------------------------------+---------------------------------------------+
-| pending in a live MSHR            | merges as a target, or waits again          | waits again                                 |
+| pending in a live MSHR            | merges as a target, or waits again when the | merges as a target, or waits again when the |
+|                                   | target list is full                         | target list is full                         |
 +-----------------------------------+---------------------------------------------+---------------------------------------------+
 | victim of a pending MSHR          | reads the data slot                         | merges into the data slot and marks the     |
 |                                   |                                             | victim record dirty                         |
 +-----------------------------------+---------------------------------------------+---------------------------------------------+
-| in a non-installing MSHR          | waits on it again                           | waits on it again                           |
+| in a non-installing MSHR          | waits on it again                           | merges as a target, or waits again when the |
+|                                   |                                             | target list is full                         |
 +-----------------------------------+---------------------------------------------+---------------------------------------------+
 | WBB, newest entry full            | reads the entry                             | waits for that entry's B                    |
 +-----------------------------------+---------------------------------------------+---------------------------------------------+
@@ -626,17 +692,40 @@ A write therefore leaves by write-around only when no copy of the line and
 no memory read of it is outstanding. The bypass fetch of a released read
 needs a grant like a miss of its partition (section 7.2), and waits for one
 as a retried request does. A write-around that finds the WBB full waits for
-a free entry. A read whose memory read failed is answered with the error.
+a free entry, and the WBB is drained for it as in section 8.5. A read whose
+memory read failed is answered with the error.
 
 5.10 Write Responses and Visibility
 -----------------------------------
 
 A write's B is sent only when its bytes are visible to every later lookup.
-That is after the data write for a hit or a merge, after the fill for a
-write that allocated an MSHR (installed, or handed to the WBB), and when
-the WBB entry is written for a write-around. The WBB answers lookups, so a
+That is after the data write for a hit or a released merge into a way or a
+victim's data slot, after the fill for a write target of an MSHR (installed,
+or handed to the WBB), and when the WBB entry is written for a
+write-around. The WBB answers lookups, so a
 write-around needs no memory response before its B. A write response error
 from memory therefore cannot reach the original writer (section 11.2).
+
+5.11 Isolation
+--------------
+
+A partition p's hit and miss sequence depends only on its own requests,
+whatever the other partitions do, when all of the following hold:
+
+* p's live mask is disjoint from every other partition's live mask;
+* no line is accessed both by p and by another partition;
+* every valid line lies in a way of its owner's live mask, which holds when
+  no commit has changed the masks since the valid lines were installed, or
+  when every partition that lost ways is strict and the sweep after the
+  last commit has completed;
+* no maintenance operation or sweep is running.
+
+Victim choice and aging are confined to the mask (section 5.6), the tag
+state does not depend on fill timing, and p's requests to one set take
+effect in acceptance order (section 6.1), so under these conditions only
+p's own requests change the tag and replacement state of p's ways. Retries
+have no effect on any array, so the reserved miss slots bound p's latency
+(section 7.4) without changing its sequence.
 
 6 Ordering and Hazards
 ======================
@@ -668,12 +757,21 @@ order.
 -------------------
 
 Each bank keeps a same-set window that holds every op from the cycle
-admission picks it to its last tag or replacement write. Admission does not
-pick a request whose set is in the window of its bank, including the sets
-it picked in the previous cycles, and the bank input applies the same check
-to fills, released data movements and walker set ops. No op reads tag or
-replacement state that an older op has yet to write. There is no state
-bypass.
+admission picks it (or the cycle a fill or walker op is taken) to its last
+write of the set's state: a tag, replacement or data array write, a WBB
+push, or the end of a fill that installs nothing. Data writes are inside
+the window because a later op of the set can copy the data slot (a victim
+copy) or read it (a hit) in the cycle after a merge has changed no tag or
+replacement entry. Admission does not pick a request whose set is in the
+window of its bank, including the sets it picked in the previous cycles,
+except the oldest urgent lookup, which waits at the bank input as section
+5.3 describes. The window is enforced at the bank input, where no op of any
+source is taken while an op of its set is in the window. A fill or walker
+op taken in the cycle admission picks an op of its set enters the window
+first, and the picked op waits at the bank input, where it has read no
+state. No op reads tag,
+replacement or data state that an older op has yet to write. There is no
+state bypass.
 
 6.3 Order of Overlapping Requests
 ---------------------------------
@@ -703,12 +801,18 @@ go first and then the oldest request.
 
 The live masks (``PART_MASK``) change only by a commit, which copies every
 shadow mask (``PART_SHADOW``) in one cycle. A commit holds the bank inputs
-until every op that read the old masks has made its last tag write, then
-switches every mask, so a fill or an install is always checked against the
-mask it writes under. A commit is started by a write to ``MASK_COMMIT``, by
-``ALLOC_APPLY`` or by the allocator in automatic mode. Only masks go
-through the commit. Every other per-partition setting applies from the
-cycle after its register write.
+until every op already taken at a bank input has made its last tag write,
+then switches every mask, so a fill or an install is always checked against
+the mask it writes under. An op reads the masks when it is taken, so a fill
+or walker op that waits ahead of the bank input (for a WBB entry, for
+example) holds no commit and reads the new masks when it is taken. The hold
+does not stop an urgent lookup presented at the bank input no later than
+the cycle the hold began (section 5.3), and the commit waits for that
+lookup's last tag write as well. A commit therefore waits at most a few
+cycles for the ops in the pipeline. A commit is started by a write to
+``MASK_COMMIT``, by ``ALLOC_APPLY`` or by the allocator in automatic mode.
+Only masks go through the commit. Every other per-partition setting applies
+from the cycle after its register write.
 
 7 Admission and Miss Slots
 ==========================
@@ -740,19 +844,22 @@ partition p in bank b needs every condition below:
 
 The pool is the free MSHRs, less outstanding grants, less the unused
 reservation max(0, minimum - held - granted) of every partition, kept as a
-signed count. An MSHR with a memory source waits for the memory port from
-its allocation until its AR is issued. A hit, merge or wait returns the grant, and an allocation
-turns it into a held slot. A request dispatched without a grant still hits
+signed count. An MSHR counts as waiting for the memory port from its
+allocation until its AR is issued or it has taken its line from a copy or
+the write data, so MSHRs that wait on a non-installing MSHR or on a WBB
+entry's B are counted, and granted lookups that have not yet allocated are
+not. A hit, merge or wait returns the grant, and an allocation turns it
+into a held slot. A request dispatched without a grant still hits
 normally and is retried if it misses.
 
 The sum of the minima never exceeds ``MSHRS_PER_BANK``, because a
 ``PART_MSHR`` write that would break it is refused. Quota writes apply to
 new grants, and slots already held drain normally. No grant ever takes a
-partition's held plus granted count above its maximum. A miss of a
-partition below its reserved minimum is dispatched with a grant ahead of
-all non-urgent traffic, and enters an MSHR within 16 cycles of its
-handshake when no older request of its partition waits on its set and at
-most four older urgent requests wait for its bank.
+partition's held plus granted count above the maximum in force when the
+grant is made, so after a lowered maximum a partition may hold more slots
+than the new value until they free. A miss of a partition below its
+reserved minimum is dispatched with a grant ahead of all non-urgent
+traffic, and its entry into an MSHR is bounded as in section 7.4.
 
 7.3 Retries
 -----------
@@ -762,7 +869,59 @@ for their partition in their bank is possible. The condition is checked
 every cycle rather than signalled as an event, so no release is lost when a
 woken request does not use its slot. A partition's retried miss may be
 woken as soon as the last R beat of one of its MSHRs arrives, so that its
-lookup reaches allocation as that MSHR frees.
+lookup reaches allocation as that MSHR frees. The wake only selects the
+request early. Its grant is still checked against the live counts when it
+is dispatched, so a partition at its maximum never gets a grant before its
+MSHR has freed.
+
+7.4 Reserved-Minimum Bound
+--------------------------
+
+A miss L of partition p to bank b enters an MSHR (its way is written
+pending, or its bypass MSHR is allocated) within 16 cycles of its handshake
+when all of the conditions below hold. For a write the handshake is the
+later of the AW and W handshakes.
+
+* At L's dispatch, p's held plus granted slots in b are below its minimum,
+  and the pool of b is not negative. The pool goes negative only after a
+  minimum has been raised while other partitions held the reserved MSHRs,
+  and the raised minimum is then honoured as those MSHRs free.
+* No older request of p to L's set is still to take effect (section 6.1).
+* Every older urgent request for b was taken at the bank input at least two
+  cycles before L's handshake.
+* No other urgent lookup of L's set was taken at the bank input in the 24
+  cycles before L's handshake.
+* ``STATUS.INIT_DONE`` is set.
+
+Fills, walker set ops, mask commits and the ops of other partitions in L's
+set are not conditions, because the rules of sections 5.3 and 6.5 bound
+them. The worst case is listed below.
+
++-------+-------------------------------------------------------------------+
+| Cycle | Step                                                              |
++=======+===================================================================+
+| 0     | handshake                                                         |
++-------+-------------------------------------------------------------------+
+| 1     | request table write                                               |
++-------+-------------------------------------------------------------------+
+| 2     | admission picks L, the oldest urgent request of b                 |
++-------+-------------------------------------------------------------------+
+| 3     | L presented at the bank input, where it waits                     |
++-------+-------------------------------------------------------------------+
+| 8     | every op taken up to cycle 2 has left the window, and a commit    |
+|       | begun by then has switched                                        |
++-------+-------------------------------------------------------------------+
+| 10    | a fill of another set taken in cycle 7 releases the input         |
++-------+-------------------------------------------------------------------+
+| 12    | a walker op in its priority slot releases the input, L is taken   |
+|       | ahead of any waiting fill                                         |
++-------+-------------------------------------------------------------------+
+| 16    | L's way is written pending and its MSHR allocated                 |
++-------+-------------------------------------------------------------------+
+
+A request that fails a condition is still served, without this bound. The
+conditions exclude only other urgent requests that compete with L for the
+same bank input or set.
 
 8 Memory Port and Regulator
 ===========================
@@ -810,8 +969,11 @@ that refills at ``PART_BW.MIN`` and a maximum bucket that refills at
 cycle, so a share of s adds s/8 bytes per cycle. Both buckets of every
 partition refill in every cycle, kept in eighths of a byte, so the refill
 is exact. Both saturate at the burst depth (``REG_BURST``, in 64-byte
-lines) and are signed, so a forced drain can take them below zero. Below zero a
-bucket saturates at -65,536 bytes.
+lines) and are signed, so a forced drain (section 8.5) can take them below
+zero. A debt is repaid in full by the refill. Each bucket is a 32-bit
+signed count of eighths of a byte and saturates only at the bottom of that
+range, more than four million lines of debt, which no traffic reaches in
+practice.
 
 8.3 Selection
 -------------
@@ -820,10 +982,23 @@ A candidate is a read of an MSHR that may issue or a WBB entry that may
 issue. A candidate is guaranteed when its partition's minimum bucket holds
 at least 64 bytes, excess when only the maximum bucket does, and held
 otherwise. The memory port issues at most one read on AR and one write on
-AW per cycle. Guaranteed candidates go before excess ones, round-robin over
-partitions within each class. Each issued line takes 64 bytes from both
+AW per cycle. A forced entry (section 8.5) goes before every other write
+candidate, and guaranteed candidates go before excess ones, round-robin
+over partitions within each class. Each issued line is taken from the
 buckets of its charged partition, and reads and writes draw on the same
-buckets. When the sum of minimum shares exceeds 256, the guaranteed class
+buckets. What an issue takes depends on its class:
+
+* a guaranteed issue takes 64 bytes from both buckets;
+* an excess issue takes 64 bytes from the maximum bucket, and takes the
+  minimum bucket down by 64 bytes but never below zero (a minimum bucket
+  already below zero is left as it is);
+* a held candidate issued by a forced drain takes 64 bytes from both
+  buckets, which may go below zero.
+
+An excess issue therefore never leaves a partition owing guaranteed
+bandwidth that it took from idle capacity.
+
+When the sum of minimum shares exceeds 256, the guaranteed class
 is oversubscribed and is still served round-robin.
 
 8.4 Charging
@@ -837,9 +1012,14 @@ same 64 bytes are added to that partition's ``CNT_MEM_BYTES`` counter.
 +===================================================+========================================+
 | line read of an MSHR                              | the requester of the MSHR              |
 +---------------------------------------------------+----------------------------------------+
-| victim write-back caused by a fill                | the partition that missed              |
+| victim write-back caused by a fill                | the requester of the MSHR              |
 +---------------------------------------------------+----------------------------------------+
-| line of a non-installing MSHR, write-around       | the writer                             |
+| line of a non-installing MSHR                     | the requester of the MSHR              |
++---------------------------------------------------+----------------------------------------+
+| line written back at install by an MSHR marked by | the requester of the MSHR, the line's  |
+| a clean (section 10.3)                            | new owner                              |
++---------------------------------------------------+----------------------------------------+
+| write-around                                      | the writer                             |
 +---------------------------------------------------+----------------------------------------+
 | walker or sweeper write-back                      | the owner of the line                  |
 +---------------------------------------------------+----------------------------------------+
@@ -847,11 +1027,43 @@ same 64 bytes are added to that partition's ``CNT_MEM_BYTES`` counter.
 8.5 Forced Drain
 ----------------
 
-When a fill or a walker set op waits for a WBB entry and the WBB of its
-bank is full, the oldest entry of that bank that has not been issued is
-issued whatever the tokens and is still charged, so the bucket may go
-negative. This keeps a partition with a small share from blocking other
-partitions' fills and the walk.
+A WBB entry that another operation waits on is issued whatever the tokens
+of its partition, is still charged, and may take the buckets below zero.
+The waiting operations, and the entries they force, are listed below.
+
++-----------------------------------------------+---------------------------------------------------+
+| Waiting operation                             | Entry forced                                      |
++===============================================+===================================================+
+| fill, walker set op or write-around that      | the oldest entry of the bank that may issue, one  |
+| needs a free entry while the WBB is full      | at a time per bank, the next one only after the   |
+|                                               | waiting operation has taken the entry freed       |
++-----------------------------------------------+---------------------------------------------------+
+| MSHR whose memory read waits for an entry's B | that entry                                        |
+| (memory after write-back)                     |                                                   |
++-----------------------------------------------+---------------------------------------------------+
+| released data movement waiting for an entry's | that entry                                        |
+| B                                             |                                                   |
++-----------------------------------------------+---------------------------------------------------+
+| maintenance or sweep completion (section      | every marked entry                                |
+| 10.3)                                         |                                                   |
++-----------------------------------------------+---------------------------------------------------+
+
+An entry charged to the waiting operation's own partition is never forced
+for it, and that partition waits for its own tokens. The own partition of
+a fill or an MSHR is its requester, and that of a write-around or a
+released data movement is the writer or reader. Walker set ops and
+completions are started by software and have no own partition, so every
+entry they wait on is forced. The entry freed by a forced drain for a full
+WBB goes to the operation that caused it. A forced entry still obeys the
+rule of section 5.8, so when an older entry of its line has not received
+its B, that older entry is forced first, unless it is charged to the
+waiting operation's own partition.
+
+A forced drain lets no partition exceed its share by its own traffic,
+because its own waits never force its entries, and every forced line is
+repaid from its buckets. It keeps a partition with a small share from
+holding up other partitions' fills, reads and writes and the completion of
+maintenance.
 
 9 Monitors and Allocation Engine
 ================================
@@ -924,7 +1136,7 @@ A run ends within 256 cycles, so it always ends before the next epoch.
 ---------------
 
 The new masks are built in partition order, from partition 0 upward, from
-the old live masks:
+the live masks as they are when the run starts:
 
 1. Each active partition keeps those of its old ways that no
    lower-numbered partition has already kept, lowest way first, up to its
@@ -942,7 +1154,13 @@ gained.
 
 In automatic mode (``ALLOC_CTRL.MODE`` 1) a feasible result is written to
 every shadow mask and committed as one commit (section 6.5), which replaces
-any uncommitted shadow mask. In software mode the result waits in
+any uncommitted shadow mask. The apply waits while a commit is pending and
+is never taken in a cycle in which an APB write to ``PART_SHADOW`` or
+``MASK_COMMIT`` completes, so such a write is performed and then
+overwritten. An apply takes the latest feasible result when it is taken,
+so a run that ends while the previous apply still waits replaces it, and
+that run has laid out its masks from live masks that do not yet hold the
+previous result. In software mode the result waits in
 ``ALLOC_RESULT`` with ``ALLOC_STATUS.RESULT_READY`` set until software
 applies it with ``ALLOC_APPLY`` or a later run replaces it. An infeasible
 run sets ``ALLOC_STATUS.INFEASIBLE`` and changes no mask.
@@ -953,7 +1171,8 @@ run sets ``ALLOC_STATUS.INFEASIBLE`` and changes no mask.
 Umon keeps four counters per partition. ``CNT_OCCUPANCY`` is the exact
 number of valid lines owned by the partition over every bank, updated from
 every bank's tag writes (a way's contribution changes when its state or
-owner is written). ``CNT_ACCESSES`` and ``CNT_MISSES`` count lookups by
+owner is written). It equals the tag arrays one cycle after each tag
+write. ``CNT_ACCESSES`` and ``CNT_MISSES`` count lookups by
 their counted outcome (section 5.4), and ``CNT_MEM_BYTES`` counts the bytes
 charged by the regulator. The last three wrap at 2^32.
 
@@ -989,10 +1208,15 @@ its owner is the given partition. Pending ways are never selected.
 
 The walker visits every set of every bank, all banks in parallel, with one
 set op per bank at a time (a set and way operation visits one set). A set op
-reads the tag set, selects the matching valid ways, moves each selected
-dirty line to the WBB when cleaning (charged to the line's owner), and
-writes the new state. It waits for WBB entries as a fill does. The bank
-gives walker ops at least one input slot in every eight cycles, so a walk
+reads the tag set, selects the matching valid ways and handles the lowest
+selected way whose state changes: when cleaning it moves that way's dirty
+line to the WBB (charged to the line's owner), and it writes the way's new
+state. The walker sends the same set again until no selected way is left,
+so a set with k such ways takes k ops and a set with none takes one. A
+cleaning op needs one WBB entry. When none is free it changes nothing and
+is sent again, and the WBB is drained for it as in section 8.5. A set op
+holds the bank input for at most two cycles. The walker's priority slot of
+section 5.3 gives it one input slot in every eight cycles, so a walk
 progresses under saturating traffic.
 
 When a set op passes a pending way, it marks that way's MSHR and the victim
@@ -1013,8 +1237,9 @@ conditions below hold:
   WBB or by being cancelled with its dirty data handed to a marked MSHR;
 * every marked MSHR that holds dirty data has finished its fill, which for
   a clean or a clean-and-invalidate has written its line to the WBB;
-* every WBB entry that was valid at the end of the walk or was written from
-  marked data has received its B.
+* every marked WBB entry (valid at the end of the walk, or written from
+  marked data) has received its B. These entries are forced out as in
+  section 8.5.
 
 ``STATUS.MAINT_DONE`` is then set. Every write whose B was sent before a
 clean started is in memory when the clean completes. An invalidate drops
@@ -1030,11 +1255,17 @@ partition whose strict bit (``PART_CTRL.STRICT``) is set, a sweep starts. It
 clean-and-invalidates every valid line whose owner has the strict bit set
 and whose way is outside that owner's live mask. It completes as a clean-
 and-invalidate does, without setting ``STATUS.MAINT_DONE``, and
-``MAINT_STATUS.SWEEP_BUSY`` is set while it runs or waits. A commit during a
-sweep extends the sweep, which ends only after it has visited every set once
-after the latest such commit. A sweep requested during a maintenance
-operation runs after it, and a maintenance operation started during a sweep
-runs after the sweep pass. Fills that land after a mask change are checked
+``MAINT_STATUS.SWEEP_BUSY`` is set while it runs or waits.
+
+A sweep runs in passes, and a pass ends when its walk and its completion
+have ended. A commit that removes ways from a strict partition while a
+pass runs asks for one more full pass, and commits of any other kind ask
+for none. A maintenance operation started during a pass runs when that pass
+ends, and the pass asked for by the commits that came before or during it
+runs after the operation, so the operation waits for at most one pass. A
+sweep asked for while a maintenance operation runs starts after the
+operation. The sweep ends with a pass that no commit has asked to repeat.
+Fills that land after a mask change are checked
 against the mask at fill time (section 5.7), so the sweeper never races a
 fill into a lost way.
 
@@ -1053,7 +1284,9 @@ follows:
 * A partial-write merge keeps the word uncorrectable unless the write
   covers all eight of its bytes. The merged word is written with its
   check bits XORed with 8'h03, which decodes as a double-bit error.
-* A victim or walker write-back writes the word to memory as read.
+* A victim or walker write-back writes the word to memory as read. Memory
+  keeps no check bits, so a later read of that line from memory returns
+  OKAY with those bytes undefined until they are written again.
 * A victim copy, a WBB entry and an MSHR line buffer carry a poison bit per
   word. A read answered from poisoned data returns SLVERR, an install
   writes a poisoned word with the check bits XORed with 8'h03, and a write
@@ -1068,9 +1301,9 @@ address, bank, set and way in the ``ECC_ERR`` registers and sets
 
 A read response other than OKAY marks the MSHR with the first such code,
 and the fill follows section 5.7. Every read target gets the memory's code
-(SLVERR or DECERR) in each of its responses. A partial write that allocated
-the MSHR, or that was waiting on it, leaves through the WBB with its
-strobes, since it needs no memory data, and gets OKAY. A write response
+(SLVERR or DECERR) in each of its responses. The write targets of the
+MSHR leave through the WBB with their strobes, since they need no memory
+data, and get OKAY. A write response
 other than OKAY cannot reach the original writer, so it is logged with its
 address in the ``MEM_WERR`` registers and sets ``STATUS.UNCORR_ERR``.
 
@@ -1166,6 +1399,27 @@ measured is given in the Highworth-L2 Verification Plan.
 | reserved minimum                         | a request within it enters an MSHR within 16 cycles       |
 +------------------------------------------+-----------------------------------------------------------+
 
+The targets are read as follows:
+
+* The latency-class figure counts every read hit of the partition whose ID
+  has no older read outstanding at its handshake. A hit behind an older
+  miss of its own ID waits for that miss under the per-ID order of section
+  6.4, so its latency reflects the choice of IDs rather than the cache.
+* The memory port is busy for one cycle per 32 bytes moved on R or on W,
+  so the write-backs of a miss stream with dirty victims count, as they
+  draw on the same buckets as its reads.
+* The port is oversubscribed when the partitions ask for more than 32 bytes
+  per cycle and the memory accepts one line every two cycles. The buckets
+  refill in bytes per cycle, so with a slower memory every partition keeps
+  guaranteed tokens and the round-robin serves them alike rather than by
+  share. Each partition then gets at least its minimum share and at most its
+  maximum share of the port's bytes in each window, within 5%, which with
+  ``PART_BW.MIN`` equal to ``MAX`` is its configured share.
+* The monitor figure applies to traffic whose accesses are spread evenly
+  over the global sets, as set sampling assumes. A footprint confined to a
+  few sets is sampled in full or not at all.
+* The reserved-minimum figure holds under the conditions of section 7.4.
+
 13.2 Hit Pipeline
 -----------------
 
@@ -1233,11 +1487,27 @@ stages, and SECDED decode has its own stage.
 
 The messages between the request table, the bank, the MSHRs, the WBB and
 memory, and the bank pipeline cycle by cycle, are model-checked before the
-bank and miss handling RTL is written. The models, what they leave
-out, their findings and the rules their writer had to decide are given in
-Highworth-L2 Protocol Models. A rule decided there binds the design as if
-it were stated here, and each counterexample found there is a directed test
-of the Highworth-L2 Verification Plan.
+bank and miss handling RTL is written. The models, what they leave out and
+their counterexamples are given in Highworth-L2 Protocol Models, and each
+counterexample is a directed test of the Highworth-L2 Verification Plan.
+The rules the models needed are stated in sections 5.5, 5.7, 5.8, 5.9,
+6.2, 10.2 and 10.3.
+
+Three rules of this specification differ from the models and are not
+checked by them. They are covered by directed tests instead
+(``top_write_bounce`` for the first two, ``top_wait_rematch`` for the
+third):
+
+* a write that finds its line pending merges into the MSHR as a target,
+  where the models make it wait (section 5.7);
+* a released write that finds a non-installing MSHR merges into it, where
+  the message model makes it wait (section 5.9);
+* a lookup that finds a non-installing MSHR allocates an MSHR that matches
+  the line again when that MSHR's fill has ended (section 5.5), where the
+  message model makes the lookup wait on it.
+
+With the last rule a memory read and a WBB write of one line are never
+outstanding together, which is stricter than the message model requires.
 
 15 References
 =============

@@ -75,7 +75,10 @@ The ingress tests are listed below.
 | ``ingress_random``           | all of the above mixed, fixed seeds      | reference ordering model                 |
 +------------------------------+------------------------------------------+------------------------------------------+
 
-The memory port tests are listed below.
+The memory port tests are listed below. The tests of the token buckets
+(``memport_share``, ``memport_forced_drain``, ``memport_forced_own`` and
+``memport_late_start``) come with the regulator, and the others with the
+memory port.
 
 +------------------------------+------------------------------------------+------------------------------------------+
 | Test                         | Stimulus                                 | Checks                                   |
@@ -89,7 +92,16 @@ The memory port tests are listed below.
 |                              | set                                      | reference bucket model                   |
 +------------------------------+------------------------------------------+------------------------------------------+
 | ``memport_forced_drain``     | full WBB of a partition without tokens,  | oldest entry issued and charged, bucket  |
-|                              | a waiting fill                           | negative                                 |
+|                              | a waiting fill of another partition      | negative                                 |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``memport_forced_own``       | full WBB of partition a at zero tokens,  | no entry of a forced for a's own waits,  |
+|                              | waits by a's own fill, by another        | one forced entry at a time for a full    |
+|                              | partition's fill, by a walker op and by  | WBB, older entry of a line first, debt   |
+|                              | an MSHR waiting for a B                  | below -65,536 bytes kept and repaid      |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``memport_late_start``       | partition A (minimum 192) alone, then    | minimum bucket never below zero from     |
+|                              | partition B (minimum 64) joins           | excess issues, both shares within 5%     |
+|                              |                                          | from the first window after B starts     |
 +------------------------------+------------------------------------------+------------------------------------------+
 | ``memport_read_error``       | SLVERR and DECERR on R beats             | code routed to the MSHR with the beat    |
 +------------------------------+------------------------------------------+------------------------------------------+
@@ -137,7 +149,9 @@ replacement confinement are checked by the bound checkers of section 3.2.
 |                  | request                                                    |                                |
 +------------------+------------------------------------------------------------+--------------------------------+
 | memory image     | final image after a clean of everything, with writes of    | end of test                    |
-|                  | overlapping requests in either order                       |                                |
+|                  | overlapping requests in either order. Bytes of a word      |                                |
+|                  | written back with an uncorrectable error are unknown until |                                |
+|                  | written again.                                             |                                |
 +------------------+------------------------------------------------------------+--------------------------------+
 | masks            | shadow and live masks, commits, allocator layout           | APB reads, placement checker   |
 +------------------+------------------------------------------------------------+--------------------------------+
@@ -149,8 +163,10 @@ replacement confinement are checked by the bound checkers of section 3.2.
 | allocator        | steps of the allocation and the mask layout from the       | ``ALLOC_RESULT``,              |
 |                  | snapshot counters                                          | ``PART_MASK``                  |
 +------------------+------------------------------------------------------------+--------------------------------+
-| isolation        | 2-bit SRRIP within the mask with supersede, for disjoint   | per-request hit or miss of the |
-|                  | masks and disjoint address ranges                          | tested partition               |
+| isolation        | 2-bit SRRIP within the mask with supersede, from the point | per-request hit or miss of the |
+|                  | where the precondition of the specification's isolation    | tested partition               |
+|                  | rule holds (disjoint masks and lines, every valid line in  |                                |
+|                  | its owner's mask, no maintenance running)                  |                                |
 +------------------+------------------------------------------------------------+--------------------------------+
 | regulator        | expected bytes per partition and window                    | ``top_share_*``                |
 +------------------+------------------------------------------------------------+--------------------------------+
@@ -184,7 +200,7 @@ array from its write ports.
 | replacement            | bank           | RRPV writes change only ways of the requester's mask, the victim is  |
 |                        |                | a candidate, the aging rule holds                                    |
 +------------------------+----------------+----------------------------------------------------------------------+
-| same-set window        | admit, bank    | no op reads a set whose tag or RRPV write by an older op is          |
+| same-set window        | admit, bank    | no op reads a set whose tag, RRPV or data write by an older op is    |
 |                        |                | outstanding                                                          |
 +------------------------+----------------+----------------------------------------------------------------------+
 | quota                  | admit          | no grant takes held plus granted above the maximum, a grant needs a  |
@@ -212,113 +228,183 @@ array from its write ports.
 =================
 
 The top-level tests are listed below. The finding column names the row of
-the Highworth-L2 Design Review that the test covers, and each of those rows
-has its directed test here. The corner cases named in the requirements are
+the Highworth-L2 Design Review that the test covers. Every row of that
+table has a directed test here, except DR-23, covered by
+``memport_late_start``, and DR-30, covered by the same-set window property
+of section 10. The corner cases named in the requirements are
 ``top_shrink_sweep``, ``top_wbb_victim_read``, ``top_one_way_conflict``,
 ``top_umon_rebind`` and ``top_clean_min_hold``. Every counterexample of
 Highworth-L2 Protocol Models becomes one more directed test, named
 ``top_model_`` followed by the counterexample's name.
 
-+------------------------------+---------+-----------------------------------------------------------------------+
-| Test                         | Finding | Stimulus                                                              |
-+==============================+=========+=======================================================================+
-| ``top_smoke``                |         | each lookup outcome and line source once                              |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_random``               |         | mixed loops, Zipf reuse and streams per partition, random masks, DDR  |
-|                              |         | latency and backpressure, full reference checks                       |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_id_order``             |         | many requests per ID over all banks, hits and misses mixed            |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_overlap_order``        |         | reads and writes of one line on different IDs and channels            |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_bypass_mode``          |         | empty masks, reads and partial and full writes                        |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_supersede``            |         | chains of supersedes in one set, with merges and waits                |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_errors``               |         | DDR read and write errors at random                                   |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_protocol_errors``      |         | every upstream protocol fault in traffic                              |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_ecc``                  |         | single and double-bit errors injected through the RAM model on hits,  |
-|                              |         | merges, copies and write-backs                                        |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_apb_regs``             |         | reset value of every field, PSLVERR cases, refused writes             |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_counters``             |         | partition counters against the model and the checkers                 |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_reset_traffic``        |         | reset in mid-traffic on every port, then traffic again                |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_reset_first_access``   |         | AR, AW and APB accesses in the first cycle after reset                |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_maint_ops``            |         | each operation on each scope, memory checked at the interrupt         |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_sweep_commit``         |         | commit during a sweep, sweep requested during maintenance             |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_alloc_auto``           |         | automatic mode over several epochs                                    |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_alloc_software``       |         | software mode and ``ALLOC_APPLY``                                     |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_alloc_infeasible``     |         | too many active partitions, floors above the ways                     |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_shrink_sweep``         |         | a strict partition's mask shrinks while its misses are in flight and  |
-|                              |         | the sweeper runs                                                      |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_wbb_victim_read``      |         | a read of a victim still in the WBB, full and partial entries         |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_one_way_conflict``     | DR-2    | a one-way partition under a 16-line set conflict                      |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_umon_rebind``          |         | a monitor group rebound mid-epoch                                     |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_clean_min_hold``       |         | a range clean while other partitions' reserved minima hold every MSHR |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_same_set_pairs``       | DR-1    | same-set pairs from two partitions at pick spacings 0 to 4            |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_isolation``            | DR-2    | disjoint masks and reserved slots, others idle and saturating         |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_retry_wake``           | DR-3    | cap of 1, two retries, the first woken request merges                 |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_quota_random``         | DR-3    | random quotas and traffic, watchdog                                   |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_commit_offsets``       | DR-4    | commits at each cycle offset from fills and installs                  |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_partial_write_set``    | DR-5    | read behind a partial-write miss in the same set                      |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_fetch_error_chain``    | DR-6    | failed fetch with a waiting partial write and a chained successor     |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_clean_pending_victim`` | DR-7    | range clean over a dirty victim of a pending miss                     |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_quota_rewrite``        | DR-8    | quota rewrites under saturating traffic                               |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_hit_throughput``       | DR-9    | hits spread over the banks                                            |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_hit_latency``          | DR-10   | unloaded read hits                                                    |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_miss_stride``          | DR-11   | miss streams at 64, 128, 256 and 1,024-byte strides, clean and dirty  |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_share_90_10``          | DR-12   | two partitions at 90% and 10% streaming misses                        |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_nonfill_write``        | DR-13   | write in an MSHR that installs nothing: supersede, way left the mask, |
-|                              |         | bypass, fetch error                                                   |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_victim_copy_dirty``    | DR-14   | dirty victim copied, written and written back before the old fill     |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_wait_rematch``         | DR-15   | waiting write released after a supersede and a new miss of its line   |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_clean_supersede``      | DR-16   | range clean while a dirty victim is handed on by a supersede          |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_alloc_overlap``        | DR-17   | allocation from overlapping old masks                                 |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_part_full``            | DR-18   | a throttled partition with a full share of retried misses,            |
-|                              |         | latency-class reads beside it                                         |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_latency_class``        |         | latency-class hits while the others saturate every bank               |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_share_windows``        |         | every partition oversubscribing the memory port                       |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_umon_curve``           |         | loops and Zipf reuse per group over many epochs                       |
-+------------------------------+---------+-----------------------------------------------------------------------+
-| ``top_min_entry``            |         | misses within reserved minima under saturation                        |
-+------------------------------+---------+-----------------------------------------------------------------------+
++--------------------------------------+---------+---------------------------------------------------------------+
+| Test                                 | Finding | Stimulus                                                      |
++======================================+=========+===============================================================+
+| ``top_smoke``                        |         | each lookup outcome and line source once                      |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_random``                       |         | mixed loops, Zipf reuse and streams per partition, random     |
+|                                      |         | masks, DDR latency and backpressure, full reference checks    |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_id_order``                     |         | many requests per ID over all banks, hits and misses mixed    |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_overlap_order``                |         | reads and writes of one line on different IDs and channels    |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_bypass_mode``                  |         | empty masks, reads and partial and full writes                |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_supersede``                    |         | chains of supersedes in one set, with merges and waits        |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_errors``                       |         | DDR read and write errors at random                           |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_protocol_errors``              |         | every upstream protocol fault in traffic                      |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_ecc``                          |         | single and double-bit errors injected through the RAM model   |
+|                                      |         | on hits, merges, copies and write-backs                       |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_apb_regs``                     |         | reset value of every field, PSLVERR cases, refused writes     |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_counters``                     |         | partition counters against the model and the checkers         |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_reset_traffic``                |         | reset in mid-traffic on every port, then traffic again        |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_reset_first_access``           |         | AR, AW and APB accesses in the first cycle after reset        |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_maint_ops``                    |         | each operation on each scope, memory checked at the interrupt |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_sweep_commit``                 |         | commit during a sweep, sweep requested during maintenance     |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_alloc_auto``                   |         | automatic mode over several epochs                            |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_alloc_software``               |         | software mode and ``ALLOC_APPLY``                             |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_alloc_infeasible``             |         | too many active partitions, floors above the ways             |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_shrink_sweep``                 |         | a strict partition's mask shrinks while its misses are in     |
+|                                      |         | flight and the sweeper runs                                   |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_wbb_victim_read``              |         | a read of a victim still in the WBB, full and partial entries |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_one_way_conflict``             | DR-2    | a one-way partition under a 16-line set conflict              |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_umon_rebind``                  |         | a monitor group rebound mid-epoch                             |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_clean_min_hold``               |         | a range clean while other partitions' reserved minima hold    |
+|                                      |         | every MSHR                                                    |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_same_set_pairs``               | DR-1    | same-set pairs from two partitions at pick spacings 0 to 4    |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_isolation``                    | DR-2    | disjoint masks and reserved slots, others idle and saturating |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_retry_wake``                   | DR-3    | cap of 1, two retries, the first woken request merges         |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_quota_random``                 | DR-3    | random quotas and traffic, watchdog                           |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_commit_offsets``               | DR-4    | commits at each cycle offset from fills and installs          |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_partial_write_set``            | DR-5    | read behind a partial-write miss in the same set              |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_fetch_error_chain``            | DR-6    | failed fetch with a waiting partial write and a chained       |
+|                                      |         | successor                                                     |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_clean_pending_victim``         | DR-7    | range clean over a dirty victim of a pending miss             |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_quota_rewrite``                | DR-8    | quota rewrites under saturating traffic                       |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_hit_throughput``               | DR-9    | hits spread over the banks                                    |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_hit_latency``                  | DR-10   | unloaded read hits                                            |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_miss_stride``                  | DR-11   | miss streams at 64, 128, 256 and 1,024-byte strides, clean    |
+|                                      |         | and dirty                                                     |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_share_90_10``                  | DR-12   | two partitions at 90% and 10% streaming misses                |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_nonfill_write``                | DR-13   | write in an MSHR that installs nothing: supersede, way left   |
+|                                      |         | the mask, bypass, fetch error                                 |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_victim_copy_dirty``            | DR-14   | dirty victim copied, written and written back before the old  |
+|                                      |         | fill                                                          |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_wait_rematch``                 | DR-15   | waiting write released after a supersede and a new miss of    |
+|                                      |         | its line                                                      |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_clean_supersede``              | DR-16   | range clean while a dirty victim is handed on by a supersede  |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_alloc_overlap``                | DR-17   | allocation from overlapping old masks                         |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_part_full``                    | DR-18   | a throttled partition with a full share of retried misses,    |
+|                                      |         | latency-class reads beside it                                 |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_source_order``                 | DR-19   | dirty victim of a pending miss with an older stale WBB entry  |
+|                                      |         | of its line, read of the line, then a full-line write of the  |
+|                                      |         | line from an empty-mask partition, each with a read after the |
+|                                      |         | B                                                             |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_write_bounce``                 | DR-20   | one-way partition alternating misses to two lines of a set    |
+|                                      |         | while another partition writes part of one of them, B and     |
+|                                      |         | data checked, watchdog                                        |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_drain_share``                  | DR-21   | partition at a maximum share of 1 streaming full-line write   |
+|                                      |         | misses over its own dirty lines beside a partition streaming  |
+|                                      |         | misses, bytes per window against the share and the repaid     |
+|                                      |         | debt                                                          |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_forced_waits``                 | DR-22   | a partition at zero tokens holding a full WBB while a clean   |
+|                                      |         | completes, a write-around waits for space and a read waits    |
+|                                      |         | for a partial entry's B, each within 1,000 cycles             |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_min_entry_stress``             | DR-24   | misses within a reserved minimum during back-to-back fills of |
+|                                      |         | another partition to other sets and to their own set, walker  |
+|                                      |         | set ops on dirty sets and commits at every offset, entry time |
+|                                      |         | within 16 cycles                                              |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_sweep_starve``                 | DR-25   | commits that move a way of a strict partition every 300       |
+|                                      |         | cycles while a clean waits for the sweep, clean done within   |
+|                                      |         | two passes                                                    |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_isolation_commit``             | DR-26   | disjoint masks committed over lines in the other partition's  |
+|                                      |         | ways, strict and not strict, sequences compared from the      |
+|                                      |         | point where the precondition holds                            |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_wake_max1``                    | DR-27   | maximum of 1, retried miss woken while the fill waits for a   |
+|                                      |         | WBB entry and the targets wait on R backpressure              |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_walk_dirty_set``               | DR-28   | clean of sets with every way dirty under dirty-miss traffic,  |
+|                                      |         | in the wbb_4 build                                            |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_same_set_data``                | DR-29   | write hit on a dirty line, write-around and a fill that       |
+|                                      |         | installs nothing, each followed at spacings 0 to 4 by a read  |
+|                                      |         | hit or a victim copy of the line                              |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_model_released_write_victim``  | DR-15   | read A, write A on the same ID (waits), read B into A's way   |
+|                                      |         | before the replay, then write A and read A                    |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_model_fill_outside_mask``      | DR-13   | partial-write miss to A, commit of a mask without A's         |
+|                                      |         | reserved way before the fill, then read A                     |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_model_victim_copy_record``     | DR-14   | read A, write A (waits), read C into A's way, the replayed    |
+|                                      |         | write copies A, then write A and read A                       |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_model_clean_supersede``        | DR-16   | dirty A, a miss victimizes A, clean, a read of A supersedes   |
+|                                      |         | that MSHR with a slow fill, memory checked at the interrupt   |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_model_clean_copied_dirty``     | DR-31   | dirty A, a miss victimizes A, a read copies it, clean while   |
+|                                      |         | the copy's memory read is slow, memory checked at the         |
+|                                      |         | interrupt                                                     |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_model_fill_pick_same_cycle``   | DR-32   | fill of A ready in the cycle of a pick of a write to A's set, |
+|                                      |         | at every offset 0 to 4                                        |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_model_wbb_b_after_compare``    | DR-33   | partial WBB entry of A, a read of A whose compare sees it,    |
+|                                      |         | memory B 0 to 3 cycles after the compare                      |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_latency_class``                |         | latency-class hits while the others saturate every bank       |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_share_windows``                |         | every partition oversubscribing the memory port               |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_umon_curve``                   |         | loops and Zipf reuse per group over many epochs               |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_min_entry``                    |         | misses within reserved minima under saturation                |
++--------------------------------------+---------+---------------------------------------------------------------+
 
 There is one clock and one reset, so the reset tests reset the whole block
 together with every model. ``top_reset_traffic`` asserts reset with
@@ -340,6 +426,11 @@ the test suite.
 +----------------------------------------------------------------------------------+----------------------+
 | every line source, including a new MSHR waiting on a non-installing one          | bank, miss           |
 +----------------------------------------------------------------------------------+----------------------+
+| each step of the line match order taken while a later one also holds the line    | bank, miss           |
++----------------------------------------------------------------------------------+----------------------+
+| write merged as a target into a live and into a non-installing MSHR, targets     | bank, miss           |
+| full with reads and writes mixed, a write target of a failed memory read         |                      |
++----------------------------------------------------------------------------------+----------------------+
 | supersede of a pending way, of a way superseded before, of an MSHR with waiters  | bank                 |
 +----------------------------------------------------------------------------------+----------------------+
 | victim copy of a clean and of a dirty victim                                     | bank, miss           |
@@ -350,13 +441,24 @@ the test suite.
 +----------------------------------------------------------------------------------+----------------------+
 | two WBB entries of one line, newer held for the older's B                        | miss                 |
 +----------------------------------------------------------------------------------+----------------------+
-| forced drain, a bucket below zero                                                | memport              |
+| B of a matched WBB entry in the cycle of the match, for a wait, a copy and a     | bank, miss           |
+| memory read after write-back                                                     |                      |
++----------------------------------------------------------------------------------+----------------------+
+| fill and walker op taken in the cycle of a same-set pick                         | admit, bank          |
++----------------------------------------------------------------------------------+----------------------+
+| forced drain for each waiting operation, an entry withheld for its own           | memport, miss        |
+| partition, an older entry of the line forced first, a bucket below -65,536 bytes |                      |
++----------------------------------------------------------------------------------+----------------------+
+| excess issue with the minimum bucket stopped at zero                             | memport              |
 +----------------------------------------------------------------------------------+----------------------+
 | grant refused for each of its conditions, pool negative                          | admit                |
 +----------------------------------------------------------------------------------+----------------------+
 | retry woken by a free, by an early wake, by a quota write                        | admit                |
 +----------------------------------------------------------------------------------+----------------------+
 | same-set block at each pick spacing 0 to 4, for fills and walker ops             | admit, bank          |
++----------------------------------------------------------------------------------+----------------------+
+| urgent lookup waiting at the bank input, a fill and a walker op yielding to it   | bank                 |
+| and going first after yielding, walker priority slot lapsing                     |                      |
 +----------------------------------------------------------------------------------+----------------------+
 | in-order bypass on R and on B, response buffer full                              | ingress              |
 +----------------------------------------------------------------------------------+----------------------+
@@ -374,8 +476,11 @@ the test suite.
 | completion waiting on a marked record, a mark moved by supersede and by copy     | ctrl, miss           |
 +----------------------------------------------------------------------------------+----------------------+
 | sweep extended by a commit, sweep after maintenance, maintenance after a sweep   | ctrl                 |
+| pass with a pass pending, commit during a sweep that asks for no pass            |                      |
 +----------------------------------------------------------------------------------+----------------------+
-| commit held by an op in flight                                                   | ctrl, bank           |
+| commit held by an op in flight and by an urgent lookup waiting at its start      | ctrl, bank           |
++----------------------------------------------------------------------------------+----------------------+
+| waiting apply replaced by a newer run, shadow write while an apply is ready      | alloc, ctrl          |
 +----------------------------------------------------------------------------------+----------------------+
 | allocator infeasible, overlapping old masks, a way given to no one               | alloc                |
 +----------------------------------------------------------------------------------+----------------------+
@@ -412,6 +517,8 @@ listed below.
 +--------------+----------------------------------------------------+------------------------------------------+
 | layout       | ``SETS_PER_BANK`` 64, ``SAMPLED_SETS`` 16          | ``top_random``, ``top_smoke``            |
 +--------------+----------------------------------------------------+------------------------------------------+
+| wbb_4        | ``WBB_ENTRIES`` 4                                  | ``top_random``, ``top_walk_dirty_set``   |
++--------------+----------------------------------------------------+------------------------------------------+
 | small        | ``NUM_BANKS`` 1, ``NUM_WAYS`` 8,                   | ``top_random``, ``top_maint_ops``        |
 |              | ``NUM_PARTITIONS`` 8, ``SAMPLED_SETS`` 16,         |                                          |
 |              | ``SETS_PER_BANK`` 64                               |                                          |
@@ -436,32 +543,37 @@ result.
 | latency-class hit, | ``top_latency_class``  | the same latency for a latency-class         | 99th percentile 16 or  |
 | 99th percentile    |                        | partition whose lines are resident, while    | less                   |
 |                    |                        | other partitions stream misses and hits into |                        |
-|                    |                        | every bank, at least 10,000 samples          |                        |
+|                    |                        | every bank, at least 10,000 samples, each    |                        |
+|                    |                        | read with no older read of its ID            |                        |
+|                    |                        | outstanding                                  |                        |
 +--------------------+------------------------+----------------------------------------------+------------------------+
 | hit throughput     | ``top_hit_throughput`` | R beats per cycle over 20,000 cycles after   | 0.9 or more            |
 |                    |                        | warm-up, reads of resident lines spread over |                        |
 |                    |                        | the banks, 64 IDs, RREADY high               |                        |
 +--------------------+------------------------+----------------------------------------------+------------------------+
-| memory port busy   | ``top_miss_stride``    | R data beats per cycle over 20,000 cycles    | 0.85 or more in every  |
-|                    |                        | after warm-up, DDR latency fixed at 128      | run                    |
-|                    |                        | cycles without backpressure, clean and dirty |                        |
-|                    |                        | victims                                      |                        |
+| memory port busy   | ``top_miss_stride``    | R plus W data beats per cycle over 20,000    | 0.85 or more in every  |
+|                    |                        | cycles after warm-up, DDR latency fixed at   | run                    |
+|                    |                        | 128 cycles without backpressure, clean and   |                        |
+|                    |                        | dirty victims                                |                        |
 +--------------------+------------------------+----------------------------------------------+------------------------+
 | bandwidth share    | ``top_share_windows``, | bytes of each partition's lines on the       | within 5% of the       |
 |                    | ``top_share_90_10``    | memory port per 8,192-cycle window over the  | configured share,      |
 |                    |                        | window's total, minimum equal to maximum     | relative, in every     |
-|                    |                        | share, shares summing to 256, after one      | window                 |
+|                    |                        | share, shares summing to 256, DDR model      | window                 |
+|                    |                        | accepting a line every two cycles, after one |                        |
 |                    |                        | warm-up window                               |                        |
 +--------------------+------------------------+----------------------------------------------+------------------------+
 | monitor accuracy   | ``top_umon_curve``     | scaled miss curve from the snapshot          | within 10% at every    |
 |                    |                        | registers against the model's full-cache LRU | way count where the    |
 |                    |                        | misses of the bound partition over the same  | model has 1,000 misses |
-|                    |                        | epoch                                        | or more                |
+|                    |                        | epoch, traffic spread evenly over the global | or more                |
+|                    |                        | sets                                         |                        |
 +--------------------+------------------------+----------------------------------------------+------------------------+
-| reserved minimum   | ``top_min_entry``      | cycles from the AR or AW handshake to the    | every sample 16 or     |
-|                    |                        | MSHR allocation of a miss within its         | less                   |
-|                    |                        | partition's reserved minimum, under the      |                        |
-|                    |                        | conditions of the specification              |                        |
+| reserved minimum   | ``top_min_entry``, and | cycles from the AR handshake, or the later   | every sample 16 or     |
+|                    | the stress variant     | of the AW and W handshakes, to the MSHR      | less                   |
+|                    | of DR-24               | allocation of a miss that meets the          |                        |
+|                    |                        | conditions of the specification's            |                        |
+|                    |                        | reserved-minimum bound                       |                        |
 +--------------------+------------------------+----------------------------------------------+------------------------+
 
 8 Coverage
@@ -540,7 +652,8 @@ failure.
 |                        |              | than its limit and a non-latency-class partition never takes the       |
 |                        |              | reserve                                                                |
 +------------------------+--------------+------------------------------------------------------------------------+
-| same-set window        | admit        | no two ops of one bank and set are in the window together              |
+| same-set window        | bank         | no op is taken at the bank input while an op of its set is in the      |
+|                        |              | window                                                                 |
 +------------------------+--------------+------------------------------------------------------------------------+
 | progress               | admit, bank  | a miss within its reserved minimum enters an MSHR within 16 cycles     |
 |                        |              | under the specification's conditions                                   |
@@ -563,7 +676,8 @@ reported in the README.
 
 At this revision the ``common_*`` unit tests run in ``make test``. The
 ingress and memory port testbenches are written with those units, and
-their mutant shares join CI with them. Every ``top_*`` test, the formal
+their mutant shares join CI with them. The memory port tests of the token
+buckets come with the regulator. Every ``top_*`` test, the formal
 properties, the coverage run and the mutant shares of the other units are
 planned and come with their units. Until then they stand in the
 known-issues list as features not yet built.
