@@ -15,7 +15,7 @@ The message model (``model/hw_l2_msgs.m``) treats every lookup, fill, memory
 transfer and walker step as one atomic message. It covers supersede, victim
 copy, waits, retries, write-around, a mask change and a clean of the cache.
 The pipeline model (``model/hw_l2_pipe.m``) runs the same bank cycle by cycle
-through the stages of Highworth-L2 Architecture, section 10, with the tag and
+through the hit pipeline of Highworth-L2 Specification, section 13.2, with the tag and
 replacement rows, the MSHR and WBB compares and the same-set window, and with
 no stall or bypass beyond those stated in section 7.
 
@@ -50,7 +50,7 @@ Clean operations in one run   1        whole cache, started at any time
 -------------
 
 A request is accepted with its partition as its ID. When both of its chains
-(Highworth-L2 Architecture, section 5) are released at acceptance it is looked
+(Highworth-L2 Specification, section 6.1) are released at acceptance it is looked
 up at once, otherwise it stays in the table until they are. A lookup is a hit,
 a merge or wait on a live MSHR, a wait on a superseded MSHR that holds write
 data, or a miss. A miss needs a free MSHR (the grant) and is retried while
@@ -157,8 +157,8 @@ hw_l2_pipe      3,561,672   10,224,622   33 s      no error
 6 Counterexamples
 =================
 
-Each model was first run on the protocol of Highworth-L2 Architecture,
-sections 4 to 9, without the rules of section 7, and each fault found was
+Each model was first run on the protocol as first planned, before the
+specification carried the rules of section 7, and each fault found was
 fixed before the next run. Ways are numbered from 0, partition 0 is p0, and A,
 B and C are lines of the one set. Each counterexample is a top-level directed
 test, named in the table at the end of this section.
