@@ -19,4 +19,5 @@ SYNTH_BLACKBOXES := hw_ram_1p hw_ram_1r1w
 # Units synthesized on their own: top and file list
 SYNTH_UNITS := \
   hw_l2_ingress:rtl/ingress.f \
-  hw_l2_memport:rtl/memport.f
+  hw_l2_memport:rtl/memport.f \
+  hw_l2_ctrl:rtl/ctrl.f

@@ -1,0 +1,8 @@
++incdir+rtl/include
++incdir+rtl/ctrl
+rtl/ctrl/hw_l2_ctrl_decode.v
+rtl/ctrl/hw_l2_ctrl_part.v
+rtl/ctrl/hw_l2_ctrl_commit.v
+rtl/ctrl/hw_l2_ctrl_errlog.v
+rtl/ctrl/hw_l2_ctrl_global.v
+rtl/ctrl/hw_l2_ctrl.v

@@ -1,0 +1,308 @@
+// =============================================================================
+// hw_l2_ctrl.v : control unit, APB registers and mask commit
+// =============================================================================
+
+`include "hw_l2_defs.vh"
+
+module hw_l2_ctrl #(
+    parameter integer        NUM_BANKS      = 4,
+    parameter integer        NUM_WAYS       = 16,
+    parameter integer        SETS_PER_BANK  = 1024,
+    parameter integer        NUM_PARTITIONS = 64,
+    parameter integer        SAMPLED_SETS   = 32,
+    parameter integer        MSHRS_PER_BANK = 16,
+    parameter integer        MSHR_TARGETS   = 4,
+    parameter integer        WBB_ENTRIES    = 16,
+    parameter integer        REQ_ENTRIES    = 128,
+    parameter integer        ADDR_WIDTH     = 40,
+    parameter         [31:0] EPOCH_CYCLES   = 32'd1048576,
+    // Derived widths
+    parameter integer        LINE_W         = ADDR_WIDTH - `HW_L2_OFFSET_W,
+    parameter integer        BANK_W         = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
+    parameter integer        SET_W          = $clog2(SETS_PER_BANK),
+    parameter integer        WAY_W          = $clog2(NUM_WAYS),
+    parameter integer        PART_W         = `HW_L2_PART_W,
+    parameter integer        COUNT_W        = `HW_L2_COUNT_W
+) (
+    input  wire                                clk,
+    input  wire                                rst_n,
+    // APB3 slave
+    input  wire                                s_apb_psel,
+    input  wire                                s_apb_penable,
+    input  wire                                s_apb_pwrite,
+    input  wire [       `HW_L2_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [       `HW_L2_APB_DATA_W-1:0] s_apb_pwdata,
+    output wire [       `HW_L2_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                                s_apb_pready,
+    output wire                                s_apb_pslverr,
+    output wire                                irq,
+    // Partition settings
+    output wire [          NUM_PARTITIONS-1:0] cfg_latency_class,
+    output wire [          NUM_PARTITIONS-1:0] cfg_strict,
+    output wire [        4*NUM_PARTITIONS-1:0] cfg_weight,
+    output wire [  COUNT_W*NUM_PARTITIONS-1:0] cfg_mshr_min,
+    output wire [  COUNT_W*NUM_PARTITIONS-1:0] cfg_mshr_max,
+    output wire [        8*NUM_PARTITIONS-1:0] cfg_req_limit,
+    output wire [ NUM_WAYS*NUM_PARTITIONS-1:0] cfg_part_mask,
+    output wire [        9*NUM_PARTITIONS-1:0] cfg_bw_min,
+    output wire [        9*NUM_PARTITIONS-1:0] cfg_bw_max,
+    output wire [  COUNT_W*NUM_PARTITIONS-1:0] cfg_floor,
+    output wire [  COUNT_W*NUM_PARTITIONS-1:0] cfg_ceiling,
+    // Global settings
+    output wire [                         7:0] cfg_req_reserve,
+    output wire [                         7:0] cfg_burst,
+    output wire [PART_W*`HW_L2_NUM_GROUPS-1:0] cfg_group_partition,
+    output wire [       `HW_L2_NUM_GROUPS-1:0] cfg_group_enable,
+    output wire                                cfg_alloc_enable,
+    output wire                                cfg_alloc_mode,
+    output wire [                        31:0] cfg_epoch_length,
+    output wire                                cfg_init_done,
+    output wire                                m_epoch_restart,
+    output wire [       `HW_L2_NUM_GROUPS-1:0] m_group_clear,
+    // Mask commit
+    output wire                                m_commit_hold,
+    input  wire [               NUM_BANKS-1:0] m_commit_drained,
+    // Epoch end
+    input  wire                                s_epoch_valid,
+    // Error reports
+    input  wire [               NUM_BANKS-1:0] s_ecc_valid,
+    input  wire [        NUM_BANKS*LINE_W-1:0] s_ecc_line,
+    input  wire [         NUM_BANKS*SET_W-1:0] s_ecc_set,
+    input  wire [         NUM_BANKS*WAY_W-1:0] s_ecc_way,
+    input  wire [               NUM_BANKS-1:0] s_ecc_corr_valid,
+    input  wire                                s_werr_valid,
+    input  wire [                  LINE_W-1:0] s_werr_line,
+    input  wire [                         1:0] s_werr_resp,
+    // Initialization
+    input  wire [               NUM_BANKS-1:0] s_bank_init_done,
+    input  wire                                s_umon_init_done
+);
+
+  localparam integer ADDR_W = `HW_L2_APB_ADDR_W;
+  localparam integer DATA_W = `HW_L2_APB_DATA_W;
+
+  // ===========================================================================
+  // APB request decode and capture
+  // ===========================================================================
+  // The request is decoded and checked in its setup phase and captured with
+  // the result, so the access phase starts from flops, completes with no wait
+  // state, reads the registers as they are in that cycle and writes them at
+  // its closing edge. Only an APB write changes a checked field, and none can
+  // complete between the two phases. The commit state is the exception and is
+  // checked in the access phase.
+  wire              setup = s_apb_psel && !s_apb_penable;
+  wire              mshr_sum_over;
+  wire              setup_part_hit;
+  wire              setup_error;
+  wire              setup_pending_check;
+  wire [DATA_W-1:0] part_rd_data;
+  wire              commit_switch;
+
+  hw_l2_ctrl_decode #(
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_WAYS      (NUM_WAYS),
+      .SETS_PER_BANK (SETS_PER_BANK),
+      .NUM_PARTITIONS(NUM_PARTITIONS),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .REQ_ENTRIES   (REQ_ENTRIES)
+  ) u_decode (
+      .req_addr     (s_apb_paddr),
+      .req_write    (s_apb_pwrite),
+      .req_wdata    (s_apb_pwdata),
+      .mshr_sum_over(mshr_sum_over),
+      .part_hit     (setup_part_hit),
+      .error        (setup_error),
+      .pending_check(setup_pending_check)
+  );
+
+  reg              active_reg;
+  reg              write_reg;
+  reg [ADDR_W-1:0] addr_reg;
+  reg [DATA_W-1:0] wdata_reg;
+  reg              part_hit_reg;
+  reg              error_reg;
+  reg              pending_check_reg;
+  reg [DATA_W-1:0] part_rd_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg        <= 1'b0;
+      write_reg         <= 1'b0;
+      addr_reg          <= {ADDR_W{1'b0}};
+      wdata_reg         <= {DATA_W{1'b0}};
+      part_hit_reg      <= 1'b0;
+      error_reg         <= 1'b0;
+      pending_check_reg <= 1'b0;
+      part_rd_reg       <= {DATA_W{1'b0}};
+    end else begin
+      active_reg <= setup;
+      if (setup) begin
+        write_reg         <= s_apb_pwrite;
+        addr_reg          <= s_apb_paddr;
+        wdata_reg         <= s_apb_pwdata;
+        part_hit_reg      <= setup_part_hit;
+        error_reg         <= setup_error;
+        pending_check_reg <= setup_pending_check;
+        part_rd_reg       <= part_rd_data;
+      end
+    end
+  end
+
+  wire commit_pending;
+  wire access = active_reg && s_apb_psel && s_apb_penable;
+  wire error = error_reg || (pending_check_reg && commit_pending);
+  wire write_accept = access && write_reg && !error;
+  wire part_write = write_accept && part_hit_reg;
+
+  // ===========================================================================
+  // Partition table
+  // ===========================================================================
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker for the one-cycle switch
+  wire [NUM_WAYS*NUM_PARTITIONS-1:0] shadow_mask;
+  // verilator lint_on UNUSEDSIGNAL
+
+  hw_l2_ctrl_part #(
+      .NUM_WAYS      (NUM_WAYS),
+      .NUM_PARTITIONS(NUM_PARTITIONS),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .REQ_ENTRIES   (REQ_ENTRIES),
+      .PART_W        (PART_W),
+      .COUNT_W       (COUNT_W)
+  ) u_part (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wr_valid         (part_write),
+      .wr_partition     (addr_reg[10:5]),
+      .wr_word          (addr_reg[4:2]),
+      .wr_data          (wdata_reg),
+      .chk_capture      (setup),
+      .chk_partition    (s_apb_paddr[10:5]),
+      .chk_word         (s_apb_paddr[4:2]),
+      .chk_min          (s_apb_pwdata[7:0]),
+      .rd_data          (part_rd_data),
+      .mshr_sum_over    (mshr_sum_over),
+      .commit_switch    (commit_switch),
+      .shadow_mask      (shadow_mask),
+      .cfg_part_mask    (cfg_part_mask),
+      .cfg_latency_class(cfg_latency_class),
+      .cfg_strict       (cfg_strict),
+      .cfg_weight       (cfg_weight),
+      .cfg_mshr_min     (cfg_mshr_min),
+      .cfg_mshr_max     (cfg_mshr_max),
+      .cfg_req_limit    (cfg_req_limit),
+      .cfg_bw_min       (cfg_bw_min),
+      .cfg_bw_max       (cfg_bw_max),
+      .cfg_floor        (cfg_floor),
+      .cfg_ceiling      (cfg_ceiling)
+  );
+
+  // ===========================================================================
+  // Mask commit
+  // ===========================================================================
+  wire commit_start;
+
+  hw_l2_ctrl_commit #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_commit (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .commit_start    (commit_start),
+      .commit_pending  (commit_pending),
+      .commit_switch   (commit_switch),
+      .m_commit_hold   (m_commit_hold),
+      .m_commit_drained(m_commit_drained)
+  );
+
+  // ===========================================================================
+  // Error logs
+  // ===========================================================================
+  wire [DATA_W-1:0] errlog_rd_data;
+  wire              uncorr_event;
+
+  hw_l2_ctrl_errlog #(
+      .NUM_BANKS (NUM_BANKS),
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .LINE_W    (LINE_W),
+      .BANK_W    (BANK_W),
+      .SET_W     (SET_W),
+      .WAY_W     (WAY_W)
+  ) u_errlog (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_ecc_valid     (s_ecc_valid),
+      .s_ecc_line      (s_ecc_line),
+      .s_ecc_set       (s_ecc_set),
+      .s_ecc_way       (s_ecc_way),
+      .s_ecc_corr_valid(s_ecc_corr_valid),
+      .s_werr_valid    (s_werr_valid),
+      .s_werr_line     (s_werr_line),
+      .s_werr_resp     (s_werr_resp),
+      .req_addr        (addr_reg),
+      .rd_data         (errlog_rd_data),
+      .uncorr_event    (uncorr_event)
+  );
+
+  // ===========================================================================
+  // Global registers
+  // ===========================================================================
+  wire [DATA_W-1:0] global_rd_data;
+  wire              irq_out;
+
+  // No maintenance operation exists yet to complete
+  wire              maint_done_event = 1'b0;
+
+  hw_l2_ctrl_global #(
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_WAYS      (NUM_WAYS),
+      .SETS_PER_BANK (SETS_PER_BANK),
+      .NUM_PARTITIONS(NUM_PARTITIONS),
+      .SAMPLED_SETS  (SAMPLED_SETS),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .MSHR_TARGETS  (MSHR_TARGETS),
+      .WBB_ENTRIES   (WBB_ENTRIES),
+      .REQ_ENTRIES   (REQ_ENTRIES),
+      .ADDR_WIDTH    (ADDR_WIDTH),
+      .EPOCH_CYCLES  (EPOCH_CYCLES),
+      .PART_W        (PART_W)
+  ) u_global (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .wr_valid           (write_accept),
+      .req_addr           (addr_reg),
+      .req_wdata          (wdata_reg),
+      .rd_data            (global_rd_data),
+      .maint_done_event   (maint_done_event),
+      .uncorr_event       (uncorr_event),
+      .s_epoch_valid      (s_epoch_valid),
+      .s_bank_init_done   (s_bank_init_done),
+      .s_umon_init_done   (s_umon_init_done),
+      .commit_pending     (commit_pending),
+      .commit_start       (commit_start),
+      .irq                (irq_out),
+      .cfg_req_reserve    (cfg_req_reserve),
+      .cfg_burst          (cfg_burst),
+      .cfg_epoch_length   (cfg_epoch_length),
+      .cfg_alloc_enable   (cfg_alloc_enable),
+      .cfg_alloc_mode     (cfg_alloc_mode),
+      .cfg_group_partition(cfg_group_partition),
+      .cfg_group_enable   (cfg_group_enable),
+      .cfg_init_done      (cfg_init_done),
+      .m_epoch_restart    (m_epoch_restart),
+      .m_group_clear      (m_group_clear)
+  );
+
+  // ===========================================================================
+  // APB response
+  // ===========================================================================
+  // The response outputs follow rst_n directly, so they are low from the
+  // first cycle of a reset rather than from its first edge.
+  wire [DATA_W-1:0] rd_data = part_hit_reg ? part_rd_reg : (global_rd_data | errlog_rd_data);
+  wire              read_ok = active_reg && !write_reg && !error;
+
+  assign s_apb_pready  = rst_n && active_reg;
+  assign s_apb_pslverr = rst_n && active_reg && error;
+  assign s_apb_prdata  = read_ok ? rd_data : {DATA_W{1'b0}};
+  assign irq           = rst_n && irq_out;
+
+endmodule
