@@ -281,9 +281,12 @@ candidates it has issued until their pending bit has dropped.
 --------------------
 
 Every write-back buffer entry is a write candidate, with the partition it
-is charged to and its charge class. A bank whose fill or walker set op waits
-for a WBB entry while its WBB is full asserts ``s_wr_force`` with its oldest
-entry, which the memory port then issues ahead of the others.
+is charged to and its charge class. ``s_wr_pending`` is low for an entry
+while an older entry of its line has not received its B. The miss unit
+raises ``s_wr_forced`` for every entry that must be drained whatever the
+tokens of its partition (Highworth-L2 Specification, section 8.5), and the
+memory port issues a forced entry ahead of every other write candidate,
+round-robin over the forced entries of all banks.
 
 .. list-table:: Write candidates (miss units to memory port)
    :header-rows: 1
@@ -303,18 +306,49 @@ entry, which the memory port then issues ahead of the others.
    * - ``s_wr_line``
      - ``LINE_W`` each
      - line address
+   * - ``s_wr_forced``
+     - ``NUM_BANKS`` x 16
+     - the entry is forced (only with its ``s_wr_pending`` bit)
    * - ``s_wr_force``
      - ``NUM_BANKS``
-     - forced drain of ``s_wr_force_entry``
+     - one forced entry of the bank, ``s_wr_force_entry``
    * - ``s_wr_force_entry``
      - ``WBB_W`` each
-     - oldest pending entry of the bank
+     - that entry
    * - ``m_wr_issue_valid``
      - 1
      - entry ``m_wr_issue_entry`` in bank ``m_wr_issue_bank`` is picked, and its AW will be issued
    * - ``m_wr_issue_bank``, ``m_wr_issue_entry``
      - ``BANK_W``, ``WBB_W``
      - candidate issued
+
+The miss unit raises an entry's ``s_wr_forced`` bit in the cases below and
+holds it until the entry is issued. An entry is never forced for a waiting
+operation whose own partition (the requester of a fill or an MSHR, the
+writer or reader of a released data movement) is the entry's charged
+partition. Walker set ops and completions have no own partition. When a
+forced entry has an older entry of its line without its B, the older entry
+is forced instead, under the same exception.
+
+* A fill, a walker set op or a write-around waits for a WBB entry while
+  every entry is valid or reserved. The oldest entry of the bank with
+  ``s_wr_pending`` high that is not charged to the waiting operation's own
+  partition is forced, one at a time per bank, and the entry
+  freed by its B is reserved for the waiting operation (sections 6.1, 6.5
+  and 8.3).
+* An MSHR whose memory read waits for an entry's B (memory after
+  write-back), or a released data movement that waits for an entry's B
+  (the WBB wait notice of section 6.2), forces that entry.
+* Every entry marked after ``m_mark_valid`` is forced (section 8.4).
+
+``s_wr_force`` and ``s_wr_force_entry`` are the single forced entry per bank
+of the memory port as built today, which has no regulator and honours
+only these two signals. Until the regulator is added, the miss unit drives
+``s_wr_force`` with the oldest entry whose ``s_wr_forced`` bit is high, so
+the present port drains the entries that the rules above choose, one per
+bank at a time. The final memory port treats ``s_wr_force`` with
+``s_wr_force_entry`` as one more forced bit, so a miss unit that drives
+both buses is correct with either port.
 
 3.3 Write data
 --------------
@@ -426,6 +460,56 @@ partition for the per-partition byte counters.
      - 1, ``PART_W``
      - a write was issued for the partition
 
+3.6 Regulator
+-------------
+
+The regulator of the memory port keeps a minimum and a maximum bucket per
+partition as 32-bit signed counts of eighths of a byte. Every cycle each
+bucket gains its share (``cfg_bw_min`` or ``cfg_bw_max``, which is the
+refill in eighths of a byte per cycle) and saturates at the top at
+``cfg_burst`` x 512. It saturates at the bottom only at the limit of the
+32-bit range. An issued line takes 512 from the buckets of its charged
+partition as listed below, and the class is that of the candidate in the
+cycle it is issued.
+
+.. list-table:: Bucket charge per issued line
+   :header-rows: 1
+
+   * - Class
+     - Minimum bucket
+     - Maximum bucket
+   * - guaranteed (minimum bucket at least 512)
+     - minus 512
+     - minus 512
+   * - excess (only the maximum bucket at least 512)
+     - minus 512, not below 0, unchanged when already negative
+     - minus 512
+   * - held, issued because it is forced
+     - minus 512
+     - minus 512
+
+Forced write candidates go first, then guaranteed and then excess
+candidates, round-robin over partitions within each class. Reads and
+writes are selected separately and draw on the same buckets. The settings
+below come from the control unit (section 8.1).
+
+.. list-table:: Regulator configuration (control unit to memory port)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``cfg_bw_min``, ``cfg_bw_max``
+     - 9 x ``NUM_PARTITIONS`` each
+     - ``PART_BW.MIN`` and ``MAX``, refill in eighths of a byte per cycle
+   * - ``cfg_burst``
+     - 8
+     - ``REG_BURST``, bucket depth in 64-byte lines
+
+The memory port as built has neither the regulator nor these inputs. It
+treats every candidate as guaranteed, and the inputs are added with the
+regulator.
+
 4 Admission and Banks
 =====================
 
@@ -508,15 +592,45 @@ outstanding only from the cycle its op is taken. Admission presents a write
 op (``WRITE`` or ``MOVE_WRITE``) to at most one bank in any cycle, so at
 most one write is taken per cycle over all banks.
 
-The bank drives ``m_op_ready`` from its own registers and from
-``m_op_set``. It is low in a cycle in which the walker's guaranteed slot or
-a fill takes the input, the input is held for a second array access, a mask
-commit holds the input (section 8.2), the bank is initializing, the bank's
+Admission marks a lookup (``READ`` or ``WRITE``) of the urgent class
+(Highworth-L2 Specification, section 7.1) with ``m_op_urgent``. It presents
+the oldest urgent lookup of a bank even while its set is in the bank's
+window (section 4.5), and presents no other op to that bank while that
+lookup waits at the input. Data movements are never marked urgent.
+
+The bank drives ``m_op_ready`` from its own registers and from ``m_op_set``
+and ``m_op_urgent``. It is low in a cycle in which the walker or a fill
+takes the input, the input is held for a second array access, a mask commit
+holds the input (section 8.2), the bank is initializing, the bank's
 response queue has no free slot for the op, or an op taken earlier with the
 set ``m_op_set`` has not ended its window by the previous cycle (section
 4.5). Every taken op of admission reserves one slot of the bank's response
 queue until its response leaves or its outcome needs none, so the queue
 never overflows and the pipeline never stalls behind ``m_rsp_ready``.
+
+The bank chooses among its sources each cycle in the order below, taking
+the first op that may be taken (its set is not in the window and no hold
+stops it):
+
+1. a walker set op in its priority slot, which opens in one cycle of every
+   eight while ``m_walk_valid`` is high and stays open until that op is
+   taken, but does not apply in a cycle in which its set is in the window
+   or it must yield to an urgent lookup (rule below);
+2. a fill op, except when a fill and an op with ``m_op_urgent`` can both be
+   taken, in which case a turn bit decides, reset to the urgent lookup and
+   passed to the other source after each such take;
+3. the op of admission;
+4. a walker set op outside its priority slot.
+
+While an op with ``m_op_urgent`` of set S waits at the input, a fill or
+walker set op of set S is taken ahead of it only when that fill or walker
+op was already presented, and stayed presented, when the previous op with
+``m_op_urgent`` of set S was taken. Otherwise it yields, and the urgent
+lookup is taken as soon as the window of S allows. The bank must keep the
+limits below, which the reserved-minimum bound of the specification
+(section 7.4) is built on: no op holds the input for more than three
+cycles, a walker set op for no more than two, and every op's window ends
+within five cycles of its take.
 
 .. list-table:: Dispatch (admission to bank b)
    :header-rows: 1
@@ -550,6 +664,10 @@ never overflows and the pipeline never stalls behind ``m_rsp_ready``.
    * - ``m_op_latency``
      - 1 each
      - the partition is latency-class, for the bank's response priority
+   * - ``m_op_urgent``
+     - 1 each
+     - the op is a lookup of the urgent class, presented even while its set
+       is in the window
 
 4.3 Write Data
 --------------
@@ -600,11 +718,12 @@ the ``HW_L2_OUT_*`` codes of the shared definitions.
      - none
    * - 1
      - ``MERGE``
-     - read merged as a target, the miss unit sends the response
+     - read or write merged as a target, the miss unit sends the response
      - MSHR
    * - 2
      - ``WAIT_MSHR``
-     - the request waits on an MSHR
+     - the request waits on an MSHR whose targets are all taken, or a
+       released read waits on a non-installing MSHR
      - MSHR
    * - 3
      - ``WAIT_WBB``
@@ -627,6 +746,12 @@ the ``HW_L2_OUT_*`` codes of the shared definitions.
      - released data movement completed by the bank, which sends the
        response
      - none
+
+A lookup, or a released data movement, that finds its line pending in a
+live MSHR merges when that MSHR has a free target and waits on it
+otherwise. Reads and writes share the ``MSHR_TARGETS`` targets of an MSHR.
+A released ``MOVE_WRITE`` that finds a non-installing MSHR of its line
+merges into it in the same way, and a released ``MOVE_READ`` waits on it.
 
 The outcome drives the scheduling state of the entry as follows:
 
@@ -671,12 +796,15 @@ The outcome bus is listed below.
 Each bank exports the sets of the ops in its window, so that admission's
 pick stages can leave them out. An op's window ends with the last of its
 writes to the tag, replacement or data arrays, its WBB push (section 6.7)
-and its fill completion (section 6.6). In cycle t the export holds the set
+and its fill completion (section 6.6), and never before cycle 7, in which
+it sends its messages of section 6.2. In cycle t the export holds the set
 of every op taken before cycle t whose window ends in cycle t + 1 or later.
 An op picked in cycle t against this export is presented in cycle t + 1 and
 finds its set free of older ops, except for a fill or walker op taken in
 cycle t. That case is caught by the set check of ``m_op_ready`` (section
-4.2), and the op waits at the input without having read any state. The bank
+4.2), and the op waits at the input without having read any state. The
+oldest urgent lookup of the bank is the only op that admission picks while
+its set is in the export, and it waits at the input in the same way. The bank
 input is therefore the point where the window rule is enforced, and the
 export keeps such waits rare.
 
@@ -741,7 +869,8 @@ when a write-around can find a WBB entry.
      - bit p: two or more of p's MSHRs in the bank wait for the memory port
    * - ``m_wbb_free[b]``
      - 1
-     - at least one WBB entry is free and not reserved
+     - at least one WBB entry is free and not reserved, or free and
+       reserved for a waiting write-around (section 6.1)
 
 ``m_port_waiting`` and ``m_wbb_free`` are registered levels. They describe
 the state of the previous cycle, and admission checks them every cycle
@@ -833,7 +962,12 @@ The request also reserves a WBB entry where the op may need one. A
 ``MOVE_WRITE`` reserves one for a possible write-around and a cleaning
 walker op reserves one for a possible dirty line. A reservation is all or
 nothing. Every granted reservation ends in exactly one push or one cancel
-(section 6.7). A walker op marks every MSHR that holds a way of its set,
+(section 6.7). A refused walker op, and a write-around refused its entry
+(the WBB wait notice of section 6.2), wait while the miss unit drains the
+WBB for them (section 3.2). The entry that drain frees is granted only to a
+walker op of the bank for a walker wait, and only to a ``MOVE_WRITE`` of
+``m_cam_partition`` for a write-around wait. Other requests are refused
+while it is reserved. A walker op marks every MSHR that holds a way of its set,
 with the victim record it holds (specification section 10.2).
 
 .. list-table:: CAM request (bank to miss unit, cycle 4)
@@ -848,6 +982,9 @@ with the victim record it holds (specification section 10.2).
    * - ``m_cam_set``, ``m_cam_tag``
      - ``SET_W``, ``TAG_W``
      - line
+   * - ``m_cam_partition``
+     - ``PART_W``
+     - requester of a data movement (for the drain rules of section 3.2)
    * - ``m_cam_wbb_need``
      - 1
      - reserve one WBB entry
@@ -875,13 +1012,16 @@ The results below describe the line as the miss unit held it in cycle 4.
      - that MSHR
    * - ``m_cam_live_target_free``
      - 1
-     - that MSHR has a free read target and accepts merges
+     - that MSHR has a free target (read or write)
    * - ``m_cam_noinstall_valid``
      - 1
      - a non-installing MSHR whose fill has not ended holds the line
    * - ``m_cam_noinstall_mshr``
      - ``MSHR_W``
      - that MSHR
+   * - ``m_cam_noinstall_target_free``
+     - 1
+     - that MSHR has a free target, for a released write
    * - ``m_cam_victim_valid``
      - 1
      - the line is the victim record of a pending MSHR
@@ -904,19 +1044,29 @@ The results below describe the line as the miss unit held it in cycle 4.
      - 1
      - the requested WBB entry is reserved
 
-The bank combines the results with its tag compare as in the specification
-(sections 5.4 and 5.9). A lookup that misses never needs the WBB and
-non-installing results, because the miss unit resolves the line source of
-the MSHR it allocates (section 6.2).
+The bank combines the results with its tag compare and acts on the first
+place that holds the line, in the order below (Highworth-L2 Specification,
+sections 5.4, 5.5 and 5.9):
+
+1. a way of the set whose tag matches, valid or pending (for a pending way
+   the live MSHR results apply);
+2. the victim record (``m_cam_victim_valid``);
+3. the non-installing MSHR (``m_cam_noinstall_valid``);
+4. the newest WBB entry (``m_cam_wbb_valid``);
+5. nowhere.
+
+A lookup that misses uses the victim and non-installing results to choose
+its line source (section 6.2). The WBB results matter to it only through
+the miss unit, which resolves the source itself.
 
 6.2 Allocation, Merge and Victim Updates
 ----------------------------------------
 
 The miss unit presents one MSHR that the bank may allocate. After an
 allocation it presents a different one from the next cycle, so the bank can
-allocate in every cycle. The bank sends an allocation, a merge or a victim
-update in cycle 7, together with the op's outcome. At most one of the three
-is sent per cycle.
+allocate in every cycle. The bank sends an allocation, a merge, a victim
+update or a WBB wait notice in cycle 7, together with the op's outcome. At
+most one of the four is sent per cycle.
 
 .. list-table:: Next MSHR (miss unit to bank)
    :header-rows: 1
@@ -952,7 +1102,30 @@ codes are those of ``HW_L2_SRC_*``.
        bus in cycle 8 (section 6.3)
    * - 2
      - ``WRITE_DATA``
-     - from ``m_alloc_wdata`` (a write with every strobe set)
+     - from ``m_alloc_wdata``, no memory read (a write with every strobe
+       set, or a write in bypass mode with any strobes)
+
+The bank chooses the source from its CAM results, as below. The miss unit
+takes ``VICTIM_COPY`` and ``WRITE_DATA`` as sent.
+
+.. list-table:: Source chosen by the bank
+   :header-rows: 1
+
+   * - CAM result of the lookup
+     - Request
+     - Source
+   * - victim record
+     - any read or write
+     - ``VICTIM_COPY``
+   * - non-installing MSHR, and no victim record
+     - any read or write
+     - ``RESOLVE`` (the miss unit matches again)
+   * - neither
+     - write with every strobe set, or write with ``m_alloc_bypass``
+     - ``WRITE_DATA``
+   * - neither
+     - any other request
+     - ``RESOLVE``
 
 The miss unit applies an allocation in this order: the victim record named
 by ``m_alloc_copy_mshr`` is cancelled and its dirty state, poison and mark
@@ -1014,13 +1187,23 @@ way, since a pending way belongs to exactly one live MSHR.
      - MSHR whose victim is copied, for ``VICTIM_COPY``
    * - ``m_alloc_wdata``, ``m_alloc_wstrb``
      - 512, 64
-     - write data and strobes, merged over the line when it arrives
+     - write data and strobes of an allocating write
+
+The miss unit keeps a byte mask with each line buffer. The bytes of every
+write target (the allocating write and every merged write) are written
+into the line buffer under their strobes and set the mask. Memory beats, a
+victim copy and a WBB copy fill only the bytes whose mask bit is clear, so
+a write target is never overwritten by older data.
 
 The poison bits of a victim are not in the record. They are found when its
 data slot is read, by a copy or when the fill moves the victim out.
 
-A read that merges, and a released write that changes a victim's data slot,
-are sent on the signals below.
+A read or write that merges as a target, a released write that changes a
+victim's data slot, and a released data movement that waits for a WBB
+entry's B are sent on the signals below. A merge names the live MSHR of
+``m_cam_live_mshr``, or for a released write the non-installing MSHR of
+``m_cam_noinstall_mshr``, and is sent only when the matching target-free
+result was high.
 
 .. list-table:: Merge and victim update (bank to miss unit, cycle 7)
    :header-rows: 1
@@ -1033,13 +1216,20 @@ are sent on the signals below.
      - add entry ``m_merge_entry`` as a read target of ``m_merge_mshr``
    * - ``m_merge_mshr``
      - ``MSHR_W``
-     - MSHR (a result of ``m_cam_live_mshr`` with a free target)
+     - MSHR
    * - ``m_merge_entry``
      - ``ENTRY_W``
      - request table entry
    * - ``m_merge_latency``
      - 1
      - latency class of the requester
+   * - ``m_merge_write``
+     - 1
+     - the target is a write, answered with a B after the fill
+   * - ``m_merge_wdata``, ``m_merge_wstrb``
+     - 512, 64
+     - write data and strobes, written into the line buffer over any data
+       already there
    * - ``m_victim_dirty_valid``
      - 1
      - a released write was merged into the victim data slot of
@@ -1047,6 +1237,25 @@ are sent on the signals below.
    * - ``m_victim_dirty_mshr``
      - ``MSHR_W``
      - MSHR holding that victim record
+   * - ``m_wbb_wait_valid``
+     - 1
+     - a released data movement waits (``WAIT_WBB``), or a write-around was
+       refused its WBB entry (``RETRY_WBB``)
+   * - ``m_wbb_wait_retry``
+     - 1
+     - the notice is a ``RETRY_WBB``, and ``m_wbb_wait_entry`` is not used
+   * - ``m_wbb_wait_entry``
+     - ``WBB_W``
+     - the entry waited for (``m_cam_wbb_entry`` of the op)
+   * - ``m_wbb_wait_partition``
+     - ``PART_W``
+     - requester of the movement, its own partition for section 3.2
+
+A notice for an entry that has received its B since the CAM compare is
+ignored by the miss unit, because the wait has already ended (section
+5.3). The miss unit forces a waited entry until it is issued, and the drain for a
+write-around until the reserved entry is granted to a ``MOVE_WRITE`` of
+``m_wbb_wait_partition`` (section 6.1).
 
 6.3 Victim Copy Data
 --------------------
@@ -1081,7 +1290,11 @@ A released read whose line is found only in a WBB entry with full data is
 answered from that entry. The bank asks for the entry in cycle 6 and the
 miss unit returns it in cycle 7, with priority over every other read of the
 WBB data array. The bank then sends the response from its own response
-queue, where the op already holds a slot.
+queue, where the op already holds a slot. The entry is read even when its B
+has arrived since the CAM compare, because a freed entry is not pushed
+again before the cycle after its release (section 5.3), which comes after
+the forwarding read. A WBB copy taken by the miss unit at an allocation is
+covered in the same way.
 
 .. list-table:: Forwarding read (bank to miss unit)
    :header-rows: 1
@@ -1109,13 +1322,14 @@ Every MSHR issues exactly one fill op, including a superseded or bypass
 MSHR, which has no way. The miss unit presents the fill op when the line
 buffer is complete (or the memory read has failed) and the WBB entries it
 may need are reserved: one for a dirty victim and one for the line of an
-MSHR that holds dirty data. While the WBB is full and such a fill waits,
-the miss unit asserts ``s_wr_force`` of section 3.2.
+MSHR that holds dirty data and installs nothing or is marked by a clean.
+While the WBB is full and such a fill waits, the miss unit drains the WBB
+for it as in section 3.2.
 
 The fill op is taken when ``m_fill_op_valid`` and ``m_fill_op_ready`` are
 both high. Until it is taken, the miss unit may change its fields or
 withdraw it, and it does so from the cycle after a victim copy, a victim
-update or a supersede of that MSHR arrives. The bank sends every such
+update, a merge or a supersede of that MSHR arrives. The bank sends every such
 message no later than the last tag, replacement or data write of the op
 that causes it, so the window keeps the fill out until the fields are
 current. A fill op without a way reads no array but is checked against the
@@ -1159,7 +1373,8 @@ the fill completion.
      - the memory read failed, nothing is installed
    * - ``m_fill_op_dirty``
      - 1
-     - the MSHR holds dirty data
+     - the MSHR holds dirty data (it has a write target, or copied a dirty
+       victim)
    * - ``m_fill_op_clean``
      - 1
      - marked by a cleaning operation: an installed dirty line is also
@@ -1190,8 +1405,8 @@ whose data the miss unit takes from its own line buffer.
 The bank reports the end of every fill op: with its tag write for an MSHR
 with a way, and with its line push (or in its last stage, if there is none)
 for an MSHR without a way. The miss unit stops matching the MSHR in the CAM
-from the next cycle, sends the release of section 5.3, answers the B of an
-allocating write, and frees the MSHR when every read target has been
+from the next cycle, sends the release of section 5.3, answers the B of
+every write target, and frees the MSHR when every target has been
 answered.
 
 .. list-table:: Fill completion (bank to miss unit)
@@ -1290,8 +1505,8 @@ the line of a marked MSHR) for the completion rule of section 8.4.
 
 The miss unit sends the responses it owns to its bank: read targets from
 the line buffer (with SLVERR for a poisoned word, or the memory's code
-after a failed read), and the B of a write that allocated an MSHR, once the
-fill has ended. The bank drives the response port of section 2.3 from one
+after a failed read), and the B of every write target of an MSHR, the
+allocating write and the merged ones, once the fill has ended. The bank drives the response port of section 2.3 from one
 register, loaded each cycle from its own response queue or from the answer
 bus. Latency-class responses go first, and within a class the bank
 alternates between the two sources, so neither can starve the other. A
@@ -1453,12 +1668,15 @@ of 0x2000 to 0x3FFF), and the value returns in the next cycle.
 
 A run starts after ``m_snap_valid`` when ``cfg_alloc_enable`` was set at
 the epoch end, and ends within 256 cycles of the epoch pulse. The allocator
-keeps the masks of the last feasible run in registers, which the control
-unit reads for ``ALLOC_RESULT`` and copies for ``ALLOC_APPLY``. In
-automatic mode a feasible run also requests an apply. The control unit
-takes the request in a cycle when no commit is pending, writes every
-``PART_SHADOW`` row from ``m_result_mask`` and starts the commit in that
-cycle.
+lays out its masks from ``cfg_part_mask`` as latched in its first cycle
+and keeps the masks of the last feasible run in registers, which the
+control unit reads for ``ALLOC_RESULT`` and copies for ``ALLOC_APPLY``. In
+automatic mode a feasible run also requests an apply, and a run that ends
+while an apply waits replaces it, so ``m_result_mask`` always holds the
+result the apply will write. The control unit takes the request in a cycle
+when no commit is pending and no APB write to ``PART_SHADOW`` or
+``MASK_COMMIT`` completes, copies ``m_result_mask`` into every
+``PART_SHADOW`` row in that cycle and starts the commit.
 
 .. list-table:: Allocator to control unit
    :header-rows: 1
@@ -1571,9 +1789,12 @@ clear.
 
 A commit uses a hold and drain handshake with every bank. The control unit
 raises ``m_commit_hold`` to all banks, and each bank stops taking ops from
-every source (admission, fill, walker). A bank raises ``m_commit_drained``
-when it sees the hold and every op it took earlier has made its last tag
-write. In the cycle after all banks show drained, ``cfg_part_mask`` carries
+every source (admission, fill, walker). The hold does not stop an op with
+``m_op_urgent`` that was presented at the bank input in the first cycle of
+the hold or earlier and has stayed presented with the same entry. The bank
+takes that op when its window allows. A bank raises ``m_commit_drained``
+when it sees the hold, no such urgent op is left untaken, and every op it
+took earlier, that urgent op included, has made its last tag write. In the cycle after all banks show drained, ``cfg_part_mask`` carries
 the new masks and the hold is low, both switched by the same clock edge.
 Every op taken afterwards reads the new masks, so each victim choice and
 each fill is checked against the mask it writes under.
@@ -1589,8 +1810,8 @@ each fill is checked against the mask it writes under.
      - to every bank: take no op at the bank input
    * - ``m_commit_drained``
      - ``NUM_BANKS``
-     - driven by the bank: the hold is seen and no op taken before it has a
-       tag write to come
+     - driven by the bank: the hold is seen and no op taken before it, nor
+       an urgent op excepted from it, has a tag write to come
 
 ``MASK_COMMIT.PENDING`` is set from the commit request to the cycle after
 the switch. Ops presented during the hold wait, and none is lost or
@@ -1679,10 +1900,17 @@ The walker bus is listed below.
 A dirty line moved by a walker op is pushed with the ``WALK`` kind of
 section 6.7, charged to its owner, and the way is then written clean or
 invalid. Pending ways are never selected, but a walker op marks their MSHRs
-through its CAM request (section 6.1). The miss unit asserts ``s_wr_force``
-of section 3.2 after refusing a walker op's reservation while its WBB is
-full, until a later walker op of the bank gets its reservation or the walk
-ends.
+through its CAM request (section 6.1). After refusing a walker op's
+reservation the miss unit drains the WBB as in section 3.2, until a later
+walker op of the bank gets its reservation or the walk ends.
+
+A sweep runs in passes, and a pass ends when its walk and its completion
+(section 8.4) have ended. A commit that removes ways from a partition with
+``cfg_strict`` set asks for one more pass when a pass runs, and for a first
+pass otherwise. Other commits ask for none. A maintenance operation started
+during a pass runs when that pass ends, and a pass asked for before or
+during it runs after the operation. The sweep ends with a pass that no
+commit has asked to repeat.
 
 8.4 Completion Marks
 --------------------

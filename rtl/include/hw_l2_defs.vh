@@ -80,6 +80,8 @@
 // -----------------------------------------------------------------------------
 // Lookup outcomes
 // -----------------------------------------------------------------------------
+// A merge adds a read or a write as one of the MSHR_TARGETS targets, which
+// reads and writes share. WAIT_MSHR is given only when every target is taken.
 `define HW_L2_OUT_W           3
 `define HW_L2_OUT_HIT         3'd0
 `define HW_L2_OUT_MERGE       3'd1
@@ -96,7 +98,7 @@
 `define HW_L2_SRC_W           2
 `define HW_L2_SRC_RESOLVE     2'd0
 `define HW_L2_SRC_VICTIM_COPY 2'd1
-`define HW_L2_SRC_WRITE_DATA  2'd2
+`define HW_L2_SRC_WRITE_DATA  2'd2  // full-line or bypass write, no memory read
 
 `define HW_L2_PUSH_W          2
 `define HW_L2_PUSH_VICTIM     2'd0
