@@ -37,7 +37,10 @@ BUILDS := \
   hw_l2_memport:rtl/memport.f:NUM_BANKS=2,NUM_PARTITIONS=64 \
   hw_l2_ctrl:rtl/ctrl.f:NUM_BANKS=4,NUM_PARTITIONS=64 \
   hw_l2_ctrl:rtl/ctrl.f:NUM_BANKS=1,NUM_WAYS=8,SETS_PER_BANK=4,NUM_PARTITIONS=8,SAMPLED_SETS=16,MSHRS_PER_BANK=4,WBB_ENTRIES=4,REQ_ENTRIES=8 \
-  hw_l2_ctrl:rtl/ctrl.f:NUM_BANKS=2,NUM_WAYS=12,NUM_PARTITIONS=48
+  hw_l2_ctrl:rtl/ctrl.f:NUM_BANKS=2,NUM_WAYS=12,NUM_PARTITIONS=48 \
+  hw_l2_admit:rtl/admit.f:NUM_BANKS=4,NUM_PARTITIONS=64,REQ_ENTRIES=128 \
+  hw_l2_admit:rtl/admit.f:NUM_BANKS=1,SETS_PER_BANK=4,NUM_PARTITIONS=8,MSHRS_PER_BANK=4,REQ_ENTRIES=8 \
+  hw_l2_admit:rtl/admit.f:NUM_BANKS=2,SETS_PER_BANK=64,NUM_PARTITIONS=8
 
 # Units whose own tests pass and whose share of the faults runs in CI
 MUTANT_UNITS := ingress memport ctrl

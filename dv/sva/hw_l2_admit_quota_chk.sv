@@ -1,0 +1,153 @@
+// =============================================================================
+// hw_l2_admit_quota_chk.sv : assertions for miss-slot counts and grants
+// =============================================================================
+
+module hw_l2_admit_quota_chk #(
+    parameter int NUM_PARTITIONS = 64,
+    parameter int MSHRS_PER_BANK = 16,
+    parameter int COUNT_W        = 5,
+    parameter int POOL_W         = 12
+) (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     take_grant,
+    input logic        [                       5:0] take_partition,
+    input logic                                     out_grant,
+    input logic                                     out_alloc,
+    input logic        [                       5:0] out_partition,
+    input logic                                     free_valid,
+    input logic        [                       5:0] free_partition,
+    input logic        [NUM_PARTITIONS*COUNT_W-1:0] min_applied,
+    input logic                                     min_change_valid,
+    input logic        [NUM_PARTITIONS*COUNT_W-1:0] cfg_mshr_max,
+    input logic        [        NUM_PARTITIONS-1:0] port_waiting,
+    input logic        [NUM_PARTITIONS*COUNT_W-1:0] held_reg,
+    input logic        [NUM_PARTITIONS*COUNT_W-1:0] granted_reg,
+    input logic        [               COUNT_W-1:0] total_reg,
+    input logic signed [                POOL_W-1:0] pool_reg
+);
+
+  logic rst_n_q;
+  logic rules_off;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+  assign rules_off = !rst_n || !rst_n_q;
+
+  int held_ref   [NUM_PARTITIONS];
+  int granted_ref[NUM_PARTITIONS];
+
+  function automatic int used(int p);
+    used = int'(held_reg[p*COUNT_W+:COUNT_W]) + int'(granted_reg[p*COUNT_W+:COUNT_W]);
+  endfunction
+
+  // Reference counts: held are allocations less frees, granted are grants
+  // taken less outcomes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        held_ref[p]    <= 0;
+        granted_ref[p] <= 0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        held_ref[p] <= held_ref[p] + int'(out_alloc && (int'(out_partition) == p)) -
+            int'(free_valid && (int'(free_partition) == p));
+        granted_ref[p] <= granted_ref[p] + int'(take_grant && (int'(take_partition) == p)) -
+            int'(out_grant && (int'(out_partition) == p));
+      end
+      if (free_valid && (int'(free_partition) < NUM_PARTITIONS) &&
+          (held_ref[free_partition] == 0)) begin
+        $error("admit: MSHR freed for partition %0d, which holds none", free_partition);
+      end
+    end
+  end
+
+  // Counts, total and pool against their definitions
+  always_ff @(posedge clk) begin
+    if (!rules_off) begin
+      automatic int total = 0;
+      automatic int reserved = 0;
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        automatic int minimum = int'(min_applied[p*COUNT_W+:COUNT_W]);
+        if (int'(held_reg[p*COUNT_W+:COUNT_W]) != held_ref[p]) begin
+          $error("admit: partition %0d holds %0d slots, allocations less frees give %0d", p,
+                 held_reg[p*COUNT_W+:COUNT_W], held_ref[p]);
+        end
+        if (int'(granted_reg[p*COUNT_W+:COUNT_W]) != granted_ref[p]) begin
+          $error("admit: partition %0d has %0d grants, takes less outcomes give %0d", p,
+                 granted_reg[p*COUNT_W+:COUNT_W], granted_ref[p]);
+        end
+        total += used(p);
+        reserved += (used(p) > minimum) ? used(p) : minimum;
+      end
+      if (int'(total_reg) != total) begin
+        $error("admit: total %0d, sum of held and granted %0d", total_reg, total);
+      end
+      if (total > MSHRS_PER_BANK) begin
+        $error("admit: %0d slots held or granted, more than the %0d MSHRs", total, MSHRS_PER_BANK);
+      end
+      if (int'(pool_reg) != MSHRS_PER_BANK - reserved) begin
+        $error("admit: pool %0d, definition gives %0d", pool_reg, MSHRS_PER_BANK - reserved);
+      end
+    end
+  end
+
+  // A grant needs an MSHR free after the outstanding grants, stays below the
+  // maximum decided on in the previous cycle and, above the minimum, needs a
+  // positive pool and fewer than two MSHRs waiting for the memory port
+  logic [NUM_PARTITIONS*COUNT_W-1:0] max_q;
+  logic [NUM_PARTITIONS*COUNT_W-1:0] min_q;
+  logic [NUM_PARTITIONS-1:0] waiting_q;
+  logic min_change_q;
+  always_ff @(posedge clk) begin
+    max_q        <= cfg_mshr_max;
+    min_q        <= min_applied;
+    waiting_q    <= port_waiting;
+    min_change_q <= min_change_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rules_off && take_grant) begin
+      automatic int p = int'(take_partition);
+      if (int'(total_reg) >= MSHRS_PER_BANK) begin
+        $error("admit: grant to partition %0d with no MSHR free after the grants", p);
+      end
+      if (used(p) >= int'(max_q[p*COUNT_W+:COUNT_W])) begin
+        $error("admit: grant takes partition %0d to %0d slots, maximum %0d", p, used(p) + 1,
+               max_q[p*COUNT_W+:COUNT_W]);
+      end
+      if ((used(
+              p
+          ) >= int'(min_q[p*COUNT_W+:COUNT_W])) &&
+              (waiting_q[p] || ((pool_reg <= 0) && !min_change_q))) begin
+        $error("admit: grant above the minimum of partition %0d without pool or port room", p);
+      end
+    end
+  end
+
+endmodule
+
+bind hw_l2_admit_quota hw_l2_admit_quota_chk #(
+    .NUM_PARTITIONS(NUM_PARTITIONS),
+    .MSHRS_PER_BANK(MSHRS_PER_BANK),
+    .COUNT_W       (COUNT_W),
+    .POOL_W        (POOL_W)
+) u_hw_l2_admit_quota_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .take_grant      (take_grant),
+    .take_partition  (take_partition),
+    .out_grant       (out_grant),
+    .out_alloc       (out_alloc),
+    .out_partition   (out_partition),
+    .free_valid      (free_valid),
+    .free_partition  (free_partition),
+    .min_applied     (min_applied),
+    .min_change_valid(min_change_valid),
+    .cfg_mshr_max    (cfg_mshr_max),
+    .port_waiting    (port_waiting),
+    .held_reg        (held_reg),
+    .granted_reg     (granted_reg),
+    .total_reg       (total_reg),
+    .pool_reg        (pool_reg)
+);

@@ -1,0 +1,587 @@
+// =============================================================================
+// hw_l2_admit.v : admission, miss-slot grants and bank dispatch
+// =============================================================================
+
+`include "hw_l2_defs.vh"
+
+module hw_l2_admit #(
+    parameter integer NUM_BANKS      = 4,
+    // verilator lint_off UNUSEDPARAM
+    // Kept so that every unit takes the same build parameters
+    parameter integer NUM_WAYS       = 16,
+    parameter integer WBB_ENTRIES    = 16,
+    // verilator lint_on UNUSEDPARAM
+    parameter integer SETS_PER_BANK  = 1024,
+    parameter integer NUM_PARTITIONS = 64,
+    parameter integer MSHRS_PER_BANK = 16,
+    parameter integer REQ_ENTRIES    = 128,
+    parameter integer ADDR_WIDTH     = 40,
+    // Derived widths
+    parameter integer LINE_W         = ADDR_WIDTH - `HW_L2_OFFSET_W,
+    parameter integer BANK_BITS      = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 0,
+    parameter integer BANK_W         = (NUM_BANKS > 1) ? BANK_BITS : 1,
+    parameter integer SET_W          = $clog2(SETS_PER_BANK),
+    parameter integer TAG_W          = LINE_W - BANK_BITS - SET_W,
+    parameter integer ENTRY_W        = $clog2(REQ_ENTRIES),
+    parameter integer PART_W         = `HW_L2_PART_W,
+    parameter integer ID_W           = `HW_L2_S_ID_W,
+    parameter integer OP_W           = `HW_L2_OP_W,
+    parameter integer OUT_W          = `HW_L2_OUT_W,
+    parameter integer INDEX_W        = `HW_L2_M_INDEX_W,
+    parameter integer WIN_SLOTS      = `HW_L2_WIN_SLOTS,
+    parameter integer COUNT_W        = `HW_L2_COUNT_W,
+    parameter integer WEIGHT_W       = 4
+) (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    // Requests from ingress
+    input  wire                                 s_req_valid,
+    input  wire [                  ENTRY_W-1:0] s_req_entry,
+    input  wire                                 s_req_write,
+    input  wire [                   PART_W-1:0] s_req_partition,
+    input  wire [                     ID_W-1:0] s_req_id,
+    // verilator lint_off UNUSEDSIGNAL
+    // The line is carried as bank, set and tag, which decode it one to one
+    input  wire [                   LINE_W-1:0] s_req_line,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire [                   BANK_W-1:0] s_req_bank,
+    input  wire [                    SET_W-1:0] s_req_set,
+    input  wire [                    TAG_W-1:0] s_req_tag,
+    input  wire                                 s_wdata_valid,
+    input  wire [                  ENTRY_W-1:0] s_wdata_entry,
+    // Write data buffer read
+    output reg                                  m_wdb_rd_en,
+    output reg  [                  ENTRY_W-1:0] m_wdb_rd_entry,
+    // Completions from ingress
+    input  wire                                 s_done_valid,
+    input  wire [                  ENTRY_W-1:0] s_done_entry,
+    // Dispatch to the banks
+    output wire [                NUM_BANKS-1:0] m_op_valid,
+    input  wire [                NUM_BANKS-1:0] m_op_ready,
+    output wire [        NUM_BANKS*ENTRY_W-1:0] m_op_entry,
+    output wire [           NUM_BANKS*OP_W-1:0] m_op_code,
+    output wire [         NUM_BANKS*PART_W-1:0] m_op_partition,
+    output wire [          NUM_BANKS*SET_W-1:0] m_op_set,
+    output wire [          NUM_BANKS*TAG_W-1:0] m_op_tag,
+    output wire [                NUM_BANKS-1:0] m_op_grant,
+    output wire [                NUM_BANKS-1:0] m_op_latency,
+    output wire [                NUM_BANKS-1:0] m_op_urgent,
+    // Lookup outcomes
+    input  wire [                NUM_BANKS-1:0] s_out_valid,
+    input  wire [        NUM_BANKS*ENTRY_W-1:0] s_out_entry,
+    input  wire [          NUM_BANKS*OUT_W-1:0] s_out_code,
+    input  wire [        NUM_BANKS*INDEX_W-1:0] s_out_index,
+    // Same-set window export
+    input  wire [      NUM_BANKS*WIN_SLOTS-1:0] s_window_valid,
+    input  wire [NUM_BANKS*WIN_SLOTS*SET_W-1:0] s_window_set,
+    // Slot state from the miss units
+    input  wire [                NUM_BANKS-1:0] s_free_valid,
+    input  wire [         NUM_BANKS*PART_W-1:0] s_free_partition,
+    // verilator lint_off UNUSEDSIGNAL
+    // The freed MSHR is reported for checkers only
+    input  wire [        NUM_BANKS*INDEX_W-1:0] s_free_mshr,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire [ NUM_BANKS*NUM_PARTITIONS-1:0] s_port_waiting,
+    input  wire [                NUM_BANKS-1:0] s_wbb_free,
+    // Early wake
+    input  wire [                NUM_BANKS-1:0] s_wake_valid,
+    input  wire [         NUM_BANKS*PART_W-1:0] s_wake_partition,
+    // Releases
+    input  wire [                NUM_BANKS-1:0] s_release_mshr_valid,
+    input  wire [        NUM_BANKS*INDEX_W-1:0] s_release_mshr,
+    input  wire [                NUM_BANKS-1:0] s_release_wbb_valid,
+    input  wire [        NUM_BANKS*INDEX_W-1:0] s_release_wbb,
+    // Configuration
+    input  wire [           NUM_PARTITIONS-1:0] cfg_latency_class,
+    input  wire [  NUM_PARTITIONS*WEIGHT_W-1:0] cfg_weight,
+    input  wire [   NUM_PARTITIONS*COUNT_W-1:0] cfg_mshr_min,
+    input  wire [   NUM_PARTITIONS*COUNT_W-1:0] cfg_mshr_max,
+    input  wire                                 cfg_init_done
+);
+
+
+  // Bit of a per-partition vector, for any partition count
+  function part_bit;
+    input [NUM_PARTITIONS-1:0] vector;
+    input [PART_W-1:0] partition;
+    begin
+      part_bit = |(vector & ({{(NUM_PARTITIONS - 1) {1'b0}}, 1'b1} << partition));
+    end
+  endfunction
+
+  localparam integer GROUP_SIZE = (REQ_ENTRIES > 16) ? 16 : REQ_ENTRIES;
+  localparam integer NUM_GROUPS = REQ_ENTRIES / GROUP_SIZE;
+  localparam integer NUM_CANDS = NUM_GROUPS + 1;
+  localparam integer CAND_W = 2 * ENTRY_W + 2 * PART_W + SET_W + TAG_W + OP_W + 1;
+  localparam integer FLIGHT_W = ENTRY_W + PART_W + 2;
+  localparam integer FLIGHT_DEPTH = WIN_SLOTS;
+  localparam integer FLIGHT_COUNT_W = $clog2(FLIGHT_DEPTH + 1);
+
+  // ---------------------------------------------------------------------------
+  // Applied minima
+  // ---------------------------------------------------------------------------
+  // A changed minimum is applied to the pools one partition per cycle, lowest
+  // first, so every pool moves by one term at a time.
+  reg  [NUM_PARTITIONS*COUNT_W-1:0] min_applied_reg;
+  wire [        NUM_PARTITIONS-1:0] min_differs;
+  wire [        NUM_PARTITIONS-1:0] min_first;
+  wire [                PART_W-1:0] min_change_partition;
+  wire                              min_change_valid;
+  wire [               COUNT_W-1:0] min_change_value;
+
+  genvar part;
+  generate
+    for (part = 0; part < NUM_PARTITIONS; part = part + 1) begin : g_min
+      assign min_differs[part] = (cfg_mshr_min[part*COUNT_W+:COUNT_W] !=
+          min_applied_reg[part*COUNT_W+:COUNT_W]);
+    end
+  endgenerate
+
+  assign min_first = min_differs & (~min_differs + {{(NUM_PARTITIONS - 1) {1'b0}}, 1'b1});
+  assign min_change_valid = |min_differs;
+  // Minima padded to every partition number
+  localparam integer PART_SLOTS = 1 << PART_W;
+
+  wire [PART_SLOTS*COUNT_W-1:0] min_all;
+
+  generate
+    if (PART_SLOTS > NUM_PARTITIONS) begin : g_pad
+      assign min_all = {{((PART_SLOTS - NUM_PARTITIONS) * COUNT_W) {1'b0}}, cfg_mshr_min};
+    end else begin : g_full
+      assign min_all = cfg_mshr_min;
+    end
+  endgenerate
+
+  assign min_change_value = min_all[min_change_partition*COUNT_W+:COUNT_W];
+
+  hw_l2_admit_encode #(
+      .N      (NUM_PARTITIONS),
+      .INDEX_W(PART_W)
+  ) u_min_encode (
+      .select(min_first),
+      .index (min_change_partition)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      min_applied_reg <= {(NUM_PARTITIONS * COUNT_W) {1'b0}};
+    end else if (min_change_valid) begin
+      min_applied_reg[min_change_partition*COUNT_W+:COUNT_W] <= min_change_value;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-bank state
+  // ---------------------------------------------------------------------------
+  wire [                  NUM_BANKS-1:0] taken;
+  wire [                  NUM_BANKS-1:0] pick_valid;
+  wire [          NUM_BANKS*ENTRY_W-1:0] pick_entry;
+  wire [                  NUM_BANKS-1:0] drop_valid;
+  wire [          NUM_BANKS*ENTRY_W-1:0] drop_entry;
+  wire [           NUM_BANKS*PART_W-1:0] rr_base;
+  wire [                  NUM_BANKS-1:0] write_want;
+  wire [                  NUM_BANKS-1:0] write_hold;
+  wire [                  NUM_BANKS-1:0] write_allow;
+  wire [                  NUM_BANKS-1:0] write_turn;
+  wire [                  NUM_BANKS-1:0] out_lookup;
+  wire [   NUM_BANKS*NUM_PARTITIONS-1:0] grant_now;
+  wire [   NUM_BANKS*NUM_PARTITIONS-1:0] grant_possible;
+  wire [   NUM_BANKS*NUM_PARTITIONS-1:0] urgent_vector;
+  wire [   NUM_BANKS*NUM_PARTITIONS-1:0] retry_vector;
+  reg  [   NUM_BANKS*NUM_PARTITIONS-1:0] woken_reg;
+
+  // Group winners and the newest request, per bank
+  wire [       NUM_GROUPS*NUM_BANKS-1:0] group_urgent_valid;
+  wire [NUM_GROUPS*NUM_BANKS*CAND_W-1:0] group_urgent_cand;
+  wire [       NUM_GROUPS*NUM_BANKS-1:0] group_normal_valid;
+  wire [NUM_GROUPS*NUM_BANKS*CAND_W-1:0] group_normal_cand;
+
+  wire [                  NUM_BANKS-1:0] m_op_valid_int;
+  wire [                  NUM_BANKS-1:0] op_is_write;
+
+  assign m_op_valid = m_op_valid_int;
+  assign taken = m_op_valid_int & m_op_ready;
+  assign retry_vector = grant_possible | woken_reg;
+
+  // ---------------------------------------------------------------------------
+  // Newest request
+  // ---------------------------------------------------------------------------
+  // A request presented in cycle 1 is a candidate of the second pick stage in
+  // cycle 2, beside the group winners, so an unloaded lookup is taken in
+  // cycle 3. It is younger than every other entry.
+  wire               alloc_free;
+  wire [ENTRY_W-1:0] alloc_rank;
+
+  reg                newest_valid_reg;
+  reg                newest_urgent_reg;
+  reg  [ BANK_W-1:0] newest_bank_reg;
+  reg  [ CAND_W-1:0] newest_cand_reg;
+
+  // A one-bank build carries a zero bank bit
+  localparam integer BANK_LAST = NUM_BANKS - 1;
+  localparam [BANK_W-1:0] BANK_MASK = BANK_LAST[BANK_W-1:0];
+
+  wire    [        BANK_W-1:0] newest_bank = s_req_bank & BANK_MASK;
+  reg     [NUM_PARTITIONS-1:0] newest_bank_urgent;
+  reg     [        PART_W-1:0] newest_base;
+  integer                      newest_index;
+  always @* begin
+    newest_bank_urgent = {NUM_PARTITIONS{1'b0}};
+    newest_base = {PART_W{1'b0}};
+    for (newest_index = 0; newest_index < NUM_BANKS; newest_index = newest_index + 1) begin
+      if (newest_bank == newest_index[BANK_W-1:0]) begin
+        newest_bank_urgent = urgent_vector[newest_index*NUM_PARTITIONS+:NUM_PARTITIONS];
+        newest_base = rr_base[newest_index*PART_W+:PART_W];
+      end
+    end
+  end
+
+  wire [PART_W-1:0] newest_rel = s_req_partition - newest_base;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      newest_valid_reg <= 1'b0;
+    end else begin
+      newest_valid_reg <= s_req_valid && alloc_free && cfg_init_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    newest_urgent_reg <= part_bit(newest_bank_urgent, s_req_partition);
+    newest_bank_reg <= newest_bank;
+    newest_cand_reg <= {
+      s_req_entry,
+      alloc_rank,
+      newest_rel,
+      s_req_partition,
+      s_req_set,
+      s_req_tag,
+      {1'b0, 1'b0, s_req_write},
+      1'b0
+    };
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry table
+  // ---------------------------------------------------------------------------
+  wire [        REQ_ENTRIES-1:0] req_urgent;
+  wire [        REQ_ENTRIES-1:0] req_normal;
+  wire [        REQ_ENTRIES-1:0] entry_retry;
+  wire [REQ_ENTRIES*ENTRY_W-1:0] entry_rank;
+  wire [ REQ_ENTRIES*PART_W-1:0] entry_rel;
+  wire [ REQ_ENTRIES*BANK_W-1:0] entry_bank;
+  wire [ REQ_ENTRIES*PART_W-1:0] entry_part;
+  wire [  REQ_ENTRIES*SET_W-1:0] entry_set;
+  wire [  REQ_ENTRIES*TAG_W-1:0] entry_tag;
+  wire [   REQ_ENTRIES*OP_W-1:0] entry_op;
+
+  hw_l2_admit_table #(
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_PARTITIONS(NUM_PARTITIONS),
+      .REQ_ENTRIES   (REQ_ENTRIES),
+      .BANK_W        (BANK_W),
+      .SET_W         (SET_W),
+      .TAG_W         (TAG_W),
+      .ENTRY_W       (ENTRY_W),
+      .PART_W        (PART_W),
+      .ID_W          (ID_W),
+      .WIN_SLOTS     (WIN_SLOTS),
+      .INDEX_W       (INDEX_W)
+  ) u_table (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (cfg_init_done),
+      .alloc_valid       (s_req_valid),
+      .alloc_entry       (s_req_entry),
+      .alloc_write       (s_req_write),
+      .alloc_partition   (s_req_partition),
+      .alloc_id          (s_req_id),
+      .alloc_bank        (s_req_bank),
+      .alloc_set         (s_req_set),
+      .alloc_tag         (s_req_tag),
+      .alloc_free        (alloc_free),
+      .alloc_rank        (alloc_rank),
+      .wdata_valid       (s_wdata_valid),
+      .wdata_entry       (s_wdata_entry),
+      .pick_valid        (pick_valid),
+      .pick_entry        (pick_entry),
+      .drop_valid        (drop_valid),
+      .drop_entry        (drop_entry),
+      .take_valid        (taken),
+      .take_entry        (m_op_entry),
+      .out_valid         (s_out_valid),
+      .out_entry         (s_out_entry),
+      .out_code          (s_out_code),
+      .out_index         (s_out_index),
+      .out_lookup        (out_lookup),
+      .release_mshr_valid(s_release_mshr_valid),
+      .release_mshr      (s_release_mshr),
+      .release_wbb_valid (s_release_wbb_valid),
+      .release_wbb       (s_release_wbb),
+      .done_valid        (s_done_valid),
+      .done_entry        (s_done_entry),
+      .urgent_vector     (urgent_vector),
+      .retry_vector      (retry_vector),
+      .wbb_free          (s_wbb_free),
+      .window_valid      (s_window_valid),
+      .window_set        (s_window_set),
+      .disp_valid        (m_op_valid_int),
+      .disp_set          (m_op_set),
+      .rr_base           (rr_base),
+      .req_urgent        (req_urgent),
+      .req_normal        (req_normal),
+      .entry_retry       (entry_retry),
+      .entry_rank        (entry_rank),
+      .entry_rel         (entry_rel),
+      .entry_bank        (entry_bank),
+      .entry_part        (entry_part),
+      .entry_set         (entry_set),
+      .entry_tag         (entry_tag),
+      .entry_op          (entry_op)
+  );
+
+  // ---------------------------------------------------------------------------
+  // First pick stage
+  // ---------------------------------------------------------------------------
+  genvar group;
+  generate
+    for (group = 0; group < NUM_GROUPS; group = group + 1) begin : g_group
+      localparam integer FIRST = group * GROUP_SIZE;
+
+      hw_l2_admit_group #(
+          .NUM_BANKS  (NUM_BANKS),
+          .REQ_ENTRIES(REQ_ENTRIES),
+          .GROUP_SIZE (GROUP_SIZE),
+          .FIRST_ENTRY(FIRST),
+          .BANK_W     (BANK_W),
+          .SET_W      (SET_W),
+          .TAG_W      (TAG_W),
+          .ENTRY_W    (ENTRY_W),
+          .PART_W     (PART_W),
+          .OP_W       (OP_W),
+          .CAND_W     (CAND_W)
+      ) u_group (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .req_urgent  (req_urgent[FIRST+:GROUP_SIZE]),
+          .req_normal  (req_normal[FIRST+:GROUP_SIZE]),
+          .entry_retry (entry_retry[FIRST+:GROUP_SIZE]),
+          .entry_rank  (entry_rank[FIRST*ENTRY_W+:GROUP_SIZE*ENTRY_W]),
+          .entry_rel   (entry_rel[FIRST*PART_W+:GROUP_SIZE*PART_W]),
+          .entry_bank  (entry_bank[FIRST*BANK_W+:GROUP_SIZE*BANK_W]),
+          .entry_part  (entry_part[FIRST*PART_W+:GROUP_SIZE*PART_W]),
+          .entry_set   (entry_set[FIRST*SET_W+:GROUP_SIZE*SET_W]),
+          .entry_tag   (entry_tag[FIRST*TAG_W+:GROUP_SIZE*TAG_W]),
+          .entry_op    (entry_op[FIRST*OP_W+:GROUP_SIZE*OP_W]),
+          .urgent_valid(group_urgent_valid[group*NUM_BANKS+:NUM_BANKS]),
+          .urgent_cand (group_urgent_cand[group*NUM_BANKS*CAND_W+:NUM_BANKS*CAND_W]),
+          .normal_valid(group_normal_valid[group*NUM_BANKS+:NUM_BANKS]),
+          .normal_cand (group_normal_cand[group*NUM_BANKS*CAND_W+:NUM_BANKS*CAND_W])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // One write per cycle over all banks
+  // ---------------------------------------------------------------------------
+  // A write op that waits at its bank input keeps the write slot, and its own
+  // bank may replace it. Otherwise one new write is loaded, in turn.
+  wire any_write_hold = |write_hold;
+
+  hw_arb_rr #(
+      .N(NUM_BANKS)
+  ) u_write_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(write_want),
+      .accept (!any_write_hold && (|write_want)),
+      .grant  (write_turn)
+  );
+
+  assign write_allow = any_write_hold ? write_hold : write_turn;
+
+  // Write data read in the cycle after the take
+  reg [ENTRY_W-1:0] write_taken_entry;
+  integer bank_index;
+  always @* begin
+    write_taken_entry = {ENTRY_W{1'b0}};
+    for (bank_index = 0; bank_index < NUM_BANKS; bank_index = bank_index + 1) begin
+      if (taken[bank_index] && op_is_write[bank_index]) begin
+        write_taken_entry = write_taken_entry | m_op_entry[bank_index*ENTRY_W+:ENTRY_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_wdb_rd_en <= 1'b0;
+    end else begin
+      m_wdb_rd_en <= |(taken & op_is_write);
+    end
+  end
+
+  always @(posedge clk) begin
+    m_wdb_rd_entry <= write_taken_entry;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+  genvar bank;
+  genvar index;
+  generate
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_bank
+      localparam [BANK_W-1:0] BANK = bank;
+
+      wire [OP_W-1:0] op_code = m_op_code[bank*OP_W+:OP_W];
+      assign op_is_write[bank] = (op_code == `HW_L2_OP_WRITE) || (op_code == `HW_L2_OP_MOVE_WRITE);
+
+      // Candidates: group winners, then the newest request
+      wire [NUM_CANDS-1:0] urgent_valid;
+      wire [NUM_CANDS*CAND_W-1:0] urgent_cand;
+      wire [NUM_CANDS-1:0] normal_valid;
+      wire [NUM_CANDS*CAND_W-1:0] normal_cand;
+      wire newest_here = newest_valid_reg && (newest_bank_reg == BANK);
+
+      for (index = 0; index < NUM_GROUPS; index = index + 1) begin : g_cand
+        assign urgent_valid[index] = group_urgent_valid[index*NUM_BANKS+bank];
+        assign normal_valid[index] = group_normal_valid[index*NUM_BANKS+bank];
+        assign urgent_cand[index*CAND_W+:CAND_W] =
+            group_urgent_cand[(index*NUM_BANKS+bank)*CAND_W+:CAND_W];
+        assign normal_cand[index*CAND_W+:CAND_W] =
+            group_normal_cand[(index*NUM_BANKS+bank)*CAND_W+:CAND_W];
+      end
+      assign urgent_valid[NUM_GROUPS] = newest_here && newest_urgent_reg;
+      assign normal_valid[NUM_GROUPS] = newest_here && !newest_urgent_reg;
+      assign urgent_cand[NUM_GROUPS*CAND_W+:CAND_W] = newest_cand_reg;
+      assign normal_cand[NUM_GROUPS*CAND_W+:CAND_W] = newest_cand_reg;
+
+      // Second pick stage and dispatch register
+      hw_l2_admit_pick #(
+          .NUM_PARTITIONS(NUM_PARTITIONS),
+          .REQ_ENTRIES   (REQ_ENTRIES),
+          .NUM_CANDS     (NUM_CANDS),
+          .SET_W         (SET_W),
+          .TAG_W         (TAG_W),
+          .ENTRY_W       (ENTRY_W),
+          .PART_W        (PART_W),
+          .OP_W          (OP_W),
+          .WIN_SLOTS     (WIN_SLOTS),
+          .WEIGHT_W      (WEIGHT_W),
+          .CAND_W        (CAND_W)
+      ) u_pick (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .init_done        (cfg_init_done),
+          .urgent_valid     (urgent_valid),
+          .urgent_cand      (urgent_cand),
+          .normal_valid     (normal_valid),
+          .normal_cand      (normal_cand),
+          .window_valid     (s_window_valid[bank*WIN_SLOTS+:WIN_SLOTS]),
+          .window_set       (s_window_set[bank*WIN_SLOTS*SET_W+:WIN_SLOTS*SET_W]),
+          .grant_now        (grant_now[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
+          .write_allow      (write_allow[bank]),
+          .write_want       (write_want[bank]),
+          .write_hold       (write_hold[bank]),
+          .cfg_weight       (cfg_weight),
+          .cfg_latency_class(cfg_latency_class),
+          .m_op_valid       (m_op_valid_int[bank]),
+          .m_op_ready       (m_op_ready[bank]),
+          .m_op_entry       (m_op_entry[bank*ENTRY_W+:ENTRY_W]),
+          .m_op_code        (m_op_code[bank*OP_W+:OP_W]),
+          .m_op_partition   (m_op_partition[bank*PART_W+:PART_W]),
+          .m_op_set         (m_op_set[bank*SET_W+:SET_W]),
+          .m_op_tag         (m_op_tag[bank*TAG_W+:TAG_W]),
+          .m_op_grant       (m_op_grant[bank]),
+          .m_op_latency     (m_op_latency[bank]),
+          .m_op_urgent      (m_op_urgent[bank]),
+          .pick_valid       (pick_valid[bank]),
+          .pick_entry       (pick_entry[bank*ENTRY_W+:ENTRY_W]),
+          .drop_valid       (drop_valid[bank]),
+          .drop_entry       (drop_entry[bank*ENTRY_W+:ENTRY_W]),
+          .rr_base          (rr_base[bank*PART_W+:PART_W])
+      );
+
+      // Ops in flight, in take order, to pair with their outcomes
+      wire [FLIGHT_W-1:0] flight_head;
+      wire flight_head_valid;
+      // verilator lint_off UNUSEDSIGNAL
+      // Occupancy and the push handshake are seen by the checker only
+      wire [FLIGHT_COUNT_W-1:0] flight_count;
+      wire flight_ready;
+      // verilator lint_on UNUSEDSIGNAL
+
+      hw_fifo #(
+          .WIDTH(FLIGHT_W),
+          .DEPTH(FLIGHT_DEPTH)
+      ) u_flight (
+          .clk(clk),
+          .rst_n(rst_n),
+          .s_valid(taken[bank]),
+          .s_ready(flight_ready),
+          .s_data({
+            m_op_grant[bank],
+            (op_code == `HW_L2_OP_READ) || (op_code == `HW_L2_OP_WRITE),
+            m_op_partition[bank*PART_W+:PART_W],
+            m_op_entry[bank*ENTRY_W+:ENTRY_W]
+          }),
+          .m_valid(flight_head_valid),
+          .m_ready(s_out_valid[bank]),
+          .m_data(flight_head),
+          .count(flight_count)
+      );
+
+      wire head_grant = flight_head_valid && flight_head[FLIGHT_W-1];
+      wire out_grant = s_out_valid[bank] && head_grant;
+      wire out_alloc = out_grant && (s_out_code[bank*OUT_W+:OUT_W] == `HW_L2_OUT_ALLOC);
+      assign out_lookup[bank] = flight_head_valid && flight_head[FLIGHT_W-2];
+
+      // Miss-slot accounting
+      hw_l2_admit_quota #(
+          .NUM_PARTITIONS(NUM_PARTITIONS),
+          .MSHRS_PER_BANK(MSHRS_PER_BANK),
+          .PART_W        (PART_W),
+          .COUNT_W       (COUNT_W)
+      ) u_quota (
+          .clk                 (clk),
+          .rst_n               (rst_n),
+          .take_grant          (taken[bank] && m_op_grant[bank]),
+          .take_partition      (m_op_partition[bank*PART_W+:PART_W]),
+          .out_grant           (out_grant),
+          .out_alloc           (out_alloc),
+          .out_partition       (flight_head[ENTRY_W+:PART_W]),
+          .free_valid          (s_free_valid[bank]),
+          .free_partition      (s_free_partition[bank*PART_W+:PART_W]),
+          .min_applied         (min_applied_reg),
+          .min_change_valid    (min_change_valid),
+          .min_change_partition(min_change_partition),
+          .min_change_value    (min_change_value),
+          .cfg_mshr_max        (cfg_mshr_max),
+          .cfg_latency_class   (cfg_latency_class),
+          .port_waiting        (s_port_waiting[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
+          .grant_now           (grant_now[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
+          .grant_possible      (grant_possible[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
+          .urgent              (urgent_vector[bank*NUM_PARTITIONS+:NUM_PARTITIONS])
+      );
+
+      // Early wake: retried requests of the partition stand at the second stage
+      // until a free makes their grant possible
+      for (index = 0; index < NUM_PARTITIONS; index = index + 1) begin : g_wake
+        localparam [PART_W-1:0] PART = index;
+        wire wake = s_wake_valid[bank] && (s_wake_partition[bank*PART_W+:PART_W] == PART);
+        wire free = s_free_valid[bank] && (s_free_partition[bank*PART_W+:PART_W] == PART);
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            woken_reg[bank*NUM_PARTITIONS+index] <= 1'b0;
+          end else if (wake) begin
+            woken_reg[bank*NUM_PARTITIONS+index] <= 1'b1;
+          end else if (free) begin
+            woken_reg[bank*NUM_PARTITIONS+index] <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+endmodule

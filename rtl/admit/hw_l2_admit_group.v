@@ -1,0 +1,147 @@
+// =============================================================================
+// hw_l2_admit_group.v : first pick stage over one group of entries
+// =============================================================================
+
+`include "hw_l2_defs.vh"
+
+module hw_l2_admit_group #(
+    parameter integer NUM_BANKS   = 4,
+    parameter integer REQ_ENTRIES = 128,
+    parameter integer GROUP_SIZE  = 16,
+    parameter integer FIRST_ENTRY = 0,
+    parameter integer BANK_W      = 2,
+    parameter integer SET_W       = 10,
+    parameter integer TAG_W       = 22,
+    // Derived widths
+    parameter integer ENTRY_W     = $clog2(REQ_ENTRIES),
+    parameter integer PART_W      = `HW_L2_PART_W,
+    parameter integer OP_W        = `HW_L2_OP_W,
+    // Winner fields: entry, rank, rel, partition, set, tag, op, retry
+    parameter integer CAND_W      = 2 * ENTRY_W + 2 * PART_W + SET_W + TAG_W + OP_W + 1
+) (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    // Entries of the group
+    input  wire [        GROUP_SIZE-1:0] req_urgent,
+    input  wire [        GROUP_SIZE-1:0] req_normal,
+    input  wire [        GROUP_SIZE-1:0] entry_retry,
+    input  wire [GROUP_SIZE*ENTRY_W-1:0] entry_rank,
+    input  wire [ GROUP_SIZE*PART_W-1:0] entry_rel,
+    input  wire [ GROUP_SIZE*BANK_W-1:0] entry_bank,
+    input  wire [ GROUP_SIZE*PART_W-1:0] entry_part,
+    input  wire [  GROUP_SIZE*SET_W-1:0] entry_set,
+    input  wire [  GROUP_SIZE*TAG_W-1:0] entry_tag,
+    input  wire [   GROUP_SIZE*OP_W-1:0] entry_op,
+    // Winners of each bank, registered
+    output reg  [         NUM_BANKS-1:0] urgent_valid,
+    output reg  [  NUM_BANKS*CAND_W-1:0] urgent_cand,
+    output reg  [         NUM_BANKS-1:0] normal_valid,
+    output reg  [  NUM_BANKS*CAND_W-1:0] normal_cand
+);
+
+  localparam integer KEY_W = PART_W + ENTRY_W;
+
+  // ---------------------------------------------------------------------------
+  // Pairwise order within the group
+  // ---------------------------------------------------------------------------
+  // An urgent entry loses to an older urgent entry of its bank. A normal entry
+  // loses to a normal entry of its bank nearer the round-robin base, or as near
+  // and older. Ranks are distinct, so every bank has at most one winner.
+  wire [GROUP_SIZE-1:0] urgent_win;
+  wire [GROUP_SIZE-1:0] normal_win;
+  wire [CAND_W-1:0] cand[0:GROUP_SIZE-1];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < GROUP_SIZE; entry = entry + 1) begin : g_entry
+      localparam integer POSITION = FIRST_ENTRY + entry;
+      localparam [ENTRY_W-1:0] INDEX = POSITION[ENTRY_W-1:0];
+
+      wire    [ENTRY_W-1:0] my_rank = entry_rank[entry*ENTRY_W+:ENTRY_W];
+      wire    [  KEY_W-1:0] my_key = {entry_rel[entry*PART_W+:PART_W], my_rank};
+      wire    [ BANK_W-1:0] my_bank = entry_bank[entry*BANK_W+:BANK_W];
+
+      reg                   urgent_lose;
+      reg                   normal_lose;
+      integer               other;
+      always @* begin
+        urgent_lose = 1'b0;
+        normal_lose = 1'b0;
+        for (other = 0; other < GROUP_SIZE; other = other + 1) begin
+          if ((other != entry) && (entry_bank[other*BANK_W+:BANK_W] == my_bank)) begin
+            if (req_urgent[other] && (entry_rank[other*ENTRY_W+:ENTRY_W] < my_rank)) begin
+              urgent_lose = 1'b1;
+            end
+            if (req_normal[other] &&
+                ({entry_rel[other*PART_W+:PART_W], entry_rank[other*ENTRY_W+:ENTRY_W]} < my_key)) begin
+              normal_lose = 1'b1;
+            end
+          end
+        end
+      end
+
+      assign urgent_win[entry] = req_urgent[entry] && !urgent_lose;
+      assign normal_win[entry] = req_normal[entry] && !normal_lose;
+      assign cand[entry] = {
+        INDEX,
+        my_rank,
+        entry_rel[entry*PART_W+:PART_W],
+        entry_part[entry*PART_W+:PART_W],
+        entry_set[entry*SET_W+:SET_W],
+        entry_tag[entry*TAG_W+:TAG_W],
+        entry_op[entry*OP_W+:OP_W],
+        entry_retry[entry]
+      };
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Winner fields per bank
+  // ---------------------------------------------------------------------------
+  reg [NUM_BANKS-1:0] urgent_valid_next;
+  reg [NUM_BANKS-1:0] normal_valid_next;
+  reg [NUM_BANKS*CAND_W-1:0] urgent_cand_next;
+  reg [NUM_BANKS*CAND_W-1:0] normal_cand_next;
+
+  integer bank;
+  integer member;
+  always @* begin
+    urgent_valid_next = {NUM_BANKS{1'b0}};
+    normal_valid_next = {NUM_BANKS{1'b0}};
+    urgent_cand_next  = {(NUM_BANKS * CAND_W) {1'b0}};
+    normal_cand_next  = {(NUM_BANKS * CAND_W) {1'b0}};
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      for (member = 0; member < GROUP_SIZE; member = member + 1) begin
+        if (entry_bank[member*BANK_W+:BANK_W] == bank[BANK_W-1:0]) begin
+          if (urgent_win[member]) begin
+            urgent_valid_next[bank] = 1'b1;
+            urgent_cand_next[bank*CAND_W+:CAND_W] = urgent_cand_next[bank*CAND_W+:CAND_W] |
+                cand[member];
+          end
+          if (normal_win[member]) begin
+            normal_valid_next[bank] = 1'b1;
+            normal_cand_next[bank*CAND_W+:CAND_W] = normal_cand_next[bank*CAND_W+:CAND_W] |
+                cand[member];
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      urgent_valid <= {NUM_BANKS{1'b0}};
+      normal_valid <= {NUM_BANKS{1'b0}};
+    end else begin
+      urgent_valid <= urgent_valid_next;
+      normal_valid <= normal_valid_next;
+    end
+  end
+
+  // Fields are qualified by the valid bits
+  always @(posedge clk) begin
+    urgent_cand <= urgent_cand_next;
+    normal_cand <= normal_cand_next;
+  end
+
+endmodule

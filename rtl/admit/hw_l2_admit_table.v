@@ -1,0 +1,449 @@
+// =============================================================================
+// hw_l2_admit_table.v : admission entry state, chains and eligibility
+// =============================================================================
+
+`include "hw_l2_defs.vh"
+
+module hw_l2_admit_table #(
+    parameter integer NUM_BANKS      = 4,
+    parameter integer NUM_PARTITIONS = 64,
+    parameter integer REQ_ENTRIES    = 128,
+    parameter integer BANK_W         = 2,
+    parameter integer SET_W          = 10,
+    parameter integer TAG_W          = 22,
+    // Derived widths
+    parameter integer ENTRY_W        = $clog2(REQ_ENTRIES),
+    parameter integer PART_W         = `HW_L2_PART_W,
+    parameter integer ID_W           = `HW_L2_S_ID_W,
+    parameter integer WIN_SLOTS      = `HW_L2_WIN_SLOTS,
+    parameter integer INDEX_W        = `HW_L2_M_INDEX_W
+) (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    input  wire                                 init_done,
+    // Allocation
+    input  wire                                 alloc_valid,
+    input  wire [                  ENTRY_W-1:0] alloc_entry,
+    input  wire                                 alloc_write,
+    input  wire [                   PART_W-1:0] alloc_partition,
+    input  wire [                     ID_W-1:0] alloc_id,
+    input  wire [                   BANK_W-1:0] alloc_bank,
+    input  wire [                    SET_W-1:0] alloc_set,
+    input  wire [                    TAG_W-1:0] alloc_tag,
+    output wire                                 alloc_free,
+    output wire [                  ENTRY_W-1:0] alloc_rank,
+    input  wire                                 wdata_valid,
+    input  wire [                  ENTRY_W-1:0] wdata_entry,
+    // Dispatch events, one of each per bank
+    input  wire [                NUM_BANKS-1:0] pick_valid,
+    input  wire [        NUM_BANKS*ENTRY_W-1:0] pick_entry,
+    input  wire [                NUM_BANKS-1:0] drop_valid,
+    input  wire [        NUM_BANKS*ENTRY_W-1:0] drop_entry,
+    input  wire [                NUM_BANKS-1:0] take_valid,
+    input  wire [        NUM_BANKS*ENTRY_W-1:0] take_entry,
+    // Outcomes, with the lookup flag of the matching take
+    input  wire [                NUM_BANKS-1:0] out_valid,
+    input  wire [        NUM_BANKS*ENTRY_W-1:0] out_entry,
+    input  wire [   NUM_BANKS*`HW_L2_OUT_W-1:0] out_code,
+    input  wire [        NUM_BANKS*INDEX_W-1:0] out_index,
+    input  wire [                NUM_BANKS-1:0] out_lookup,
+    // Releases
+    input  wire [                NUM_BANKS-1:0] release_mshr_valid,
+    input  wire [        NUM_BANKS*INDEX_W-1:0] release_mshr,
+    input  wire [                NUM_BANKS-1:0] release_wbb_valid,
+    input  wire [        NUM_BANKS*INDEX_W-1:0] release_wbb,
+    // Completions
+    input  wire                                 done_valid,
+    input  wire [                  ENTRY_W-1:0] done_entry,
+    // Per-bank state for eligibility
+    input  wire [ NUM_BANKS*NUM_PARTITIONS-1:0] urgent_vector,
+    input  wire [ NUM_BANKS*NUM_PARTITIONS-1:0] retry_vector,
+    input  wire [                NUM_BANKS-1:0] wbb_free,
+    input  wire [      NUM_BANKS*WIN_SLOTS-1:0] window_valid,
+    input  wire [NUM_BANKS*WIN_SLOTS*SET_W-1:0] window_set,
+    input  wire [                NUM_BANKS-1:0] disp_valid,
+    input  wire [          NUM_BANKS*SET_W-1:0] disp_set,
+    input  wire [         NUM_BANKS*PART_W-1:0] rr_base,
+    // Per-entry candidates
+    output wire [              REQ_ENTRIES-1:0] req_urgent,
+    output wire [              REQ_ENTRIES-1:0] req_normal,
+    output wire [              REQ_ENTRIES-1:0] entry_retry,
+    output wire [      REQ_ENTRIES*ENTRY_W-1:0] entry_rank,
+    output wire [       REQ_ENTRIES*PART_W-1:0] entry_rel,
+    output wire [       REQ_ENTRIES*BANK_W-1:0] entry_bank,
+    output wire [       REQ_ENTRIES*PART_W-1:0] entry_part,
+    output wire [        REQ_ENTRIES*SET_W-1:0] entry_set,
+    output wire [        REQ_ENTRIES*TAG_W-1:0] entry_tag,
+    output wire [  REQ_ENTRIES*`HW_L2_OP_W-1:0] entry_op
+);
+
+
+  // Bit of a per-partition vector, for any partition count
+  function part_bit;
+    input [NUM_PARTITIONS-1:0] vector;
+    input [PART_W-1:0] partition;
+    begin
+      part_bit = |(vector & ({{(NUM_PARTITIONS - 1) {1'b0}}, 1'b1} << partition));
+    end
+  endfunction
+
+  localparam integer OUT_W = `HW_L2_OUT_W;
+  localparam integer OP_W = `HW_L2_OP_W;
+  localparam [ENTRY_W:0] ONE_COUNT = 1;
+
+  // Entry states
+  localparam integer STATE_W = 3;
+  localparam [STATE_W-1:0] ST_FREE = 3'd0;
+  localparam [STATE_W-1:0] ST_READY = 3'd1;
+  localparam [STATE_W-1:0] ST_RETRY = 3'd2;
+  localparam [STATE_W-1:0] ST_RETRY_WBB = 3'd3;
+  localparam [STATE_W-1:0] ST_WAIT = 3'd4;
+  localparam [STATE_W-1:0] ST_FLIGHT = 3'd5;
+  localparam [STATE_W-1:0] ST_FINISH = 3'd6;
+
+  // ---------------------------------------------------------------------------
+  // Entry registers
+  // ---------------------------------------------------------------------------
+  reg  [    STATE_W-1:0] state_reg       [0:REQ_ENTRIES-1];
+  reg  [REQ_ENTRIES-1:0] picked_reg;
+  reg  [REQ_ENTRIES-1:0] write_reg;
+  reg  [REQ_ENTRIES-1:0] move_reg;
+  reg  [REQ_ENTRIES-1:0] wdata_reg;
+  reg  [     PART_W-1:0] part_reg        [0:REQ_ENTRIES-1];
+  reg  [       ID_W-1:0] id_reg          [0:REQ_ENTRIES-1];
+  reg  [     BANK_W-1:0] bank_reg        [0:REQ_ENTRIES-1];
+  reg  [      SET_W-1:0] set_reg         [0:REQ_ENTRIES-1];
+  reg  [      TAG_W-1:0] tag_reg         [0:REQ_ENTRIES-1];
+  reg  [    ENTRY_W-1:0] rank_reg        [0:REQ_ENTRIES-1];
+  reg                    wait_wbb_reg    [0:REQ_ENTRIES-1];
+  reg  [    INDEX_W-1:0] wait_index_reg  [0:REQ_ENTRIES-1];
+
+  // Partition-and-set chain
+  reg  [REQ_ENTRIES-1:0] set_tail_reg;
+  reg  [REQ_ENTRIES-1:0] set_effect_reg;
+  reg  [REQ_ENTRIES-1:0] set_wait_reg;
+  reg  [    ENTRY_W-1:0] set_pred_reg    [0:REQ_ENTRIES-1];
+
+  // Line-and-ID chain
+  reg  [REQ_ENTRIES-1:0] line_tail_reg;
+  reg  [REQ_ENTRIES-1:0] line_wait_reg;
+  reg  [    ENTRY_W-1:0] line_pred_reg   [0:REQ_ENTRIES-1];
+
+  reg  [      ENTRY_W:0] count_reg;
+
+  wire [REQ_ENTRIES-1:0] valid;
+  wire [REQ_ENTRIES-1:0] set_match;
+  wire [REQ_ENTRIES-1:0] line_match;
+  wire [REQ_ENTRIES-1:0] set_release_now;
+  wire [REQ_ENTRIES-1:0] done_select;
+  wire [REQ_ENTRIES-1:0] alloc_select;
+
+  // ---------------------------------------------------------------------------
+  // Bank events
+  // ---------------------------------------------------------------------------
+  // A lookup outcome other than a retry releases the partition-and-set chain
+  wire [  NUM_BANKS-1:0] effect_valid;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_bank_event
+      wire [OUT_W-1:0] code = out_code[bank*OUT_W+:OUT_W];
+      assign effect_valid[bank] = out_valid[bank] && out_lookup[bank] &&
+          (code != `HW_L2_OUT_RETRY) && (code != `HW_L2_OUT_RETRY_WBB);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Rank: number of older entries
+  // ---------------------------------------------------------------------------
+  wire [ENTRY_W-1:0] done_rank;
+  wire [  ENTRY_W:0] count_after_done;
+
+  assign done_rank = rank_reg[done_entry];
+  assign count_after_done = count_reg - (done_valid ? ONE_COUNT : {(ENTRY_W + 1) {1'b0}});
+  assign alloc_rank = count_after_done[ENTRY_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_reg <= {(ENTRY_W + 1) {1'b0}};
+    end else begin
+      count_reg <= count_after_done + (alloc_valid ? ONE_COUNT : {(ENTRY_W + 1) {1'b0}});
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Predecessors of a new request
+  // ---------------------------------------------------------------------------
+  wire [ENTRY_W-1:0] set_pred_index;
+  wire [ENTRY_W-1:0] line_pred_index;
+  wire               set_wait_new;
+  wire               line_wait_new;
+  wire               data_new;
+
+  hw_l2_admit_encode #(
+      .N(REQ_ENTRIES)
+  ) u_set_encode (
+      .select(set_match),
+      .index (set_pred_index)
+  );
+
+  hw_l2_admit_encode #(
+      .N(REQ_ENTRIES)
+  ) u_line_encode (
+      .select(line_match),
+      .index (line_pred_index)
+  );
+
+  assign set_wait_new = |(set_match & ~set_effect_reg & ~set_release_now);
+  assign line_wait_new = |(line_match & ~done_select);
+  assign data_new = !alloc_write || (wdata_valid && (wdata_entry == alloc_entry));
+  assign alloc_free = !set_wait_new && !line_wait_new && data_new;
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+  genvar entry;
+  generate
+    for (entry = 0; entry < REQ_ENTRIES; entry = entry + 1) begin : g_entry
+      localparam [ENTRY_W-1:0] INDEX = entry;
+
+      // Bank signals of this entry
+      reg                          bank_out_valid;
+      reg     [       ENTRY_W-1:0] bank_out_entry;
+      reg     [         OUT_W-1:0] my_code;
+      reg     [       INDEX_W-1:0] out_slot;
+      reg                          bank_effect;
+      reg                          my_pick;
+      reg                          my_drop;
+      reg                          my_take;
+      reg                          bank_release_mshr;
+      reg                          bank_release_wbb;
+      reg     [       INDEX_W-1:0] bank_mshr;
+      reg     [       INDEX_W-1:0] bank_wbb;
+      reg     [NUM_PARTITIONS-1:0] bank_urgent;
+      reg     [NUM_PARTITIONS-1:0] bank_retry;
+      reg                          bank_wbb_free;
+      reg     [        PART_W-1:0] bank_base;
+      reg                          window_hit;
+      integer                      b;
+      integer                      slot;
+      always @* begin
+        bank_out_valid = 1'b0;
+        bank_out_entry = {ENTRY_W{1'b0}};
+        my_code = {OUT_W{1'b0}};
+        out_slot = {INDEX_W{1'b0}};
+        bank_effect = 1'b0;
+        my_pick = 1'b0;
+        my_drop = 1'b0;
+        my_take = 1'b0;
+        bank_release_mshr = 1'b0;
+        bank_release_wbb = 1'b0;
+        bank_mshr = {INDEX_W{1'b0}};
+        bank_wbb = {INDEX_W{1'b0}};
+        bank_urgent = {NUM_PARTITIONS{1'b0}};
+        bank_retry = {NUM_PARTITIONS{1'b0}};
+        bank_wbb_free = 1'b0;
+        bank_base = {PART_W{1'b0}};
+        window_hit = 1'b0;
+        for (b = 0; b < NUM_BANKS; b = b + 1) begin
+          if ((NUM_BANKS == 1) || (bank_reg[entry] == b[BANK_W-1:0])) begin
+            bank_out_valid = out_valid[b];
+            bank_out_entry = out_entry[b*ENTRY_W+:ENTRY_W];
+            my_code = out_code[b*OUT_W+:OUT_W];
+            out_slot = out_index[b*INDEX_W+:INDEX_W];
+            bank_effect = effect_valid[b];
+            my_pick = pick_valid[b] && (pick_entry[b*ENTRY_W+:ENTRY_W] == INDEX);
+            my_drop = drop_valid[b] && (drop_entry[b*ENTRY_W+:ENTRY_W] == INDEX);
+            my_take = take_valid[b] && (take_entry[b*ENTRY_W+:ENTRY_W] == INDEX);
+            bank_release_mshr = release_mshr_valid[b];
+            bank_release_wbb = release_wbb_valid[b];
+            bank_mshr = release_mshr[b*INDEX_W+:INDEX_W];
+            bank_wbb = release_wbb[b*INDEX_W+:INDEX_W];
+            bank_urgent = urgent_vector[b*NUM_PARTITIONS+:NUM_PARTITIONS];
+            bank_retry = retry_vector[b*NUM_PARTITIONS+:NUM_PARTITIONS];
+            bank_wbb_free = wbb_free[b];
+            bank_base = rr_base[b*PART_W+:PART_W];
+            window_hit = disp_valid[b] && (disp_set[b*SET_W+:SET_W] == set_reg[entry]);
+            for (slot = 0; slot < WIN_SLOTS; slot = slot + 1) begin
+              if (window_valid[b*WIN_SLOTS+slot] &&
+                  (window_set[(b*WIN_SLOTS+slot)*SET_W+:SET_W] == set_reg[entry])) begin
+                window_hit = 1'b1;
+              end
+            end
+          end
+        end
+      end
+
+      wire my_out = bank_out_valid && (bank_out_entry == INDEX) && (state_reg[entry] == ST_FLIGHT);
+      wire my_wdata = wdata_valid && (wdata_entry == INDEX);
+      wire out_wait_mshr = my_out && (my_code == `HW_L2_OUT_WAIT_MSHR);
+      wire out_wait_wbb = my_out && (my_code == `HW_L2_OUT_WAIT_WBB);
+      wire [INDEX_W-1:0] wait_slot = (out_wait_mshr || out_wait_wbb) ? out_slot :
+          wait_index_reg[entry];
+      wire waiting = out_wait_mshr || out_wait_wbb || (state_reg[entry] == ST_WAIT);
+      wire waits_wbb = (out_wait_mshr || out_wait_wbb) ? out_wait_wbb : wait_wbb_reg[entry];
+      wire released = waiting && (waits_wbb ? (bank_release_wbb && (bank_wbb == wait_slot)) :
+          (bank_release_mshr && (bank_mshr == wait_slot)));
+
+      // Chain releases seen by this entry
+      reg set_pred_released;
+      integer event_bank;
+      always @* begin
+        set_pred_released = done_valid && (done_entry == set_pred_reg[entry]);
+        for (event_bank = 0; event_bank < NUM_BANKS; event_bank = event_bank + 1) begin
+          if (effect_valid[event_bank] &&
+              (out_entry[event_bank*ENTRY_W+:ENTRY_W] == set_pred_reg[entry])) begin
+            set_pred_released = 1'b1;
+          end
+        end
+      end
+      wire line_pred_released = done_valid && (done_entry == line_pred_reg[entry]);
+
+      assign valid[entry] = (state_reg[entry] != ST_FREE);
+      assign done_select[entry] = done_valid && (done_entry == INDEX) && valid[entry];
+      assign alloc_select[entry] = alloc_valid && (alloc_entry == INDEX);
+      assign set_release_now[entry] = done_select[entry] ||
+          (my_out && bank_effect && !move_reg[entry]);
+
+      // Tails of both chains with the new request's key
+      assign set_match[entry] = valid[entry] && set_tail_reg[entry] &&
+          (part_reg[entry] == alloc_partition) && (bank_reg[entry] == alloc_bank) &&
+          (set_reg[entry] == alloc_set);
+      assign line_match[entry] = valid[entry] && line_tail_reg[entry] &&
+          (write_reg[entry] == alloc_write) && (id_reg[entry] == alloc_id) &&
+          (bank_reg[entry] == alloc_bank) && (set_reg[entry] == alloc_set) &&
+          (tag_reg[entry] == alloc_tag);
+
+      // State
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          state_reg[entry]  <= ST_FREE;
+          picked_reg[entry] <= 1'b0;
+        end else if (alloc_select[entry]) begin
+          state_reg[entry]  <= ST_READY;
+          picked_reg[entry] <= 1'b0;
+        end else if (done_select[entry]) begin
+          state_reg[entry]  <= ST_FREE;
+          picked_reg[entry] <= 1'b0;
+        end else begin
+          if (my_take) begin
+            state_reg[entry]  <= ST_FLIGHT;
+            picked_reg[entry] <= 1'b0;
+          end else if (my_pick) begin
+            picked_reg[entry] <= 1'b1;
+          end else if (my_drop) begin
+            picked_reg[entry] <= 1'b0;
+          end
+
+          if (released) begin
+            state_reg[entry] <= ST_READY;
+          end else if (my_out) begin
+            case (my_code)
+              `HW_L2_OUT_WAIT_MSHR, `HW_L2_OUT_WAIT_WBB: state_reg[entry] <= ST_WAIT;
+              `HW_L2_OUT_RETRY: state_reg[entry] <= ST_RETRY;
+              `HW_L2_OUT_RETRY_WBB: state_reg[entry] <= ST_RETRY_WBB;
+              default: state_reg[entry] <= ST_FINISH;
+            endcase
+          end
+        end
+      end
+
+      // Chain flags
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          set_tail_reg[entry]   <= 1'b0;
+          set_effect_reg[entry] <= 1'b0;
+          set_wait_reg[entry]   <= 1'b0;
+          line_tail_reg[entry]  <= 1'b0;
+          line_wait_reg[entry]  <= 1'b0;
+          move_reg[entry]       <= 1'b0;
+          wdata_reg[entry]      <= 1'b0;
+        end else if (alloc_select[entry]) begin
+          set_tail_reg[entry]   <= 1'b1;
+          set_effect_reg[entry] <= 1'b0;
+          set_wait_reg[entry]   <= set_wait_new;
+          line_tail_reg[entry]  <= 1'b1;
+          line_wait_reg[entry]  <= line_wait_new;
+          move_reg[entry]       <= 1'b0;
+          wdata_reg[entry]      <= data_new;
+        end else begin
+          if (alloc_valid && (set_match[entry] || done_select[entry])) begin
+            set_tail_reg[entry] <= 1'b0;
+          end
+          if (alloc_valid && (line_match[entry] || done_select[entry])) begin
+            line_tail_reg[entry] <= 1'b0;
+          end
+          if (set_release_now[entry]) begin
+            set_effect_reg[entry] <= 1'b1;
+          end
+          if (set_pred_released) begin
+            set_wait_reg[entry] <= 1'b0;
+          end
+          if (line_pred_released) begin
+            line_wait_reg[entry] <= 1'b0;
+          end
+          if (released) begin
+            move_reg[entry] <= 1'b1;
+          end
+          if (my_wdata) begin
+            wdata_reg[entry] <= 1'b1;
+          end
+        end
+      end
+
+      // Request fields, not reset
+      always @(posedge clk) begin
+        if (alloc_select[entry]) begin
+          write_reg[entry]     <= alloc_write;
+          part_reg[entry]      <= alloc_partition;
+          id_reg[entry]        <= alloc_id;
+          bank_reg[entry]      <= alloc_bank;
+          set_reg[entry]       <= alloc_set;
+          tag_reg[entry]       <= alloc_tag;
+          set_pred_reg[entry]  <= set_pred_index;
+          line_pred_reg[entry] <= line_pred_index;
+        end
+        if (out_wait_mshr || out_wait_wbb) begin
+          wait_wbb_reg[entry]   <= out_wait_wbb;
+          wait_index_reg[entry] <= out_slot;
+        end
+      end
+
+      // Rank
+      always @(posedge clk) begin
+        if (alloc_select[entry]) begin
+          rank_reg[entry] <= alloc_rank;
+        end else if (done_valid && valid[entry] && (rank_reg[entry] > done_rank)) begin
+          rank_reg[entry] <= rank_reg[entry] - 1'b1;
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // Eligibility
+      // -----------------------------------------------------------------------
+      wire [PART_W-1:0] my_part = part_reg[entry];
+      wire urgent = part_bit(bank_urgent, my_part);
+      wire ready_lookup = (state_reg[entry] == ST_READY) &&
+          (move_reg[entry] || (!set_wait_reg[entry] && !line_wait_reg[entry] &&
+          (!write_reg[entry] || wdata_reg[entry])));
+      wire ready_retry = (state_reg[entry] == ST_RETRY) && part_bit(bank_retry, my_part);
+      wire ready_wbb = (state_reg[entry] == ST_RETRY_WBB) && bank_wbb_free;
+      wire dispatchable = init_done && !picked_reg[entry] &&
+          (ready_lookup || ready_retry || ready_wbb);
+
+      // Only lookups are urgent, so a data movement of an urgent partition
+      // waits for the window like every other op
+      assign req_urgent[entry] = dispatchable && urgent && !move_reg[entry];
+      assign req_normal[entry] = dispatchable && (!urgent || move_reg[entry]) && !window_hit;
+      assign entry_retry[entry] = (state_reg[entry] == ST_RETRY);
+      assign entry_rank[entry*ENTRY_W+:ENTRY_W] = rank_reg[entry];
+      assign entry_rel[entry*PART_W+:PART_W] = my_part - bank_base;
+      assign entry_bank[entry*BANK_W+:BANK_W] = bank_reg[entry];
+      assign entry_part[entry*PART_W+:PART_W] = my_part;
+      assign entry_set[entry*SET_W+:SET_W] = set_reg[entry];
+      assign entry_tag[entry*TAG_W+:TAG_W] = tag_reg[entry];
+      assign entry_op[entry*OP_W+:OP_W] = {1'b0, move_reg[entry], write_reg[entry]};
+    end
+  endgenerate
+
+endmodule
