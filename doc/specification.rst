@@ -853,7 +853,10 @@ into a held slot. A request dispatched without a grant still hits
 normally and is retried if it misses.
 
 The sum of the minima never exceeds ``MSHRS_PER_BANK``, because a
-``PART_MSHR`` write that would break it is refused. Quota writes apply to
+``PART_MSHR`` write that would break it is refused. When the minima sum to
+exactly ``MSHRS_PER_BANK`` the pool is never positive, so a partition with
+no minimum gets no miss slot in that bank and its misses stay retried until
+software lowers a minimum. This is the configured behaviour, not a hang. Quota writes apply to
 new grants, and slots already held drain normally. No grant ever takes a
 partition's held plus granted count above the maximum in force when the
 grant is made, so after a lowered maximum a partition may hold more slots
@@ -882,11 +885,13 @@ pending, or its bypass MSHR is allocated) within 16 cycles of its handshake
 when all of the conditions below hold. For a write the handshake is the
 later of the AW and W handshakes.
 
-* At L's dispatch, p's held plus granted slots in b are below its minimum,
-  and the pool of b is not negative. The pool goes negative only after a
+* From L's handshake to its dispatch, p's held plus granted slots in b are
+  below its minimum, and the pool of b is not negative. The pool goes negative only after a
   minimum has been raised while other partitions held the reserved MSHRs,
   and the raised minimum is then honoured as those MSHRs free.
-* No older request of p to L's set is still to take effect (section 6.1).
+* No older request of p to L's set is still to take effect, and L's
+  line-and-ID predecessor, if any, has had its response written by L's
+  handshake (section 6.1).
 * Every older urgent request for b was taken at the bank input at least two
   cycles before L's handshake.
 * No other urgent lookup of L's set was taken at the bank input in the 24
@@ -922,6 +927,14 @@ them. The worst case is listed below.
 A request that fails a condition is still served, without this bound. The
 conditions exclude only other urgent requests that compete with L for the
 same bank input or set.
+
+Only lookups (reads and writes) are urgent. A released data movement is
+never urgent and is picked by the weighted round-robin of section 7.1. The
+op waiting at the bank input is the oldest urgent lookup of the bank at
+each pick, so an older urgent lookup that becomes eligible replaces a
+younger one that has not been taken. A grant is made when its op is taken
+at the bank input, and a pick that is presented but not taken counts
+neither as a grant nor toward the partition's weight.
 
 8 Memory Port and Regulator
 ===========================
