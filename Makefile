@@ -40,7 +40,10 @@ BUILDS := \
   hw_l2_ctrl:rtl/ctrl.f:NUM_BANKS=2,NUM_WAYS=12,NUM_PARTITIONS=48 \
   hw_l2_admit:rtl/admit.f:NUM_BANKS=4,NUM_PARTITIONS=64,REQ_ENTRIES=128 \
   hw_l2_admit:rtl/admit.f:NUM_BANKS=1,SETS_PER_BANK=4,NUM_PARTITIONS=8,MSHRS_PER_BANK=4,REQ_ENTRIES=8 \
-  hw_l2_admit:rtl/admit.f:NUM_BANKS=2,SETS_PER_BANK=64,NUM_PARTITIONS=8
+  hw_l2_admit:rtl/admit.f:NUM_BANKS=2,SETS_PER_BANK=64,NUM_PARTITIONS=8 \
+  hw_l2_bank:rtl/bank.f:NUM_BANKS=4,NUM_WAYS=16,NUM_PARTITIONS=64 \
+  hw_l2_bank:rtl/bank.f:NUM_BANKS=1,NUM_WAYS=4,SETS_PER_BANK=4,NUM_PARTITIONS=8,MSHRS_PER_BANK=4,WBB_ENTRIES=4,REQ_ENTRIES=8 \
+  hw_l2_bank:rtl/bank.f:NUM_BANKS=2,NUM_WAYS=8,SETS_PER_BANK=64,NUM_PARTITIONS=8
 
 # Units whose own tests pass and whose share of the faults runs in CI
 MUTANT_UNITS := ingress memport ctrl
@@ -111,7 +114,7 @@ mutants:
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(BUILD)/synth
-	@set -e; : > $(BUILD)/synth/summary.txt; for unit in $(SYNTH_UNITS); do \
+	@set -eo pipefail; : > $(BUILD)/synth/summary.txt; for unit in $(SYNTH_UNITS); do \
 	  IFS=: read -r top list <<< "$$unit"; \
 	  $(call synth_cmd,$$top,$$list,$(BUILD)/synth) | tee -a $(BUILD)/synth/summary.txt; \
 	done

@@ -20,4 +20,6 @@ SYNTH_BLACKBOXES := hw_ram_1p hw_ram_1r1w
 SYNTH_UNITS := \
   hw_l2_ingress:rtl/ingress.f \
   hw_l2_memport:rtl/memport.f \
-  hw_l2_ctrl:rtl/ctrl.f
+  hw_l2_ctrl:rtl/ctrl.f \
+  hw_l2_admit:rtl/admit.f \
+  hw_l2_bank:rtl/bank.f

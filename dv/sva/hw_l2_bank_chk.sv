@@ -1,0 +1,296 @@
+// =============================================================================
+// hw_l2_bank_chk.sv : assertions for the bank pipeline
+// =============================================================================
+
+module hw_l2_bank_chk #(
+    parameter int NUM_WAYS       = 16,
+    parameter int SETS_PER_BANK  = 1024,
+    parameter int NUM_PARTITIONS = 64,
+    parameter int ENTRY_W        = 7,
+    parameter int SET_W          = 10,
+    parameter int PART_W         = 6,
+    parameter int TAG_ROW_W      = 480,
+    parameter int ENT_W          = 30,
+    parameter int TAG_W          = 22,
+    parameter int RSP_SLOTS      = 7
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    // Takes
+    input logic                               take_op,
+    input logic                               take_fill,
+    input logic                               take_walk,
+    input logic [                  SET_W-1:0] op_set,
+    input logic [                  SET_W-1:0] fill_set,
+    input logic [                  SET_W-1:0] walk_set,
+    input logic [                ENTRY_W-1:0] op_entry,
+    input logic [                 PART_W-1:0] op_partition,
+    input logic [NUM_WAYS*NUM_PARTITIONS-1:0] cfg_part_mask,
+    // Outcomes
+    input logic                               out_valid,
+    input logic [                ENTRY_W-1:0] out_entry,
+    // Arrays
+    input logic                               init_busy,
+    input logic                               rrpv_we,
+    input logic [                  SET_W-1:0] rrpv_addr,
+    input logic [             NUM_WAYS*2-1:0] rrpv_new,
+    input logic [             NUM_WAYS*2-1:0] rrpv_old,
+    input logic                               tag_we,
+    input logic [              TAG_ROW_W-1:0] tag_new,
+    input logic [              TAG_ROW_W-1:0] tag_old,
+    input logic                               occ_valid,
+    input logic                               occ_old_valid,
+    input logic                               occ_new_valid,
+    input logic [                 PART_W-1:0] occ_new_owner,
+    input logic                               data_en,
+    input logic                               data_we,
+    input logic [                      575:0] data_wdata,
+    input logic [                       31:0] data_addr,
+    input logic                               push_valid,
+    input logic [                  SET_W-1:0] push_set,
+    input logic                               copy_valid,
+    // Responses
+    input logic                               queue_push,
+    input logic                               queue_ready,
+    input logic [    $clog2(RSP_SLOTS+1)-1:0] slots_used,
+    // Commit and init
+    input logic                               commit_hold,
+    input logic                               commit_drained,
+    input logic                               init_done
+);
+
+  logic rst_n_q;
+  logic rules_off;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+  assign rules_off = !rst_n || !rst_n_q;
+
+  // ===========================================================================
+  // Take history
+  // ===========================================================================
+  localparam int DEPTH = 6;
+
+  logic                take;
+  logic [   SET_W-1:0] take_set;
+  logic [   DEPTH-1:0] hist_valid;
+  logic [   DEPTH-1:0] hist_op;
+  logic [   SET_W-1:0] hist_set   [DEPTH];
+  logic [ ENTRY_W-1:0] hist_entry [DEPTH];
+  logic [NUM_WAYS-1:0] hist_mask  [DEPTH];
+
+  assign take     = take_op || take_fill || take_walk;
+  assign take_set = take_fill ? fill_set : take_walk ? walk_set : op_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hist_valid <= '0;
+      hist_op    <= '0;
+    end else begin
+      hist_valid <= {hist_valid[DEPTH-2:0], take};
+      hist_op    <= {hist_op[DEPTH-2:0], take_op};
+    end
+    for (int k = DEPTH - 1; k > 0; k--) begin
+      hist_set[k]   <= hist_set[k-1];
+      hist_entry[k] <= hist_entry[k-1];
+      hist_mask[k]  <= hist_mask[k-1];
+    end
+    hist_set[0]   <= take_set;
+    hist_entry[0] <= op_entry;
+    hist_mask[0]  <= cfg_part_mask[op_partition*NUM_WAYS+:NUM_WAYS];
+  end
+
+  // ===========================================================================
+  // Same-set window at the bank input
+  // ===========================================================================
+  // hist index k holds the op taken k+1 cycles ago
+  logic window_hit;
+
+  always_comb begin
+    window_hit = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      if (hist_valid[k] && hist_set[k] == take_set) window_hit = 1'b1;
+    end
+    // An op taken five cycles ago still writes its set in this cycle
+    if (hist_valid[4] && hist_set[4] == take_set &&
+        ((data_we && data_en && (data_addr / NUM_WAYS) == 32'(take_set)) || (push_valid && push_set == take_set) || copy_valid))
+      window_hit = 1'b1;
+  end
+
+  a_one_take :
+  assert property (@(posedge clk) disable iff (rules_off) $onehot0({take_op, take_fill, take_walk}))
+  else $error("hw_l2_bank: two ops taken in one cycle");
+
+  a_window :
+  assert property (@(posedge clk) disable iff (rules_off) take |-> !window_hit)
+  else $error("hw_l2_bank: op of set %0d taken inside its window", take_set);
+
+  // ===========================================================================
+  // Outcomes: one per admission op, in take order, four cycles after the take
+  // ===========================================================================
+  a_outcome_order :
+  assert property (@(posedge clk) disable iff (rules_off)
+      (out_valid == hist_op[3]) && (!out_valid || out_entry == hist_entry[3]))
+  else $error("hw_l2_bank: outcome out of order or missing");
+
+  // ===========================================================================
+  // Replacement confined to the requester's mask
+  // ===========================================================================
+  logic [NUM_WAYS-1:0] rrpv_changed;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) rrpv_changed[w] = rrpv_new[w*2+:2] != rrpv_old[w*2+:2];
+  end
+
+  a_rrpv_in_mask :
+  assert property (@(posedge clk) disable iff (rules_off)
+      (rrpv_we && !init_busy && hist_op[3]) |-> ((rrpv_changed & ~hist_mask[3]) == '0))
+  else $error("hw_l2_bank: replacement state changed outside the mask");
+
+  a_rrpv_lookup_only :
+  assert property (@(posedge clk) disable iff (rules_off) (rrpv_we && !init_busy) |-> hist_op[3])
+  else $error("hw_l2_bank: replacement written by a fill or walker op");
+
+  // ===========================================================================
+  // Installs only in a way of the owner's mask
+  // ===========================================================================
+  logic [NUM_WAYS-1:0] tag_changed;
+  logic                install_in_mask;
+
+  always_comb begin
+    install_in_mask = 1'b1;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      tag_changed[w] = tag_new[w*ENT_W+:ENT_W] != tag_old[w*ENT_W+:ENT_W];
+      if (tag_changed[w] && !cfg_part_mask[occ_new_owner*NUM_WAYS+w]) install_in_mask = 1'b0;
+    end
+  end
+
+  a_one_way_per_tag_write :
+  assert property (@(posedge clk) disable iff (rules_off) (tag_we && !init_busy) |-> $onehot0(
+      tag_changed
+  ))
+  else $error("hw_l2_bank: tag write changed more than one way");
+
+  a_install_in_mask :
+  assert property (@(posedge clk) disable iff (rules_off)
+      (occ_valid && occ_new_valid && !occ_old_valid) |-> install_in_mask)
+  else $error("hw_l2_bank: line installed outside its owner's mask");
+
+  // ===========================================================================
+  // SECDED: every data write is encoded
+  // ===========================================================================
+  logic [63:0] check_ok;
+
+  for (genvar word = 0; word < 8; word++) begin : g_word
+    logic [7:0] check;
+
+    hw_secded_enc u_enc (
+        .data (data_wdata[word*64+:64]),
+        .check(check)
+    );
+
+    assign check_ok[word] = (data_wdata[512+word*8+:8] == check) ||
+        (data_wdata[512+word*8+:8] == (check ^ 8'h03));
+  end
+
+  a_data_encoded :
+  assert property (@(posedge clk) disable iff (rules_off) (data_en && data_we) |-> (&check_ok[7:0]))
+  else $error("hw_l2_bank: data row written without its check bits");
+
+  // ===========================================================================
+  // Response queue
+  // ===========================================================================
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (rules_off) queue_push |-> queue_ready)
+  else $error("hw_l2_bank: response queue overflow");
+
+  a_slots_in_range :
+  assert property (@(posedge clk) disable iff (rules_off) int'(slots_used) <= RSP_SLOTS)
+  else $error("hw_l2_bank: response slots over the limit");
+
+  // ===========================================================================
+  // Initialization walk
+  // ===========================================================================
+  int init_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) init_cycles <= 0;
+    else if (!init_done) init_cycles <= init_cycles + 1;
+  end
+
+  a_init_length :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      init_done
+  ) |-> (init_cycles == SETS_PER_BANK))
+  else $error("hw_l2_bank: init walk took %0d cycles", init_cycles);
+
+  a_no_take_in_init :
+  assert property (@(posedge clk) disable iff (rules_off) !init_done |-> !take)
+  else $error("hw_l2_bank: op taken during the init walk");
+
+  // ===========================================================================
+  // Commit drain
+  // ===========================================================================
+  a_hold_stops_fills :
+  assert property (@(posedge clk) disable iff (rules_off) commit_hold |-> !take_fill && !take_walk)
+  else $error("hw_l2_bank: fill or walker op taken under a commit hold");
+
+  a_drained_after_writes :
+  assert property (@(posedge clk) disable iff (rules_off)
+      commit_drained |-> commit_hold && !take && (hist_valid[3:0] == '0) || !$past(
+      commit_hold
+  ))
+  else $error("hw_l2_bank: drained with a tag write still to come");
+
+endmodule
+
+bind hw_l2_bank hw_l2_bank_chk #(
+    .NUM_WAYS      (NUM_WAYS),
+    .SETS_PER_BANK (SETS_PER_BANK),
+    .NUM_PARTITIONS(NUM_PARTITIONS),
+    .ENTRY_W       (ENTRY_W),
+    .SET_W         (SET_W),
+    .PART_W        (PART_W),
+    .TAG_ROW_W     (NUM_WAYS * (TAG_W + 2 + ((NUM_PARTITIONS > 1) ? $clog2(NUM_PARTITIONS) : 1))),
+    .ENT_W         (TAG_W + 2 + ((NUM_PARTITIONS > 1) ? $clog2(NUM_PARTITIONS) : 1)),
+    .TAG_W         (TAG_W),
+    .RSP_SLOTS     (7)
+) u_hw_l2_bank_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .take_op       (s_op_ready),
+    .take_fill     (s_fill_op_ready),
+    .take_walk     (s_walk_ready),
+    .op_set        (s_op_set),
+    .fill_set      (s_fill_op_set),
+    .walk_set      (s_walk_set),
+    .op_entry      (s_op_entry),
+    .op_partition  (s_op_partition),
+    .cfg_part_mask (cfg_part_mask),
+    .out_valid     (m_out_valid),
+    .out_entry     (m_out_entry),
+    .init_busy     (init_busy_reg),
+    .rrpv_we       (u_rrpv_ram.wr_en),
+    .rrpv_addr     (u_rrpv_ram.wr_addr),
+    .rrpv_new      (u_rrpv_ram.wr_data),
+    .rrpv_old      (u_rrpv_ram.mem[u_rrpv_ram.wr_addr]),
+    .tag_we        (u_tag_ram.en && u_tag_ram.we),
+    .tag_new       (u_tag_ram.wdata),
+    .tag_old       (u_tag_ram.mem[u_tag_ram.addr]),
+    .occ_valid     (m_occ_valid),
+    .occ_old_valid (m_occ_old_valid),
+    .occ_new_valid (m_occ_new_valid),
+    .occ_new_owner (m_occ_new_owner),
+    .data_en       (u_data_ram.en),
+    .data_we       (u_data_ram.we),
+    .data_wdata    (u_data_ram.wdata),
+    .data_addr     (32'(u_data_ram.addr)),
+    .push_valid    (m_wbb_push_valid),
+    .push_set      (m_wbb_push_set),
+    .copy_valid    (m_copy_valid),
+    .queue_push    (u_resp.queue_push),
+    .queue_ready   (u_resp.queue_ready),
+    .slots_used    (u_resp.slots_used_reg),
+    .commit_hold   (s_commit_hold),
+    .commit_drained(s_commit_drained),
+    .init_done     (m_bank_init_done)
+);
