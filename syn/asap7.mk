@@ -22,4 +22,5 @@ SYNTH_UNITS := \
   hw_l2_memport:rtl/memport.f \
   hw_l2_ctrl:rtl/ctrl.f \
   hw_l2_admit:rtl/admit.f \
-  hw_l2_bank:rtl/bank.f
+  hw_l2_bank:rtl/bank.f \
+  hw_l2_miss:rtl/miss.f

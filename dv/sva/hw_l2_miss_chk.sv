@@ -1,0 +1,365 @@
+// =============================================================================
+// hw_l2_miss_chk.sv : miss unit slot, WBB and forcing invariants
+// =============================================================================
+
+`include "hw_l2_defs.vh"
+
+module hw_l2_miss_chk #(
+    parameter integer MSHRS_PER_BANK = 16,
+    parameter integer MSHR_TARGETS   = 4,
+    parameter integer WBB_ENTRIES    = 16,
+    parameter integer NUM_PARTITIONS = 64,
+    parameter integer REQ_ENTRIES    = 128,
+    parameter integer LINE_W         = 34,
+    parameter integer ENTRY_W        = 7,
+    parameter integer PART_W         = `HW_L2_PART_W,
+    parameter integer MSHR_W         = `HW_L2_M_INDEX_W,
+    parameter integer WBB_W          = `HW_L2_M_INDEX_W,
+    parameter integer MSHR_BITS      = $clog2(MSHRS_PER_BANK),
+    parameter integer ENTRY_BITS     = $clog2(WBB_ENTRIES)
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    // Ports
+    input logic [       MSHRS_PER_BANK-1:0] m_rd_pending,
+    input logic [MSHRS_PER_BANK*PART_W-1:0] m_rd_partition,
+    input logic [MSHRS_PER_BANK*LINE_W-1:0] m_rd_line,
+    input logic                             rd_issue_here,
+    input logic [               MSHR_W-1:0] s_rd_issue_mshr,
+    input logic [          WBB_ENTRIES-1:0] m_wr_pending,
+    input logic [   WBB_ENTRIES*PART_W-1:0] m_wr_partition,
+    input logic [   WBB_ENTRIES*LINE_W-1:0] m_wr_line,
+    input logic [          WBB_ENTRIES-1:0] m_wr_forced,
+    input logic                             m_wr_force,
+    input logic [                WBB_W-1:0] m_wr_force_entry,
+    input logic                             wr_issue_here,
+    input logic [                WBB_W-1:0] s_wr_issue_entry,
+    input logic                             s_wr_done_valid,
+    input logic [                WBB_W-1:0] s_wr_done_entry,
+    input logic                             s_fill_valid,
+    input logic [               MSHR_W-1:0] s_fill_mshr,
+    input logic                             s_fill_beat,
+    input logic                             m_free_valid,
+    input logic [               PART_W-1:0] m_free_partition,
+    input logic [               MSHR_W-1:0] m_free_mshr,
+    input logic                             m_next_mshr_valid,
+    input logic [               MSHR_W-1:0] m_next_mshr,
+    input logic                             s_alloc_valid,
+    input logic [               MSHR_W-1:0] s_alloc_mshr,
+    input logic [              ENTRY_W-1:0] s_alloc_entry,
+    input logic [               PART_W-1:0] s_alloc_partition,
+    input logic                             s_merge_valid,
+    input logic [               MSHR_W-1:0] s_merge_mshr,
+    input logic [              ENTRY_W-1:0] s_merge_entry,
+    input logic                             s_fill_done_valid,
+    input logic [               MSHR_W-1:0] s_fill_done_mshr,
+    input logic                             m_release_mshr_valid,
+    input logic [               MSHR_W-1:0] m_release_mshr,
+    input logic                             m_release_wbb_valid,
+    input logic [                WBB_W-1:0] m_release_wbb,
+    input logic                             s_wbb_push_valid,
+    input logic                             m_answer_valid,
+    input logic                             m_answer_ready,
+    input logic [              ENTRY_W-1:0] m_answer_entry,
+    input logic [                      1:0] m_answer_resp,
+    input logic                             m_fill_op_valid,
+    input logic                             m_fill_op_ready,
+    input logic [               MSHR_W-1:0] m_fill_op_mshr,
+    // Internal state
+    input logic [       MSHRS_PER_BANK-1:0] mshr_valid,
+    input logic [       MSHRS_PER_BANK-1:0] mshr_way_valid,
+    input logic [       MSHRS_PER_BANK-1:0] target_free,
+    input logic [          WBB_ENTRIES-1:0] entry_live,
+    input logic [           ENTRY_BITS-1:0] push_entry,
+    input logic                             cam_grant,
+    input logic [           ENTRY_BITS-1:0] cam_grant_entry,
+    input logic                             fill_grant,
+    input logic [           ENTRY_BITS-1:0] fill_grant_entry,
+    input logic [                      1:0] drain_state,
+    input logic [                      1:0] drain_kind,
+    input logic [           ENTRY_BITS-1:0] drain_entry,
+    input logic [               PART_W-1:0] drain_part,
+    input logic                             queue_overflow
+);
+
+  localparam int MSHRS = MSHRS_PER_BANK;
+  localparam logic [1:0] DRAIN_FORCE = 2'd1;
+  localparam logic [1:0] WAITER_WALK = 2'd1;
+
+  // ===========================================================================
+  // Reference state
+  // ===========================================================================
+  logic [      MSHRS-1:0] held;
+  logic [     PART_W-1:0] held_part       [         MSHRS];
+  int                     part_count      [NUM_PARTITIONS];
+  int                     targets         [         MSHRS];
+  logic [REQ_ENTRIES-1:0] target_open;
+  logic [      MSHRS-1:0] read_open;
+  logic [WBB_ENTRIES-1:0] entry_busy;
+  logic [WBB_ENTRIES-1:0] entry_flight;
+  logic [      MSHRS-1:0] rd_pending_seen;
+  logic [      MSHRS-1:0] rd_issue_seen;
+  logic [WBB_ENTRIES-1:0] entry_live_seen;
+  logic [  MSHR_BITS-1:0] answer_owner    [   REQ_ENTRIES];
+
+  function automatic logic [LINE_W-1:0] rd_line(int m);
+    return m_rd_line[m*LINE_W+:LINE_W];
+  endfunction
+
+  function automatic logic [LINE_W-1:0] wr_line(int e);
+    return m_wr_line[e*LINE_W+:LINE_W];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held            <= '0;
+      target_open     <= '0;
+      read_open       <= '0;
+      entry_busy      <= '0;
+      entry_flight    <= '0;
+      rd_pending_seen <= '0;
+      entry_live_seen <= '0;
+      rd_issue_seen   <= '0;
+      for (int p = 0; p < NUM_PARTITIONS; p++) part_count[p] <= 0;
+      for (int m = 0; m < MSHRS; m++) targets[m] <= 0;
+    end else begin
+      // MSHR allocation and freeing
+      if (s_alloc_valid) begin
+        assert (!held[s_alloc_mshr] || (m_free_valid && (m_free_mshr == s_alloc_mshr)))
+        else $error("miss: MSHR %0d allocated while held", s_alloc_mshr);
+        assert (m_next_mshr_valid && (s_alloc_mshr == m_next_mshr))
+        else $error("miss: allocation of MSHR %0d that was not presented", s_alloc_mshr);
+        assert (!target_open[s_alloc_entry])
+        else $error("miss: entry %0d allocated while it is a target", s_alloc_entry);
+      end
+      if (m_free_valid) begin
+        assert (held[m_free_mshr])
+        else $error("miss: MSHR %0d freed while not held", m_free_mshr);
+        assert (m_free_partition == held_part[m_free_mshr])
+        else
+          $error(
+              "miss: MSHR %0d freed for partition %0d, held by %0d",
+              m_free_mshr,
+              m_free_partition,
+              held_part[m_free_mshr]
+          );
+        assert (targets[m_free_mshr] <= 2)
+        else
+          $error(
+              "miss: MSHR %0d freed with %0d targets unanswered", m_free_mshr, targets[m_free_mshr]
+          );
+      end
+      if (m_free_valid && !(s_alloc_valid && (s_alloc_mshr == m_free_mshr))) begin
+        held[m_free_mshr] <= 1'b0;
+      end
+      if (s_alloc_valid) begin
+        held[s_alloc_mshr]      <= 1'b1;
+        held_part[s_alloc_mshr] <= s_alloc_partition;
+      end
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        part_count[p] <= part_count[p] + ((s_alloc_valid && (int'(s_alloc_partition) == p)) ? 1 : 0) -
+            ((m_free_valid && (int'(m_free_partition) == p)) ? 1 : 0);
+      end
+
+      // Targets
+      if (s_merge_valid) begin
+        assert (held[s_merge_mshr] && target_free[s_merge_mshr])
+        else $error("miss: merge into MSHR %0d without a free target", s_merge_mshr);
+        assert (!target_open[s_merge_entry])
+        else $error("miss: entry %0d merged twice", s_merge_entry);
+      end
+      if (m_answer_valid && m_answer_ready) begin
+        assert (target_open[m_answer_entry])
+        else $error("miss: answer for entry %0d that is no target", m_answer_entry);
+      end
+      for (int m = 0; m < MSHRS; m++) begin
+        targets[m] <= targets[m] + ((s_alloc_valid && (int'(s_alloc_mshr) == m)) ? 1 : 0) +
+            ((s_merge_valid && (int'(s_merge_mshr) == m)) ? 1 : 0) -
+            ((m_answer_valid && m_answer_ready && (int'(answer_owner[m_answer_entry]) == m)) ? 1 : 0);
+        assert (targets[m] <= MSHR_TARGETS + 2)
+        else $error("miss: MSHR %0d holds %0d targets", m, targets[m]);
+      end
+      if (m_answer_valid && m_answer_ready) target_open[m_answer_entry] <= 1'b0;
+      if (s_merge_valid) target_open[s_merge_entry] <= 1'b1;
+      if (s_alloc_valid) target_open[s_alloc_entry] <= 1'b1;
+
+      // Memory reads never meet a valid WBB entry of their line
+      for (int m = 0; m < MSHRS; m++) begin
+        if (m_rd_pending[m] && !rd_pending_seen[m]) begin
+          for (int e = 0; e < WBB_ENTRIES; e++) begin
+            assert (!(entry_live[e] && (wr_line(e) == rd_line(m))))
+            else $error("miss: read of MSHR %0d raised while WBB entry %0d holds its line", m, e);
+          end
+          read_open[m] <= 1'b1;
+        end
+        if (!m_rd_pending[m] && rd_pending_seen[m]) begin
+          assert (rd_issue_seen[m])
+          else $error("miss: read candidate %0d withdrawn before its issue", m);
+        end
+        // Only a superseded or bypass MSHR may see its line pushed meanwhile
+        if (read_open[m] && mshr_way_valid[m]) begin
+          for (int e = 0; e < WBB_ENTRIES; e++) begin
+            assert (!(entry_live[e] && !entry_live_seen[e] && (wr_line(e) == rd_line(m))))
+            else $error("miss: WBB entry %0d of line read by live MSHR %0d", e, m);
+          end
+        end
+      end
+      if (s_fill_valid && s_fill_beat) read_open[s_fill_mshr] <= 1'b0;
+      for (int m = 0; m < MSHRS; m++) begin
+        rd_issue_seen[m] <= (rd_issue_seen[m] && m_rd_pending[m]) ||
+            (rd_issue_here && (int'(s_rd_issue_mshr) == m));
+      end
+      rd_pending_seen <= m_rd_pending;
+      entry_live_seen <= entry_live;
+
+      // One write of a line in flight, entries reused only after their B
+      if (wr_issue_here) begin
+        assert (m_wr_pending[s_wr_issue_entry])
+        else $error("miss: entry %0d issued while not pending", s_wr_issue_entry);
+        for (int e = 0; e < WBB_ENTRIES; e++) begin
+          assert (!(entry_flight[e] && (wr_line(e) == wr_line(int'(s_wr_issue_entry)))))
+          else
+            $error(
+                "miss: second write of a line in flight (entries %0d, %0d)", e, s_wr_issue_entry
+            );
+        end
+        entry_flight[s_wr_issue_entry] <= 1'b1;
+      end
+      if (s_wbb_push_valid) begin
+        assert (!entry_busy[push_entry])
+        else $error("miss: entry %0d pushed again before its B", push_entry);
+        entry_busy[push_entry] <= 1'b1;
+      end
+      if (cam_grant) begin
+        assert (!entry_busy[cam_grant_entry])
+        else $error("miss: entry %0d reserved before its B", cam_grant_entry);
+      end
+      if (fill_grant) begin
+        assert (!entry_busy[fill_grant_entry])
+        else $error("miss: entry %0d reserved before its B", fill_grant_entry);
+      end
+      if (m_release_wbb_valid) entry_busy[m_release_wbb] <= 1'b0;
+      if (s_wr_done_valid) begin
+        assert (entry_flight[s_wr_done_entry])
+        else $error("miss: B for entry %0d with no write in flight", s_wr_done_entry);
+        entry_flight[s_wr_done_entry] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_merge_valid) answer_owner[s_merge_entry] <= s_merge_mshr[MSHR_BITS-1:0];
+    if (s_alloc_valid) answer_owner[s_alloc_entry] <= s_alloc_mshr[MSHR_BITS-1:0];
+  end
+
+  // Held MSHRs per partition agree with the MSHR state
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        int count;
+        count = 0;
+        for (int m = 0; m < MSHRS; m++) begin
+          if (mshr_valid[m] && (int'(m_rd_partition[m*PART_W+:PART_W]) == p)) count++;
+        end
+        // A free is reported in the cycle its MSHR is already free
+        if (m_free_valid && (int'(m_free_partition) == p)) count++;
+        assert (count == part_count[p])
+        else
+          $error(
+              "miss: partition %0d holds %0d MSHRs, %0d allocated less freed",
+              p,
+              count,
+              part_count[p]
+          );
+      end
+      assert ((mshr_valid | (m_free_valid ? (MSHRS'(1) << m_free_mshr) : '0)) == held)
+      else $error("miss: held MSHRs differ from allocations less frees");
+    end
+  end
+
+  // ===========================================================================
+  // Handshakes and timing
+  // ===========================================================================
+  a_release_mshr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_fill_done_valid |=> m_release_mshr_valid && (m_release_mshr == $past(
+      s_fill_done_mshr
+  )))
+  else $error("miss: MSHR release not in the cycle after its fill completion");
+
+  a_release_wbb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_wr_done_valid |-> ##3 (m_release_wbb_valid && (m_release_wbb == $past(
+      s_wr_done_entry, 3
+  ))))
+  else $error("miss: WBB release not three cycles after its B");
+
+  a_answer_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_answer_valid && !m_answer_ready |=> m_answer_valid && $stable(
+      m_answer_entry
+  ) && $stable(
+      m_answer_resp
+  ))
+  else $error("miss: answer changed before it was taken");
+
+  a_fill_op_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_fill_op_valid && m_fill_op_ready |=> !(m_fill_op_valid && m_fill_op_ready &&
+      (m_fill_op_mshr == $past(
+      m_fill_op_mshr
+  ))))
+  else $error("miss: fill op taken twice");
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow)
+  else $error("miss: line buffer write queue overflow");
+
+  // ===========================================================================
+  // Forcing
+  // ===========================================================================
+  a_forced_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_wr_forced & ~m_wr_pending) == '0)
+  else $error("miss: entry forced without its pending bit");
+
+  a_force_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) m_wr_force |-> m_wr_forced[m_wr_force_entry])
+  else $error("miss: force names an entry that is not forced");
+
+  a_force_any :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_wr_forced != '0) |-> m_wr_force)
+  else $error("miss: forced entries without a force");
+
+  a_drain_not_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (drain_state == DRAIN_FORCE) && (drain_kind != WAITER_WALK) |->
+      (m_wr_partition[drain_entry*PART_W+:PART_W] != drain_part))
+  else $error("miss: drain forces an entry of the waiting operation's own partition");
+
+endmodule
+
+bind hw_l2_miss hw_l2_miss_chk #(
+    .MSHRS_PER_BANK(MSHRS_PER_BANK),
+    .MSHR_TARGETS  (MSHR_TARGETS),
+    .WBB_ENTRIES   (WBB_ENTRIES),
+    .NUM_PARTITIONS(NUM_PARTITIONS),
+    .REQ_ENTRIES   (REQ_ENTRIES),
+    .LINE_W        (LINE_W),
+    .ENTRY_W       (ENTRY_W)
+) u_miss_chk (
+    .*,
+    .mshr_valid      (u_mshr.valid_reg),
+    .mshr_way_valid  (u_mshr.way_valid_reg),
+    .target_free     (target_free),
+    .entry_live      (entry_live),
+    .push_entry      (u_wbb.push_entry),
+    .cam_grant       (u_wbb.cam_grant),
+    .cam_grant_entry (u_wbb.cam_grant_entry),
+    .fill_grant      (u_wbb.fill_grant),
+    .fill_grant_entry(u_wbb.fill_grant_entry),
+    .drain_state     (u_wbb.drain_state_reg),
+    .drain_kind      (u_wbb.drain_kind_reg),
+    .drain_entry     (u_wbb.drain_entry_reg),
+    .drain_part      (u_wbb.drain_part_reg),
+    .queue_overflow  (queue_overflow)
+);
