@@ -857,7 +857,8 @@ The sum of the minima never exceeds ``MSHRS_PER_BANK``, because a
 exactly ``MSHRS_PER_BANK`` the pool is never positive, so a partition with
 no minimum gets no miss slot in that bank and its misses stay retried until
 software lowers a minimum. This is the configured behaviour, not a hang. Quota writes apply to
-new grants, and slots already held drain normally. No grant ever takes a
+new grants within four cycles of the register write, and slots already held
+drain normally. No grant ever takes a
 partition's held plus granted count above the maximum in force when the
 grant is made, so after a lowered maximum a partition may hold more slots
 than the new value until they free. A miss of a partition below its

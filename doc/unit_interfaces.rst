@@ -1715,7 +1715,9 @@ when no commit is pending and no APB write to ``PART_SHADOW`` or
 The control unit drives every setting from its registers. A receiver
 samples it every cycle, and a change applies from the cycle after the
 register write, except the masks, which change only by a commit (section
-8.2). Ingress takes the signals of section 2.6. The others are listed below
+8.2), and the MSHR minimum and maximum, whose change admission applies to
+its grants within four cycles of the output changing. Until then the old
+values are in force for the grant rules. Ingress takes the signals of section 2.6. The others are listed below
 with their receivers.
 
 .. list-table:: Configuration outputs
