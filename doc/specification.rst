@@ -895,6 +895,9 @@ later of the AW and W handshakes.
   handshake (section 6.1).
 * Every older urgent request for b was taken at the bank input at least two
   cycles before L's handshake.
+* For a write L, no urgent write of another bank waits at its bank input
+  between L's handshake and its dispatch, because one write is dispatched
+  per cycle over all banks.
 * No other urgent lookup of L's set was taken at the bank input in the 24
   cycles before L's handshake.
 * ``STATUS.INIT_DONE`` is set.

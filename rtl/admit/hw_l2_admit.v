@@ -181,18 +181,23 @@ module hw_l2_admit #(
   wire [           NUM_BANKS*PART_W-1:0] rr_base;
   wire [                  NUM_BANKS-1:0] write_want;
   wire [                  NUM_BANKS-1:0] write_hold;
+  wire [                  NUM_BANKS-1:0] write_urgent;
+  wire [                  NUM_BANKS-1:0] write_hold_urgent;
+  wire [                  NUM_BANKS-1:0] write_request;
   wire [                  NUM_BANKS-1:0] write_allow;
   wire [                  NUM_BANKS-1:0] write_turn;
   wire [                  NUM_BANKS-1:0] out_lookup;
   wire [   NUM_BANKS*NUM_PARTITIONS-1:0] grant_now;
   wire [   NUM_BANKS*NUM_PARTITIONS-1:0] grant_possible;
   wire [   NUM_BANKS*NUM_PARTITIONS-1:0] urgent_vector;
-  wire [   NUM_BANKS*NUM_PARTITIONS-1:0] retry_vector;
+  wire [   NUM_BANKS*NUM_PARTITIONS-1:0] urgent_next;
   reg  [   NUM_BANKS*NUM_PARTITIONS-1:0] woken_reg;
 
   // Group winners and the newest request, per bank
   wire [       NUM_GROUPS*NUM_BANKS-1:0] group_urgent_valid;
   wire [NUM_GROUPS*NUM_BANKS*CAND_W-1:0] group_urgent_cand;
+  wire [       NUM_GROUPS*NUM_BANKS-1:0] group_second_valid;
+  wire [NUM_GROUPS*NUM_BANKS*CAND_W-1:0] group_second_cand;
   wire [       NUM_GROUPS*NUM_BANKS-1:0] group_normal_valid;
   wire [NUM_GROUPS*NUM_BANKS*CAND_W-1:0] group_normal_cand;
 
@@ -201,7 +206,6 @@ module hw_l2_admit #(
 
   assign m_op_valid = m_op_valid_int;
   assign taken = m_op_valid_int & m_op_ready;
-  assign retry_vector = grant_possible | woken_reg;
 
   // ---------------------------------------------------------------------------
   // Newest request
@@ -211,6 +215,7 @@ module hw_l2_admit #(
   // cycle 3. It is younger than every other entry.
   wire               alloc_free;
   wire [ENTRY_W-1:0] alloc_rank;
+  wire [ENTRY_W-1:0] done_rank;
 
   reg                newest_valid_reg;
   reg                newest_urgent_reg;
@@ -320,8 +325,10 @@ module hw_l2_admit #(
       .release_wbb       (s_release_wbb),
       .done_valid        (s_done_valid),
       .done_entry        (s_done_entry),
+      .done_rank         (done_rank),
       .urgent_vector     (urgent_vector),
-      .retry_vector      (retry_vector),
+      .grant_vector      (grant_possible),
+      .woken_vector      (woken_reg),
       .wbb_free          (s_wbb_free),
       .window_valid      (s_window_valid),
       .window_set        (s_window_set),
@@ -339,6 +346,22 @@ module hw_l2_admit #(
       .entry_tag         (entry_tag),
       .entry_op          (entry_op)
   );
+
+  // Completion of the previous cycle, which ages the ranks of group winners
+  reg               done_valid_reg;
+  reg [ENTRY_W-1:0] done_rank_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid_reg <= 1'b0;
+    end else begin
+      done_valid_reg <= s_done_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    done_rank_reg <= done_rank;
+  end
 
   // ---------------------------------------------------------------------------
   // First pick stage
@@ -375,6 +398,8 @@ module hw_l2_admit #(
           .entry_op    (entry_op[FIRST*OP_W+:GROUP_SIZE*OP_W]),
           .urgent_valid(group_urgent_valid[group*NUM_BANKS+:NUM_BANKS]),
           .urgent_cand (group_urgent_cand[group*NUM_BANKS*CAND_W+:NUM_BANKS*CAND_W]),
+          .second_valid(group_second_valid[group*NUM_BANKS+:NUM_BANKS]),
+          .second_cand (group_second_cand[group*NUM_BANKS*CAND_W+:NUM_BANKS*CAND_W]),
           .normal_valid(group_normal_valid[group*NUM_BANKS+:NUM_BANKS]),
           .normal_cand (group_normal_cand[group*NUM_BANKS*CAND_W+:NUM_BANKS*CAND_W])
       );
@@ -385,20 +410,26 @@ module hw_l2_admit #(
   // One write per cycle over all banks
   // ---------------------------------------------------------------------------
   // A write op that waits at its bank input keeps the write slot, and its own
-  // bank may replace it. Otherwise one new write is loaded, in turn.
-  wire any_write_hold = |write_hold;
+  // bank may replace it. Otherwise one new write is loaded, in turn. An urgent
+  // write takes the slot from a waiting write that is not urgent, because the
+  // reserved-minimum bound cannot wait for another bank's input.
+  wire any_urgent_hold = |write_hold_urgent;
+  wire any_urgent_want = |write_urgent;
+  wire keep_holder = any_urgent_hold || (!any_urgent_want && (|write_hold));
+
+  assign write_request = any_urgent_want ? write_urgent : write_want;
 
   hw_arb_rr #(
       .N(NUM_BANKS)
   ) u_write_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(write_want),
-      .accept (!any_write_hold && (|write_want)),
+      .request(write_request),
+      .accept (!keep_holder && (|write_request)),
       .grant  (write_turn)
   );
 
-  assign write_allow = any_write_hold ? write_hold : write_turn;
+  assign write_allow = keep_holder ? write_hold : write_turn;
 
   // Write data read in the cycle after the take
   reg [ENTRY_W-1:0] write_taken_entry;
@@ -443,11 +474,17 @@ module hw_l2_admit #(
       wire [NUM_CANDS*CAND_W-1:0] normal_cand;
       wire newest_here = newest_valid_reg && (newest_bank_reg == BANK);
 
+      // A group whose urgent winner was loaded in the previous cycle offers
+      // its second winner instead
       for (index = 0; index < NUM_GROUPS; index = index + 1) begin : g_cand
-        assign urgent_valid[index] = group_urgent_valid[index*NUM_BANKS+bank];
+        wire [CAND_W-1:0] first = group_urgent_cand[(index*NUM_BANKS+bank)*CAND_W+:CAND_W];
+        wire first_loaded = m_op_valid_int[bank] &&
+            (first[CAND_W-1-:ENTRY_W] == m_op_entry[bank*ENTRY_W+:ENTRY_W]);
+        assign urgent_valid[index] = first_loaded ? group_second_valid[index*NUM_BANKS+bank] :
+            group_urgent_valid[index*NUM_BANKS+bank];
+        assign urgent_cand[index*CAND_W+:CAND_W] = first_loaded ?
+            group_second_cand[(index*NUM_BANKS+bank)*CAND_W+:CAND_W] : first;
         assign normal_valid[index] = group_normal_valid[index*NUM_BANKS+bank];
-        assign urgent_cand[index*CAND_W+:CAND_W] =
-            group_urgent_cand[(index*NUM_BANKS+bank)*CAND_W+:CAND_W];
         assign normal_cand[index*CAND_W+:CAND_W] =
             group_normal_cand[(index*NUM_BANKS+bank)*CAND_W+:CAND_W];
       end
@@ -477,12 +514,17 @@ module hw_l2_admit #(
           .urgent_cand      (urgent_cand),
           .normal_valid     (normal_valid),
           .normal_cand      (normal_cand),
+          .done_valid       (done_valid_reg),
+          .done_rank        (done_rank_reg),
           .window_valid     (s_window_valid[bank*WIN_SLOTS+:WIN_SLOTS]),
           .window_set       (s_window_set[bank*WIN_SLOTS*SET_W+:WIN_SLOTS*SET_W]),
           .grant_now        (grant_now[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
+          .urgent_next      (urgent_next[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .write_allow      (write_allow[bank]),
           .write_want       (write_want[bank]),
+          .write_urgent     (write_urgent[bank]),
           .write_hold       (write_hold[bank]),
+          .write_hold_urgent(write_hold_urgent[bank]),
           .cfg_weight       (cfg_weight),
           .cfg_latency_class(cfg_latency_class),
           .m_op_valid       (m_op_valid_int[bank]),
@@ -561,7 +603,8 @@ module hw_l2_admit #(
           .port_waiting        (s_port_waiting[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .grant_now           (grant_now[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .grant_possible      (grant_possible[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
-          .urgent              (urgent_vector[bank*NUM_PARTITIONS+:NUM_PARTITIONS])
+          .urgent              (urgent_vector[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
+          .urgent_next         (urgent_next[bank*NUM_PARTITIONS+:NUM_PARTITIONS])
       );
 
       // Early wake: retried requests of the partition stand at the second stage

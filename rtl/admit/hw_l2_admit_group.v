@@ -35,6 +35,8 @@ module hw_l2_admit_group #(
     // Winners of each bank, registered
     output reg  [         NUM_BANKS-1:0] urgent_valid,
     output reg  [  NUM_BANKS*CAND_W-1:0] urgent_cand,
+    output reg  [         NUM_BANKS-1:0] second_valid,
+    output reg  [  NUM_BANKS*CAND_W-1:0] second_cand,
     output reg  [         NUM_BANKS-1:0] normal_valid,
     output reg  [  NUM_BANKS*CAND_W-1:0] normal_cand
 );
@@ -47,7 +49,10 @@ module hw_l2_admit_group #(
   // An urgent entry loses to an older urgent entry of its bank. A normal entry
   // loses to a normal entry of its bank nearer the round-robin base, or as near
   // and older. Ranks are distinct, so every bank has at most one winner.
+  // The second winner is the next oldest urgent entry after the winner, and
+  // stands in when the second stage has just loaded the first.
   wire [GROUP_SIZE-1:0] urgent_win;
+  wire [GROUP_SIZE-1:0] second_win;
   wire [GROUP_SIZE-1:0] normal_win;
   wire [CAND_W-1:0] cand[0:GROUP_SIZE-1];
 
@@ -62,15 +67,23 @@ module hw_l2_admit_group #(
       wire    [ BANK_W-1:0] my_bank = entry_bank[entry*BANK_W+:BANK_W];
 
       reg                   urgent_lose;
+      reg                   second_lose;
+      reg                   second_seen;
       reg                   normal_lose;
       integer               other;
       always @* begin
         urgent_lose = 1'b0;
+        second_lose = 1'b0;
+        second_seen = 1'b0;
         normal_lose = 1'b0;
         for (other = 0; other < GROUP_SIZE; other = other + 1) begin
           if ((other != entry) && (entry_bank[other*BANK_W+:BANK_W] == my_bank)) begin
             if (req_urgent[other] && (entry_rank[other*ENTRY_W+:ENTRY_W] < my_rank)) begin
               urgent_lose = 1'b1;
+            end
+            if (req_urgent[other] && (entry_rank[other*ENTRY_W+:ENTRY_W] < my_rank)) begin
+              second_lose = second_lose || second_seen;
+              second_seen = 1'b1;
             end
             if (req_normal[other] &&
                 ({entry_rel[other*PART_W+:PART_W], entry_rank[other*ENTRY_W+:ENTRY_W]} < my_key)) begin
@@ -81,6 +94,7 @@ module hw_l2_admit_group #(
       end
 
       assign urgent_win[entry] = req_urgent[entry] && !urgent_lose;
+      assign second_win[entry] = req_urgent[entry] && urgent_lose && !second_lose;
       assign normal_win[entry] = req_normal[entry] && !normal_lose;
       assign cand[entry] = {
         INDEX,
@@ -99,6 +113,8 @@ module hw_l2_admit_group #(
   // Winner fields per bank
   // ---------------------------------------------------------------------------
   reg [NUM_BANKS-1:0] urgent_valid_next;
+  reg [NUM_BANKS-1:0] second_valid_next;
+  reg [NUM_BANKS*CAND_W-1:0] second_cand_next;
   reg [NUM_BANKS-1:0] normal_valid_next;
   reg [NUM_BANKS*CAND_W-1:0] urgent_cand_next;
   reg [NUM_BANKS*CAND_W-1:0] normal_cand_next;
@@ -107,6 +123,8 @@ module hw_l2_admit_group #(
   integer member;
   always @* begin
     urgent_valid_next = {NUM_BANKS{1'b0}};
+    second_valid_next = {NUM_BANKS{1'b0}};
+    second_cand_next  = {(NUM_BANKS * CAND_W) {1'b0}};
     normal_valid_next = {NUM_BANKS{1'b0}};
     urgent_cand_next  = {(NUM_BANKS * CAND_W) {1'b0}};
     normal_cand_next  = {(NUM_BANKS * CAND_W) {1'b0}};
@@ -116,6 +134,11 @@ module hw_l2_admit_group #(
           if (urgent_win[member]) begin
             urgent_valid_next[bank] = 1'b1;
             urgent_cand_next[bank*CAND_W+:CAND_W] = urgent_cand_next[bank*CAND_W+:CAND_W] |
+                cand[member];
+          end
+          if (second_win[member]) begin
+            second_valid_next[bank] = 1'b1;
+            second_cand_next[bank*CAND_W+:CAND_W] = second_cand_next[bank*CAND_W+:CAND_W] |
                 cand[member];
           end
           if (normal_win[member]) begin
@@ -131,9 +154,11 @@ module hw_l2_admit_group #(
   always @(posedge clk) begin
     if (!rst_n) begin
       urgent_valid <= {NUM_BANKS{1'b0}};
+      second_valid <= {NUM_BANKS{1'b0}};
       normal_valid <= {NUM_BANKS{1'b0}};
     end else begin
       urgent_valid <= urgent_valid_next;
+      second_valid <= second_valid_next;
       normal_valid <= normal_valid_next;
     end
   end
@@ -141,6 +166,7 @@ module hw_l2_admit_group #(
   // Fields are qualified by the valid bits
   always @(posedge clk) begin
     urgent_cand <= urgent_cand_next;
+    second_cand <= second_cand_next;
     normal_cand <= normal_cand_next;
   end
 

@@ -26,14 +26,21 @@ module hw_l2_admit_pick #(
     input  wire [       NUM_CANDS*CAND_W-1:0] urgent_cand,
     input  wire [              NUM_CANDS-1:0] normal_valid,
     input  wire [       NUM_CANDS*CAND_W-1:0] normal_cand,
+    // Completion of the previous cycle, to age the rank of the held op
+    input  wire                               done_valid,
+    input  wire [                ENTRY_W-1:0] done_rank,
     // Window export of the bank
     input  wire [              WIN_SLOTS-1:0] window_valid,
     input  wire [        WIN_SLOTS*SET_W-1:0] window_set,
-    // Grants for an op taken in the next cycle, and the write slot
+    // Grants for an op taken in the next cycle, urgency of the next cycle and
+    // the write slot
     input  wire [         NUM_PARTITIONS-1:0] grant_now,
+    input  wire [         NUM_PARTITIONS-1:0] urgent_next,
     input  wire                               write_allow,
     output wire                               write_want,
+    output wire                               write_urgent,
     output wire                               write_hold,
+    output wire                               write_hold_urgent,
     // Configuration
     input  wire [NUM_PARTITIONS*WEIGHT_W-1:0] cfg_weight,
     input  wire [         NUM_PARTITIONS-1:0] cfg_latency_class,
@@ -53,7 +60,7 @@ module hw_l2_admit_pick #(
     output wire [                ENTRY_W-1:0] pick_entry,
     output wire                               drop_valid,
     output wire [                ENTRY_W-1:0] drop_entry,
-    // Round-robin base for the first stage
+    // Round-robin base after the take of this cycle, for the first stage
     output wire [                 PART_W-1:0] rr_base
 );
 
@@ -79,32 +86,108 @@ module hw_l2_admit_pick #(
   localparam integer NEWEST = NUM_CANDS - 1;
   localparam [WEIGHT_W-1:0] WEIGHT_ONE = 1;
   localparam [PART_W-1:0] PART_ONE = 1;
+  localparam [ENTRY_W-1:0] RANK_ONE = 1;
 
-  reg                  retry_reg;
-  reg  [   PART_W-1:0] rr_part_reg;
-  reg  [ WEIGHT_W-1:0] rr_count_reg;
+  reg                 retry_reg;
+  reg  [ ENTRY_W-1:0] held_rank_reg;
+  reg  [  PART_W-1:0] rr_part_reg;
+  reg  [WEIGHT_W-1:0] rr_count_reg;
+  reg  [  PART_W-1:0] base_used_reg;
 
-  wire                 taken = m_op_valid && m_op_ready;
+  wire                taken = m_op_valid && m_op_ready;
+  wire                waiting = m_op_valid && !m_op_ready;
+
+  // ---------------------------------------------------------------------------
+  // Weighted round-robin pointer
+  // ---------------------------------------------------------------------------
+  // The pointer stays on a partition for WEIGHT taken ops of the weighted
+  // class (a weight of 0 counts as 1). An op presented but not taken counts
+  // nothing. The base is the partition that sorts first, and it already
+  // counts the take of this cycle.
+  localparam integer PART_SLOTS = 1 << PART_W;
+
+  wire [PART_SLOTS*WEIGHT_W-1:0] weight_all;
+
+  generate
+    if (PART_SLOTS > NUM_PARTITIONS) begin : g_pad
+      assign weight_all = {{((PART_SLOTS - NUM_PARTITIONS) * WEIGHT_W) {1'b0}}, cfg_weight};
+    end else begin : g_full
+      assign weight_all = cfg_weight;
+    end
+  endgenerate
+
+  wire count_take = taken && !m_op_urgent;
+  wire same_part = (m_op_partition == rr_part_reg);
+  wire [PART_W-1:0] rr_part_next = count_take ? m_op_partition : rr_part_reg;
+  wire [WEIGHT_W-1:0] rr_count_next = !count_take ? rr_count_reg :
+      !same_part ? WEIGHT_ONE :
+      (rr_count_reg == {WEIGHT_W{1'b1}}) ? rr_count_reg : rr_count_reg + WEIGHT_ONE;
+
+  wire [WEIGHT_W-1:0] weight = weight_all[rr_part_next*WEIGHT_W+:WEIGHT_W];
+  wire [WEIGHT_W-1:0] weight_min = (weight == {WEIGHT_W{1'b0}}) ? WEIGHT_ONE : weight;
+  wire rr_stay = (rr_count_next < weight_min);
+
+  assign rr_base = rr_stay ? rr_part_next : rr_part_next + PART_ONE;
+
+  // The first stage sorted this cycle's candidates against the base of the
+  // previous cycle. When the take of this cycle moves the base, only a
+  // candidate of the new base partition is known to be first, so the
+  // weighted class waits one cycle for the other partitions.
+  wire base_moved = (rr_base != base_used_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rr_part_reg   <= {PART_W{1'b0}};
+      rr_count_reg  <= {WEIGHT_W{1'b0}};
+      base_used_reg <= {PART_W{1'b0}};
+    end else begin
+      rr_part_reg   <= rr_part_next;
+      rr_count_reg  <= rr_count_next;
+      base_used_reg <= rr_base;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Recalled op
+  // ---------------------------------------------------------------------------
+  // An op replaced at the input is hidden from the first stage for two more
+  // cycles, so it is offered here again in the cycle after its drop. It is
+  // older than the newest request, and its rank is aged like the held one.
+  localparam integer ALL_CANDS = NUM_CANDS + 1;
+
+  reg               recall_valid_reg;
+  reg               recall_urgent_reg;
+  reg  [CAND_W-1:0] recall_cand_reg;
+
+  wire [ALL_CANDS-1:0] urgent_valid_all = {recall_valid_reg && recall_urgent_reg, urgent_valid};
+  wire [ALL_CANDS-1:0] normal_valid_all = {recall_valid_reg && !recall_urgent_reg, normal_valid};
+  wire [ALL_CANDS*CAND_W-1:0] urgent_cand_all = {recall_cand_reg, urgent_cand};
+  wire [ALL_CANDS*CAND_W-1:0] normal_cand_all = {recall_cand_reg, normal_cand};
 
   // ---------------------------------------------------------------------------
   // Candidate checks
   // ---------------------------------------------------------------------------
-  // A candidate already in the dispatch register is skipped. A normal
-  // candidate is skipped while its set is in the exported window or is the set
-  // of the op in the dispatch register, which the bank takes this cycle at the
+  // A candidate already in the dispatch register is skipped. An urgent
+  // candidate must still be urgent in the next cycle. A normal candidate is
+  // skipped while its set is in the exported window or is the set of the op
+  // in the dispatch register, which the bank takes this cycle at the
   // earliest. A retried candidate needs a grant.
-  wire [NUM_CANDS-1:0] urgent_ok;
-  wire [NUM_CANDS-1:0] normal_ok;
+  wire [ALL_CANDS-1:0] urgent_ok;
+  wire [ALL_CANDS-1:0] normal_ok;
+  wire [ALL_CANDS-1:0] normal_urgent;
+  wire [ALL_CANDS*PART_W-1:0] normal_rel;
 
   genvar cand;
   generate
-    for (cand = 0; cand < NUM_CANDS; cand = cand + 1) begin : g_check
-      wire [CAND_W-1:0] u_fields = urgent_cand[cand*CAND_W+:CAND_W];
-      wire [CAND_W-1:0] n_fields = normal_cand[cand*CAND_W+:CAND_W];
+    for (cand = 0; cand < ALL_CANDS; cand = cand + 1) begin : g_check
+      wire [CAND_W-1:0] u_fields = urgent_cand_all[cand*CAND_W+:CAND_W];
+      wire [CAND_W-1:0] n_fields = normal_cand_all[cand*CAND_W+:CAND_W];
       wire u_in_register = m_op_valid && (u_fields[ENTRY_LSB+:ENTRY_W] == m_op_entry);
       wire n_in_register = m_op_valid && (n_fields[ENTRY_LSB+:ENTRY_W] == m_op_entry);
       wire u_granted = !u_fields[RETRY_LSB] || part_bit(grant_now, u_fields[PART_LSB+:PART_W]);
       wire n_granted = !n_fields[RETRY_LSB] || part_bit(grant_now, n_fields[PART_LSB+:PART_W]);
+      wire u_still = part_bit(urgent_next, u_fields[PART_LSB+:PART_W]);
+      wire [PART_W-1:0] n_rel = n_fields[PART_LSB+:PART_W] - rr_base;
 
       reg n_blocked;
       integer slot;
@@ -117,8 +200,14 @@ module hw_l2_admit_pick #(
         end
       end
 
-      assign urgent_ok[cand] = urgent_valid[cand] && !u_in_register && u_granted;
-      assign normal_ok[cand] = normal_valid[cand] && !n_in_register && !n_blocked && n_granted;
+      wire [OP_W-1:0] n_op = n_fields[OP_LSB+:OP_W];
+      wire n_lookup = (n_op == `HW_L2_OP_READ) || (n_op == `HW_L2_OP_WRITE);
+
+      assign normal_rel[cand*PART_W+:PART_W] = n_rel;
+      assign normal_urgent[cand] = n_lookup && part_bit(urgent_next, n_fields[PART_LSB+:PART_W]);
+      assign urgent_ok[cand] = urgent_valid_all[cand] && !u_in_register && u_granted && u_still;
+      assign normal_ok[cand] = normal_valid_all[cand] && !n_in_register && !n_blocked && n_granted &&
+          (!base_moved || (n_rel == {PART_W{1'b0}}));
     end
   endgenerate
 
@@ -126,14 +215,14 @@ module hw_l2_admit_pick #(
   // Oldest urgent, then nearest partition and oldest normal
   // ---------------------------------------------------------------------------
   // The newest candidate is younger than every group winner.
-  wire [NUM_CANDS-1:0] urgent_win;
-  wire [NUM_CANDS-1:0] normal_win;
+  wire [ALL_CANDS-1:0] urgent_win;
+  wire [ALL_CANDS-1:0] normal_win;
 
   generate
-    for (cand = 0; cand < NUM_CANDS; cand = cand + 1) begin : g_order
-      wire [ENTRY_W-1:0] u_rank = urgent_cand[cand*CAND_W+RANK_LSB+:ENTRY_W];
-      wire [ENTRY_W-1:0] n_rank = normal_cand[cand*CAND_W+RANK_LSB+:ENTRY_W];
-      wire [PART_W-1:0] n_rel = normal_cand[cand*CAND_W+REL_LSB+:PART_W];
+    for (cand = 0; cand < ALL_CANDS; cand = cand + 1) begin : g_order
+      wire [ENTRY_W-1:0] u_rank = urgent_cand_all[cand*CAND_W+RANK_LSB+:ENTRY_W];
+      wire [ENTRY_W-1:0] n_rank = normal_cand_all[cand*CAND_W+RANK_LSB+:ENTRY_W];
+      wire [PART_W-1:0] n_rel = normal_rel[cand*PART_W+:PART_W];
 
       reg u_lose;
       reg n_lose;
@@ -141,16 +230,16 @@ module hw_l2_admit_pick #(
       always @* begin
         u_lose = 1'b0;
         n_lose = 1'b0;
-        for (other = 0; other < NUM_CANDS; other = other + 1) begin
+        for (other = 0; other < ALL_CANDS; other = other + 1) begin
           if (other != cand) begin
             if (urgent_ok[other] && ((cand == NEWEST) ||
-                ((other != NEWEST) && (urgent_cand[other*CAND_W+RANK_LSB+:ENTRY_W] < u_rank)))) begin
+                ((other != NEWEST) && (urgent_cand_all[other*CAND_W+RANK_LSB+:ENTRY_W] < u_rank)))) begin
               u_lose = 1'b1;
             end
             if (normal_ok[other] &&
-                ((normal_cand[other*CAND_W+REL_LSB+:PART_W] < n_rel) ||
-                 ((normal_cand[other*CAND_W+REL_LSB+:PART_W] == n_rel) && ((cand == NEWEST) ||
-                 ((other != NEWEST) && (normal_cand[other*CAND_W+RANK_LSB+:ENTRY_W] < n_rank)))))) begin
+                ((normal_rel[other*PART_W+:PART_W] < n_rel) ||
+                 ((normal_rel[other*PART_W+:PART_W] == n_rel) && ((cand == NEWEST) ||
+                 ((other != NEWEST) && (normal_cand_all[other*CAND_W+RANK_LSB+:ENTRY_W] < n_rank)))))) begin
               n_lose = 1'b1;
             end
           end
@@ -164,23 +253,54 @@ module hw_l2_admit_pick #(
 
   reg [CAND_W-1:0] urgent_pick;
   reg [CAND_W-1:0] normal_pick;
+  reg [PART_W-1:0] normal_pick_rel;
   integer member;
   always @* begin
     urgent_pick = {CAND_W{1'b0}};
     normal_pick = {CAND_W{1'b0}};
-    for (member = 0; member < NUM_CANDS; member = member + 1) begin
+    normal_pick_rel = {PART_W{1'b0}};
+    for (member = 0; member < ALL_CANDS; member = member + 1) begin
       if (urgent_win[member]) begin
-        urgent_pick = urgent_pick | urgent_cand[member*CAND_W+:CAND_W];
+        urgent_pick = urgent_pick | urgent_cand_all[member*CAND_W+:CAND_W];
       end
       if (normal_win[member]) begin
-        normal_pick = normal_pick | normal_cand[member*CAND_W+:CAND_W];
+        normal_pick = normal_pick | normal_cand_all[member*CAND_W+:CAND_W];
+        normal_pick_rel = normal_pick_rel | normal_rel[member*PART_W+:PART_W];
       end
     end
   end
 
   wire any_urgent = |urgent_ok;
   wire any_normal = |normal_ok;
-  wire [CAND_W-1:0] pick = any_urgent ? urgent_pick : normal_pick;
+  wire urgent_newest = urgent_win[NEWEST];
+  wire normal_newest = normal_win[NEWEST];
+
+  // ---------------------------------------------------------------------------
+  // Held op against the best candidate
+  // ---------------------------------------------------------------------------
+  // An op not taken stays presented unless a candidate goes before it: an
+  // older urgent lookup before an urgent one, any urgent lookup or a nearer or
+  // older normal op before a normal one. A held retried op that has lost its
+  // grant is withdrawn, since without one it would retry.
+  wire held_write = (m_op_code == `HW_L2_OP_WRITE) || (m_op_code == `HW_L2_OP_MOVE_WRITE);
+  wire held_lookup = (m_op_code == `HW_L2_OP_READ) || (m_op_code == `HW_L2_OP_WRITE);
+  wire held_needs_grant = (m_op_code != `HW_L2_OP_MOVE_WRITE);
+  wire held_grant = held_needs_grant && part_bit(grant_now, m_op_partition);
+  wire held_ok = waiting && (!retry_reg || held_grant);
+  wire [PART_W-1:0] held_rel = m_op_partition - rr_base;
+
+  wire urgent_first = !urgent_newest && (urgent_pick[RANK_LSB+:ENTRY_W] < held_rank_reg);
+  wire normal_first = (normal_pick_rel < held_rel) ||
+      ((normal_pick_rel == held_rel) && !normal_newest &&
+       (normal_pick[RANK_LSB+:ENTRY_W] < held_rank_reg));
+  wire beats_held = !held_ok ||
+      (m_op_urgent ? (any_urgent && urgent_first) :
+       (any_urgent || (any_normal && normal_first)));
+
+  wire use_urgent = any_urgent;
+  wire normal_pick_urgent = |(normal_win & normal_urgent);
+  wire [CAND_W-1:0] pick = use_urgent ? urgent_pick : normal_pick;
+  wire pick_newest = use_urgent ? urgent_newest : normal_newest;
 
   wire [ENTRY_W-1:0] pick_index = pick[ENTRY_LSB+:ENTRY_W];
   wire [OP_W-1:0] pick_op = pick[OP_LSB+:OP_W];
@@ -191,24 +311,23 @@ module hw_l2_admit_pick #(
   // ---------------------------------------------------------------------------
   // Dispatch register
   // ---------------------------------------------------------------------------
-  // An urgent op stays until it is taken. Any other op not taken is replaced
-  // by a new pick, or stays with its grant decided again. A held retried op
-  // that has lost its grant is withdrawn, since without one it would retry.
-  wire held_write = (m_op_code == `HW_L2_OP_WRITE) || (m_op_code == `HW_L2_OP_MOVE_WRITE);
-  wire held_needs_grant = (m_op_code != `HW_L2_OP_MOVE_WRITE);
-  wire held_grant = held_needs_grant && part_bit(grant_now, m_op_partition);
-  wire waiting = m_op_valid && !taken;
-  wire keep_urgent = waiting && m_op_urgent && (!retry_reg || held_grant);
-  wire load = !keep_urgent && init_done && (any_urgent || any_normal) &&
-      (!pick_write || write_allow);
-  wire keep = keep_urgent || (!load && waiting && (!retry_reg || held_grant));
+  // A held write that loses the write slot to an urgent write of another bank
+  // is withdrawn.
+  wire load = init_done && (any_urgent || any_normal) && beats_held && (!pick_write || write_allow);
+  wire keep = !load && held_ok && (!held_write || write_allow);
 
   assign write_want = (any_urgent || any_normal) && pick_write;
+  assign write_urgent = init_done && any_urgent && beats_held && pick_write;
   assign write_hold = waiting && held_write;
+  assign write_hold_urgent = write_hold && m_op_urgent;
   assign pick_valid = load;
   assign pick_entry = pick_index;
   assign drop_valid = waiting && !keep;
   assign drop_entry = m_op_entry;
+
+  // Latency bit looked up for both sources, so the load selects last
+  wire pick_latency = part_bit(cfg_latency_class, pick_part);
+  wire held_latency = part_bit(cfg_latency_class, m_op_partition);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -226,50 +345,50 @@ module hw_l2_admit_pick #(
       m_op_set       <= pick[SET_LSB+:SET_W];
       m_op_tag       <= pick[TAG_LSB+:TAG_W];
       m_op_grant     <= pick_needs_grant && part_bit(grant_now, pick_part);
-      m_op_latency   <= part_bit(cfg_latency_class, pick_part);
-      m_op_urgent    <= any_urgent;
+      m_op_urgent    <= use_urgent || normal_pick_urgent;
       retry_reg      <= pick[RETRY_LSB];
     end else begin
-      m_op_grant <= held_grant;
+      m_op_grant  <= held_grant;
+      m_op_urgent <= held_lookup && part_bit(urgent_next, m_op_partition);
     end
+    m_op_latency <= load ? pick_latency : held_latency;
   end
 
   // ---------------------------------------------------------------------------
-  // Weighted round-robin over partitions
+  // Rank of the held op
   // ---------------------------------------------------------------------------
-  // The base partition sorts first in the next cycle. The pointer stays on a
-  // partition for WEIGHT normal picks (a weight of 0 counts as 1).
-  localparam integer PART_SLOTS = 1 << PART_W;
-
-  wire [PART_SLOTS*WEIGHT_W-1:0] weight_all;
-
-  generate
-    if (PART_SLOTS > NUM_PARTITIONS) begin : g_pad
-      assign weight_all = {{((PART_SLOTS - NUM_PARTITIONS) * WEIGHT_W) {1'b0}}, cfg_weight};
-    end else begin : g_full
-      assign weight_all = cfg_weight;
-    end
-  endgenerate
-
-  wire [WEIGHT_W-1:0] weight = weight_all[rr_part_reg*WEIGHT_W+:WEIGHT_W];
-  wire [WEIGHT_W-1:0] weight_min = (weight == {WEIGHT_W{1'b0}}) ? WEIGHT_ONE : weight;
-
-  assign rr_base = (rr_count_reg < weight_min) ? rr_part_reg : rr_part_reg + PART_ONE;
+  // Group winners carry the rank of the previous cycle, so the held rank is
+  // kept one cycle behind as well and aged by the completion of the cycle
+  // before. The newest candidate already carries the rank of its own cycle.
+  wire [ENTRY_W-1:0] rank_source = load ? pick[RANK_LSB+:ENTRY_W] : held_rank_reg;
+  wire rank_ages = done_valid && (rank_source > done_rank) && !(load && pick_newest);
+  wire held_ages = done_valid && (held_rank_reg > done_rank);
 
   always @(posedge clk) begin
+    held_rank_reg <= rank_source - (rank_ages ? RANK_ONE : {ENTRY_W{1'b0}});
+  end
+
+  // Recalled op: the dropped op with its aged rank
+  always @(posedge clk) begin
     if (!rst_n) begin
-      rr_part_reg  <= {PART_W{1'b0}};
-      rr_count_reg <= {WEIGHT_W{1'b0}};
-    end else if (load && !any_urgent) begin
-      if (pick_part == rr_part_reg) begin
-        if (rr_count_reg != {WEIGHT_W{1'b1}}) begin
-          rr_count_reg <= rr_count_reg + WEIGHT_ONE;
-        end
-      end else begin
-        rr_part_reg  <= pick_part;
-        rr_count_reg <= WEIGHT_ONE;
-      end
+      recall_valid_reg <= 1'b0;
+    end else begin
+      recall_valid_reg <= drop_valid;
     end
+  end
+
+  always @(posedge clk) begin
+    recall_urgent_reg <= held_lookup && part_bit(urgent_next, m_op_partition);
+    recall_cand_reg   <= {
+      m_op_entry,
+      held_rank_reg - (held_ages ? RANK_ONE : {ENTRY_W{1'b0}}),
+      m_op_partition - rr_base,
+      m_op_partition,
+      m_op_set,
+      m_op_tag,
+      m_op_code,
+      retry_reg
+    };
   end
 
 endmodule

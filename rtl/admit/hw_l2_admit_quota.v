@@ -36,7 +36,8 @@ module hw_l2_admit_quota #(
     // Grants and classes
     output wire [        NUM_PARTITIONS-1:0] grant_now,
     output reg  [        NUM_PARTITIONS-1:0] grant_possible,
-    output reg  [        NUM_PARTITIONS-1:0] urgent
+    output reg  [        NUM_PARTITIONS-1:0] urgent,
+    output wire [        NUM_PARTITIONS-1:0] urgent_next
 );
 
   localparam [COUNT_W-1:0] MSHR_COUNT = MSHRS_PER_BANK[COUNT_W-1:0];
@@ -198,13 +199,15 @@ module hw_l2_admit_quota #(
             min_change_value : minimum;
       end
 
+      assign urgent_next[index] = cfg_latency_class[index] || (used_next[index] < min_next[index]);
+
       always @(posedge clk) begin
         if (!rst_n) begin
           grant_possible[index] <= 1'b0;
           urgent[index]         <= 1'b0;
         end else begin
           grant_possible[index] <= grant_now[index];
-          urgent[index]         <= cfg_latency_class[index] || (used_next[index] < min_next[index]);
+          urgent[index]         <= urgent_next[index];
         end
       end
     end

@@ -55,9 +55,11 @@ module hw_l2_admit_table #(
     // Completions
     input  wire                                 done_valid,
     input  wire [                  ENTRY_W-1:0] done_entry,
+    output wire [                  ENTRY_W-1:0] done_rank,
     // Per-bank state for eligibility
     input  wire [ NUM_BANKS*NUM_PARTITIONS-1:0] urgent_vector,
-    input  wire [ NUM_BANKS*NUM_PARTITIONS-1:0] retry_vector,
+    input  wire [ NUM_BANKS*NUM_PARTITIONS-1:0] grant_vector,
+    input  wire [ NUM_BANKS*NUM_PARTITIONS-1:0] woken_vector,
     input  wire [                NUM_BANKS-1:0] wbb_free,
     input  wire [      NUM_BANKS*WIN_SLOTS-1:0] window_valid,
     input  wire [NUM_BANKS*WIN_SLOTS*SET_W-1:0] window_set,
@@ -156,8 +158,7 @@ module hw_l2_admit_table #(
   // ---------------------------------------------------------------------------
   // Rank: number of older entries
   // ---------------------------------------------------------------------------
-  wire [ENTRY_W-1:0] done_rank;
-  wire [  ENTRY_W:0] count_after_done;
+  wire [ENTRY_W:0] count_after_done;
 
   assign done_rank = rank_reg[done_entry];
   assign count_after_done = count_reg - (done_valid ? ONE_COUNT : {(ENTRY_W + 1) {1'b0}});
@@ -221,7 +222,8 @@ module hw_l2_admit_table #(
       reg     [       INDEX_W-1:0] bank_mshr;
       reg     [       INDEX_W-1:0] bank_wbb;
       reg     [NUM_PARTITIONS-1:0] bank_urgent;
-      reg     [NUM_PARTITIONS-1:0] bank_retry;
+      reg     [NUM_PARTITIONS-1:0] bank_grant;
+      reg     [NUM_PARTITIONS-1:0] bank_woken;
       reg                          bank_wbb_free;
       reg     [        PART_W-1:0] bank_base;
       reg                          window_hit;
@@ -241,7 +243,8 @@ module hw_l2_admit_table #(
         bank_mshr = {INDEX_W{1'b0}};
         bank_wbb = {INDEX_W{1'b0}};
         bank_urgent = {NUM_PARTITIONS{1'b0}};
-        bank_retry = {NUM_PARTITIONS{1'b0}};
+        bank_grant = {NUM_PARTITIONS{1'b0}};
+        bank_woken = {NUM_PARTITIONS{1'b0}};
         bank_wbb_free = 1'b0;
         bank_base = {PART_W{1'b0}};
         window_hit = 1'b0;
@@ -260,7 +263,8 @@ module hw_l2_admit_table #(
             bank_mshr = release_mshr[b*INDEX_W+:INDEX_W];
             bank_wbb = release_wbb[b*INDEX_W+:INDEX_W];
             bank_urgent = urgent_vector[b*NUM_PARTITIONS+:NUM_PARTITIONS];
-            bank_retry = retry_vector[b*NUM_PARTITIONS+:NUM_PARTITIONS];
+            bank_grant = grant_vector[b*NUM_PARTITIONS+:NUM_PARTITIONS];
+            bank_woken = woken_vector[b*NUM_PARTITIONS+:NUM_PARTITIONS];
             bank_wbb_free = wbb_free[b];
             bank_base = rr_base[b*PART_W+:PART_W];
             window_hit = disp_valid[b] && (disp_set[b*SET_W+:SET_W] == set_reg[entry]);
@@ -426,15 +430,20 @@ module hw_l2_admit_table #(
       wire ready_lookup = (state_reg[entry] == ST_READY) &&
           (move_reg[entry] || (!set_wait_reg[entry] && !line_wait_reg[entry] &&
           (!write_reg[entry] || wdata_reg[entry])));
-      wire ready_retry = (state_reg[entry] == ST_RETRY) && part_bit(bank_retry, my_part);
+      wire retried = (state_reg[entry] == ST_RETRY);
+      wire ready_retry = retried && part_bit(bank_grant, my_part);
+      wire woken_only = retried && !ready_retry && part_bit(bank_woken, my_part);
       wire ready_wbb = (state_reg[entry] == ST_RETRY_WBB) && bank_wbb_free;
-      wire dispatchable = init_done && !picked_reg[entry] &&
-          (ready_lookup || ready_retry || ready_wbb);
+      wire selectable = init_done && !picked_reg[entry];
+      wire ready = ready_lookup || ready_retry || ready_wbb;
 
       // Only lookups are urgent, so a data movement of an urgent partition
-      // waits for the window like every other op
-      assign req_urgent[entry] = dispatchable && urgent && !move_reg[entry];
-      assign req_normal[entry] = dispatchable && (!urgent || move_reg[entry]) && !window_hit;
+      // waits for the window like every other op. A woken retried request
+      // whose grant is not yet possible waits at the second stage among the
+      // normal candidates, so that it never hides a younger urgent request.
+      assign req_urgent[entry] = selectable && ready && urgent && !move_reg[entry];
+      assign req_normal[entry] = selectable && !window_hit &&
+          ((ready && (!urgent || move_reg[entry])) || woken_only);
       assign entry_retry[entry] = (state_reg[entry] == ST_RETRY);
       assign entry_rank[entry*ENTRY_W+:ENTRY_W] = rank_reg[entry];
       assign entry_rel[entry*PART_W+:PART_W] = my_part - bank_base;
