@@ -213,7 +213,7 @@ def run(args):
                 "--filter",
                 row["test"],
                 "--known",
-                "/dev/null",
+                "dv/known_failures.txt",
                 "--logdir",
                 "build/mutant_logs",
                 "--command",
