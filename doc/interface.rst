@@ -508,8 +508,9 @@ While ``rst_n`` is low, the outputs are held at the values below.
 +-----------------------------------------+-------+
 
 A request presented in the first cycle with ``rst_n`` high is accepted in
-that cycle (the AR when both are presented). An APB access whose access
-phase falls in that cycle completes normally. Registers hold their reset
+that cycle (the AR when both are presented). An APB transfer whose setup
+phase falls in that cycle completes normally in the next, because the APB
+master is reset with the block and cannot be in its access phase earlier. Registers hold their reset
 values, the contents of the cache are lost and every line reads from
 memory.
 
