@@ -30,6 +30,8 @@ rtl/bank/hw_l2_bank_walk.v
 rtl/bank/hw_l2_bank_decide.v
 rtl/bank/hw_l2_bank_input.v
 rtl/bank/hw_l2_bank_resp.v
+rtl/bank/hw_l2_bank_front.v
+rtl/bank/hw_l2_bank_back.v
 rtl/bank/hw_l2_bank.v
 rtl/miss/hw_l2_miss_ram.v
 rtl/miss/hw_l2_miss_lbuf.v

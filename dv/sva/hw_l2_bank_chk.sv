@@ -178,18 +178,23 @@ module hw_l2_bank_chk #(
   // ===========================================================================
   // SECDED: every data write is encoded
   // ===========================================================================
-  logic [63:0] check_ok;
+  `include "hw_secded_columns.vh"
 
-  for (genvar word = 0; word < 8; word++) begin : g_word
-    logic [7:0] check;
+  function automatic logic [7:0] check_of(input logic [63:0] data);
+    check_of = '0;
+    for (int i = 0; i < SECDED_DATA_WIDTH; i++) begin
+      if (data[i]) check_of ^= SECDED_COLUMNS[SECDED_CHECK_WIDTH*i+:SECDED_CHECK_WIDTH];
+    end
+  endfunction
 
-    hw_secded_enc u_enc (
-        .data (data_wdata[word*64+:64]),
-        .check(check)
-    );
+  // A poisoned word carries its check code with the two low bits flipped
+  logic [7:0] check_ok;
 
-    assign check_ok[word] = (data_wdata[512+word*8+:8] == check) ||
-        (data_wdata[512+word*8+:8] == (check ^ 8'h03));
+  always_comb begin
+    for (int word = 0; word < 8; word++) begin
+      check_ok[word] = (data_wdata[512+word*8+:8] == check_of(data_wdata[word*64+:64])) ||
+          (data_wdata[512+word*8+:8] == (check_of(data_wdata[word*64+:64]) ^ 8'h03));
+    end
   end
 
   a_data_encoded :
@@ -268,14 +273,14 @@ bind hw_l2_bank hw_l2_bank_chk #(
     .cfg_part_mask (cfg_part_mask),
     .out_valid     (m_out_valid),
     .out_entry     (m_out_entry),
-    .init_busy     (init_busy_reg),
-    .rrpv_we       (u_rrpv_ram.wr_en),
-    .rrpv_addr     (u_rrpv_ram.wr_addr),
-    .rrpv_new      (u_rrpv_ram.wr_data),
-    .rrpv_old      (u_rrpv_ram.mem[u_rrpv_ram.wr_addr]),
-    .tag_we        (u_tag_ram.en && u_tag_ram.we),
-    .tag_new       (u_tag_ram.wdata),
-    .tag_old       (u_tag_ram.mem[u_tag_ram.addr]),
+    .init_busy     (u_front.init_busy_reg),
+    .rrpv_we       (u_front.u_rrpv_ram.wr_en),
+    .rrpv_addr     (u_front.u_rrpv_ram.wr_addr),
+    .rrpv_new      (u_front.u_rrpv_ram.wr_data),
+    .rrpv_old      (u_front.u_rrpv_ram.mem[u_front.u_rrpv_ram.wr_addr]),
+    .tag_we        (u_front.u_tag_ram.en && u_front.u_tag_ram.we),
+    .tag_new       (u_front.u_tag_ram.wdata),
+    .tag_old       (u_front.u_tag_ram.mem[u_front.u_tag_ram.addr]),
     .occ_valid     (m_occ_valid),
     .occ_old_valid (m_occ_old_valid),
     .occ_new_valid (m_occ_new_valid),
@@ -287,9 +292,9 @@ bind hw_l2_bank hw_l2_bank_chk #(
     .push_valid    (m_wbb_push_valid),
     .push_set      (m_wbb_push_set),
     .copy_valid    (m_copy_valid),
-    .queue_push    (u_resp.queue_push),
-    .queue_ready   (u_resp.queue_ready),
-    .slots_used    (u_resp.slots_used_reg),
+    .queue_push    (u_back.u_resp.queue_push),
+    .queue_ready   (u_back.u_resp.queue_ready),
+    .slots_used    (u_back.u_resp.slots_used_reg),
     .commit_hold   (s_commit_hold),
     .commit_drained(s_commit_drained),
     .init_done     (m_bank_init_done)

@@ -39,7 +39,7 @@ module hw_l2_bank_input #(
     input  wire                        walk_cleaning,
     // Mask commit
     input  wire                        commit_hold,
-    output reg                         commit_drained,
+    output wire                        commit_drained,
     // Takes
     output wire                        take_op,
     output wire                        take_fill,
@@ -102,10 +102,15 @@ module hw_l2_bank_input #(
   // The urgent lookup presented in the first cycle of a hold stays exempt
   // while it keeps its entry, and the drain waits for it.
   reg hold_seen_reg;
+  reg drained_reg;
   reg exempt_valid_reg;
   reg [ENTRY_W-1:0] exempt_entry_reg;
 
   wire hold_first = commit_hold && !hold_seen_reg;
+
+  // The hold drops in the cycle after every bank shows drained, so the
+  // registered flag is gated with the hold to show drained only under a hold.
+  assign commit_drained = drained_reg && commit_hold;
   wire               op_exempt = op_valid && op_urgent &&
       (hold_first || (exempt_valid_reg && (op_entry == exempt_entry_reg)));
 
@@ -213,7 +218,7 @@ module hw_l2_bank_input #(
       slot_count_reg    <= 3'd0;
       slot_open_reg     <= 1'b0;
       urgent_turn_reg   <= 1'b1;
-      commit_drained    <= 1'b0;
+      drained_reg       <= 1'b0;
     end else begin
       data_booked_reg <= (data_booked_reg >> 1) | (data_book >> 1);
       push_booked_reg <= (push_booked_reg >> 1) | (push_book >> 1);
@@ -228,7 +233,7 @@ module hw_l2_bank_input #(
       end else begin
         exempt_valid_reg <= 1'b0;
       end
-      commit_drained <= commit_hold && !(op_exempt && !take_op) && !take_op && !take_fill &&
+      drained_reg    <= commit_hold && !(op_exempt && !take_op) && !take_op && !take_fill &&
           !take_walk && !pipe_busy;
 
       // Fill and walker places against urgent lookups

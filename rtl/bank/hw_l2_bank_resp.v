@@ -56,20 +56,63 @@ module hw_l2_bank_resp #(
   wire                     queue_ready;
   wire [QUEUE_COUNT_W-1:0] queue_count;
 
-  hw_fifo #(
-      .WIDTH(ITEM_W),
-      .DEPTH(RSP_SLOTS)
-  ) u_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(queue_push),
-      .s_ready(queue_ready),
-      .s_data ({pipe_latency, pipe_resp, pipe_entry, pipe_data}),
-      .m_valid(queue_valid),
-      .m_ready(queue_pop),
-      .m_data (queue_item),
-      .count  (queue_count)
-  );
+  // Kept in the bank rather than a generic FIFO because the depth is not a
+  // power of two: the read select compares every index, so no read can fall
+  // past the last entry.
+  localparam integer QUEUE_PTR_W = $clog2(RSP_SLOTS);
+  localparam [QUEUE_PTR_W-1:0] QUEUE_LAST = RSP_SLOTS[QUEUE_PTR_W-1:0] - 1'b1;
+  localparam [QUEUE_COUNT_W-1:0] QUEUE_FULL = RSP_SLOTS[QUEUE_COUNT_W-1:0];
+
+  reg     [       ITEM_W-1:0] queue_entry     [0:RSP_SLOTS-1];
+  reg     [  QUEUE_PTR_W-1:0] queue_wr_reg;
+  reg     [  QUEUE_PTR_W-1:0] queue_rd_reg;
+  reg     [QUEUE_COUNT_W-1:0] queue_count_reg;
+  reg     [       ITEM_W-1:0] queue_head;
+  integer                     queue_index;
+
+  always @* begin
+    queue_head = queue_entry[0];
+    for (queue_index = 1; queue_index < RSP_SLOTS; queue_index = queue_index + 1) begin
+      if (queue_rd_reg == queue_index[QUEUE_PTR_W-1:0]) begin
+        queue_head = queue_entry[queue_index];
+      end
+    end
+  end
+
+  assign queue_valid = (queue_count_reg != {QUEUE_COUNT_W{1'b0}});
+  assign queue_ready = (queue_count_reg != QUEUE_FULL);
+  assign queue_item  = queue_head;
+  assign queue_count = queue_count_reg;
+
+  wire queue_write = queue_push && queue_ready;
+  wire queue_read = queue_pop && queue_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_wr_reg    <= {QUEUE_PTR_W{1'b0}};
+      queue_rd_reg    <= {QUEUE_PTR_W{1'b0}};
+      queue_count_reg <= {QUEUE_COUNT_W{1'b0}};
+    end else begin
+      if (queue_write) begin
+        queue_wr_reg <= (queue_wr_reg == QUEUE_LAST) ? {QUEUE_PTR_W{1'b0}} : queue_wr_reg + 1'b1;
+      end
+      if (queue_read) begin
+        queue_rd_reg <= (queue_rd_reg == QUEUE_LAST) ? {QUEUE_PTR_W{1'b0}} : queue_rd_reg + 1'b1;
+      end
+      if (queue_write && !queue_read) begin
+        queue_count_reg <= queue_count_reg + 1'b1;
+      end else if (queue_read && !queue_write) begin
+        queue_count_reg <= queue_count_reg - 1'b1;
+      end
+    end
+  end
+
+  // Entries are flops and are not reset
+  always @(posedge clk) begin
+    if (queue_write) begin
+      queue_entry[queue_wr_reg] <= {pipe_latency, pipe_resp, pipe_entry, pipe_data};
+    end
+  end
 
   // ===========================================================================
   // Answer buffer
