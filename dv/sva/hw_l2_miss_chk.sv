@@ -74,7 +74,9 @@ module hw_l2_miss_chk #(
     input logic                             cam_grant,
     input logic [           ENTRY_BITS-1:0] cam_grant_entry,
     input logic                             fill_grant,
-    input logic [           ENTRY_BITS-1:0] fill_grant_entry,
+    input logic [          WBB_ENTRIES-1:0] fill_grant_vec,
+    input logic [     2*MSHRS_PER_BANK-1:0] fill_want,
+    input logic [            MSHR_BITS-1:0] fill_grant_mshr,
     input logic [                      1:0] drain_state,
     input logic [                      1:0] drain_kind,
     input logic [           ENTRY_BITS-1:0] drain_entry,
@@ -235,8 +237,8 @@ module hw_l2_miss_chk #(
         else $error("miss: entry %0d reserved before its B", cam_grant_entry);
       end
       if (fill_grant) begin
-        assert (!entry_busy[fill_grant_entry])
-        else $error("miss: entry %0d reserved before its B", fill_grant_entry);
+        assert ((fill_grant_vec & entry_busy) == '0)
+        else $error("miss: entries %b reserved before their B", fill_grant_vec & entry_busy);
       end
       if (m_release_wbb_valid) entry_busy[m_release_wbb] <= 1'b0;
       if (s_wr_done_valid) begin
@@ -330,6 +332,19 @@ module hw_l2_miss_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (m_wr_forced != '0) |-> m_wr_force)
   else $error("miss: forced entries without a force");
 
+  // A fill gets every entry it wants at once
+  int grant_count;
+  int want_count;
+
+  always_comb begin
+    grant_count = $countones(fill_grant_vec);
+    want_count  = $countones(fill_want[2*fill_grant_mshr+:2]);
+  end
+
+  a_fill_grant_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_grant |-> (grant_count == want_count))
+  else $error("miss: fill granted %0d of its %0d entries", grant_count, want_count);
+
   a_drain_not_own :
   assert property (@(posedge clk) disable iff (!rst_n)
       (drain_state == DRAIN_FORCE) && (drain_kind != WAITER_WALK) |->
@@ -348,18 +363,20 @@ bind hw_l2_miss hw_l2_miss_chk #(
     .ENTRY_W       (ENTRY_W)
 ) u_miss_chk (
     .*,
-    .mshr_valid      (u_mshr.valid_reg),
-    .mshr_way_valid  (u_mshr.way_valid_reg),
-    .target_free     (target_free),
-    .entry_live      (entry_live),
-    .push_entry      (u_wbb.push_entry),
-    .cam_grant       (u_wbb.cam_grant),
-    .cam_grant_entry (u_wbb.cam_grant_entry),
-    .fill_grant      (u_wbb.fill_grant),
-    .fill_grant_entry(u_wbb.fill_grant_entry),
-    .drain_state     (u_wbb.drain_state_reg),
-    .drain_kind      (u_wbb.drain_kind_reg),
-    .drain_entry     (u_wbb.drain_entry_reg),
-    .drain_part      (u_wbb.drain_part_reg),
-    .queue_overflow  (queue_overflow)
+    .mshr_valid     (u_mshr.valid_reg),
+    .mshr_way_valid (u_mshr.way_valid_reg),
+    .target_free    (target_free),
+    .entry_live     (entry_live),
+    .push_entry     (u_wbb.push_entry),
+    .cam_grant      (u_wbb.cam_grant),
+    .cam_grant_entry(u_wbb.cam_grant_entry),
+    .fill_grant     (u_wbb.fill_grant),
+    .fill_grant_vec (u_wbb.fill_grant_vec),
+    .fill_want      (u_wbb.fill_want),
+    .fill_grant_mshr(u_wbb.fill_grant_mshr),
+    .drain_state    (u_wbb.drain_state_reg),
+    .drain_kind     (u_wbb.drain_kind_reg),
+    .drain_entry    (u_wbb.drain_entry_reg),
+    .drain_part     (u_wbb.drain_part_reg),
+    .queue_overflow (queue_overflow)
 );

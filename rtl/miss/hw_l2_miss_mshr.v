@@ -565,11 +565,16 @@ module hw_l2_miss_mshr #(
   // Freeing
   // ===========================================================================
   reg  [MSHRS-1:0] free_ready;
+  reg  [MSHRS-1:0] done_now;
   wire [MSHRS-1:0] free_pick;
 
+  // An MSHR with every answer handed on and nothing left to push frees in the
+  // cycle of its fill completion, to keep the miss turnaround within budget
   always @* begin
     for (i = 0; i < MSHRS; i = i + 1) begin
-      free_ready[i] = valid_reg[i] && fill_ended_reg[i] && !outstanding[i] && !vic_valid_reg[i] &&
+      done_now[i] = fill_done_valid && (fill_done_mshr == i[MSHR_BITS-1:0]);
+      free_ready[i] = valid_reg[i] && (fill_ended_reg[i] || done_now[i]) && !outstanding[i] &&
+          (!vic_valid_reg[i] || (done_now[i] && !vic_dirty_reg[i])) &&
           !fill_held[2*i] && !fill_held[2*i+1] &&
           !(select_valid_reg && (select_mshr_reg == i[MSHR_BITS-1:0]));
     end

@@ -181,6 +181,19 @@ module hw_l2_miss_wbb #(
     end
   endfunction
 
+  function [MSHR_BITS-1:0] encode_mshr;
+    input [MSHRS-1:0] onehot;
+    integer k;
+    begin
+      encode_mshr = {MSHR_BITS{1'b0}};
+      for (k = 0; k < MSHRS; k = k + 1) begin
+        if (onehot[k]) begin
+          encode_mshr = encode_mshr | k[MSHR_BITS-1:0];
+        end
+      end
+    end
+  endfunction
+
   function [ENTRIES-1:0] highest;
     input [ENTRIES-1:0] request;
     integer k;
@@ -313,8 +326,15 @@ module hw_l2_miss_wbb #(
   // ===========================================================================
   // Fill reservation
   // ===========================================================================
-  // fill index k is MSHR k/2, bit 0 of k selecting the line entry over the
-  // victim entry
+  // Fill index k is MSHR k/2, bit 0 of k selecting the line entry over the
+  // victim entry.
+  //
+  // A fill is granted every entry it wants in one cycle or none, and returns
+  // what it holds when it comes to want one more, so no fill holds an entry
+  // while it waits for another. Every reservation then ends in a push or a
+  // cancel without waiting, and the drain keeps the entries it frees for one
+  // fill until that fill has all it wants (at most two, fewer than the
+  // specification's smallest WBB), so no wait for entries can close a cycle.
   reg [2*MSHRS-1:0] held_vec;
   always @* begin
     held_vec = {2 * MSHRS{1'b0}};
@@ -326,36 +346,80 @@ module hw_l2_miss_wbb #(
   end
   assign fill_held = held_vec;
 
-  wire [   2*MSHRS-1:0] fill_request;
-  wire [   2*MSHRS-1:0] fill_pick;
-  wire [   ENTRIES-1:0] fill_free_vec;
-  wire [   ENTRIES-1:0] fill_free_pick;
-  wire                  fill_drain_take;
-  wire                  drain_mshr_request;
-  wire [   MSHR_BITS:0] fill_grant_owner;
-  wire                  fill_grant;
-  wire [ENTRY_BITS-1:0] fill_grant_entry;
-  reg  [   MSHR_BITS:0] fill_pick_index;
+  wire [2*MSHRS-1:0] fill_request;
+  reg  [  MSHRS-1:0] fill_eligible;
+  reg  [  MSHRS-1:0] fill_two;
+  reg  [  MSHRS-1:0] fill_partial;
 
   assign fill_request = fill_want & ~held_vec;
-  assign fill_pick = fill_request & ~(fill_request -{{(2 * MSHRS - 1) {1'b0}}, 1'b1});
+
   always @* begin
-    fill_pick_index = {(MSHR_BITS + 1) {1'b0}};
-    for (i = 0; i < 2 * MSHRS; i = i + 1) begin
-      if (fill_pick[i]) begin
-        fill_pick_index = fill_pick_index | i[MSHR_BITS:0];
-      end
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      fill_eligible[i] = (fill_want[2*i] || fill_want[2*i+1]) && !held_vec[2*i] && !held_vec[2*i+1];
+      fill_two[i] = fill_want[2*i] && fill_want[2*i+1];
+      fill_partial[i]  = (fill_request[2*i] || fill_request[2*i+1]) && (held_vec[2*i] || held_vec[2*i+1]);
     end
   end
+
+  // Free entries left after the CAM grant
+  wire [ENTRIES-1:0] fill_free_vec;
+  wire [ENTRIES-1:0] free_first;
+  wire [ENTRIES-1:0] free_second;
+  wire               free_one;
+  wire               free_two;
+
   assign fill_free_vec = free_vec & ~(cam_grant && !cam_drain_take ? cam_free_pick : {ENTRIES{1'b0}});
-  assign fill_free_pick = lowest(fill_free_vec);
+  assign free_first = lowest(fill_free_vec);
+  assign free_second = lowest(fill_free_vec & ~free_first);
+  assign free_one = |free_first;
+  assign free_two = |free_second;
+
+  // Entries the drain holds for its fill
+  reg  [ENTRIES-1:0] drain_res_vec;
+  wire [ENTRIES-1:0] drain_first;
+  wire [ENTRIES-1:0] drain_rest;
+  wire [ENTRIES-1:0] drain_second;
+
+  always @* begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      drain_res_vec[i] = (state_reg[i] == ST_RES_DRAIN);
+    end
+  end
+
+  assign drain_first  = lowest(drain_res_vec);
+  assign drain_rest   = drain_res_vec & ~drain_first;
+  assign drain_second = lowest(drain_rest);
+
+  // Grant choice
+  reg  [    MSHRS-1:0] fill_fit;
+  wire [    MSHRS-1:0] fill_fit_pick;
+  wire                 drain_mshr_request;
+  wire                 fill_drain_take;
+  wire                 fill_grant;
+  wire [MSHR_BITS-1:0] fill_grant_mshr;
+  wire [  ENTRIES-1:0] fill_grant_first;
+  wire [  ENTRIES-1:0] fill_grant_second;
+  wire [  ENTRIES-1:0] fill_grant_vec;
+  wire [  MSHR_BITS:0] fill_grant_owner;
+
+  always @* begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      fill_fit[i] = fill_eligible[i] && (fill_two[i] ? free_two : free_one);
+    end
+  end
+
+  assign fill_fit_pick = fill_fit & ~(fill_fit -{{(MSHRS - 1) {1'b0}}, 1'b1});
   assign drain_mshr_request = fill_request[{drain_mshr_reg, 1'b0}] || fill_request[{drain_mshr_reg, 1'b1}];
   assign fill_drain_take = (drain_state_reg == DRAIN_HOLD) && (drain_kind_reg == WAITER_FILL) &&
-      (state_reg[drain_entry_reg] == ST_RES_DRAIN) && drain_mshr_request;
-  assign fill_grant = fill_drain_take || ((|fill_request) && (|fill_free_pick));
-  assign fill_grant_entry = fill_drain_take ? drain_entry_reg : encode(fill_free_pick);
-  assign fill_grant_owner = fill_drain_take ?
-      {drain_mshr_reg, !fill_request[{drain_mshr_reg, 1'b0}]} : fill_pick_index;
+      fill_eligible[drain_mshr_reg] && (|drain_res_vec) &&
+      (!fill_two[drain_mshr_reg] || (|drain_rest) || free_one);
+  assign fill_grant = fill_drain_take || (|fill_fit);
+  assign fill_grant_mshr = fill_drain_take ? drain_mshr_reg : encode_mshr(fill_fit_pick);
+  assign fill_grant_first = fill_drain_take ? drain_first : free_first;
+  assign fill_grant_second = !fill_two[fill_grant_mshr] ? {ENTRIES{1'b0}} :
+      !fill_drain_take ? free_second : (|drain_rest) ? drain_second : free_first;
+  assign fill_grant_vec = fill_grant ? (fill_grant_first | fill_grant_second) : {ENTRIES{1'b0}};
+  assign fill_grant_owner = {fill_grant_mshr, !fill_want[{fill_grant_mshr, 1'b0}]};
 
   // ===========================================================================
   // Push
@@ -453,6 +517,7 @@ module hw_l2_miss_wbb #(
   // The waiter is chosen one cycle ahead of the entry it forces, so the oldest
   // entry search starts from flops
   reg                  fill_waiting;
+  reg  [    MSHRS-1:0] fill_short;
   reg  [   PART_W-1:0] fill_wait_part;
   reg  [MSHR_BITS-1:0] fill_wait_mshr;
   reg  [  ENTRIES-1:0] drain_candidates;
@@ -460,15 +525,28 @@ module hw_l2_miss_wbb #(
   reg                  drain_pick_valid;
   reg  [   PART_W-1:0] drain_pick_part;
   wire [  ENTRIES-1:0] drain_oldest;
+  wire                 raw_free_one;
+  wire                 raw_free_two;
+  wire                 drain_own_rule;
+  wire [   PART_W-1:0] drain_own_part;
+
+  assign raw_free_one = |free_vec;
+  assign raw_free_two = |(free_vec & ~lowest(free_vec));
+  assign drain_own_rule = (drain_state_reg == DRAIN_HOLD) ? (drain_kind_reg != WAITER_WALK) :
+      (pick_kind_reg != WAITER_WALK);
+  assign drain_own_part = (drain_state_reg == DRAIN_HOLD) ? drain_part_reg : pick_part_reg;
 
   always @* begin
-    fill_waiting   = (|fill_request) && !fill_grant;
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      fill_short[i] = fill_eligible[i] && (fill_two[i] ? !raw_free_two : !raw_free_one);
+    end
+    fill_waiting   = |fill_short;
     fill_wait_part = {PART_W{1'b0}};
     fill_wait_mshr = {MSHR_BITS{1'b0}};
-    for (i = 2 * MSHRS - 1; i >= 0; i = i - 1) begin
-      if (fill_request[i]) begin
-        fill_wait_part = mshr_partition[(i/2)*PART_W+:PART_W];
-        fill_wait_mshr = i[MSHR_BITS:1];
+    for (i = MSHRS - 1; i >= 0; i = i - 1) begin
+      if (fill_short[i]) begin
+        fill_wait_part = mshr_partition[i*PART_W+:PART_W];
+        fill_wait_mshr = i[MSHR_BITS-1:0];
       end
     end
 
@@ -504,8 +582,7 @@ module hw_l2_miss_wbb #(
     end
 
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      drain_candidates[i] = pending_vec[i] &&
-          ((pick_kind_reg == WAITER_WALK) || (part_reg[i] != pick_part_reg));
+      drain_candidates[i] = pending_vec[i] && (!drain_own_rule || (part_reg[i] != drain_own_part));
     end
   end
 
@@ -526,15 +603,23 @@ module hw_l2_miss_wbb #(
   assign drain_oldest = oldest(drain_candidates, older_flat);
 
   wire drain_start;
+  wire drain_again;
   wire drain_wait_active;
   wire pick_still_waiting;
+  wire pick_short;
 
-  assign pick_still_waiting = (pick_kind_reg == WAITER_FILL) ?
-      (fill_request[{pick_mshr_reg, 1'b0}] || fill_request[{pick_mshr_reg, 1'b1}]) :
+  assign pick_still_waiting = (pick_kind_reg == WAITER_FILL) ? fill_eligible[pick_mshr_reg] :
       (pick_kind_reg == WAITER_WALK) ? walk_wait_reg :
       (around_wait_reg && (around_part_reg == pick_part_reg));
+  assign pick_short = ((pick_kind_reg == WAITER_FILL) && fill_two[pick_mshr_reg]) ? !raw_free_two :
+      !raw_free_one;
   assign drain_start = (drain_state_reg == DRAIN_IDLE) && pick_valid_reg && pick_still_waiting &&
-      (|drain_oldest) && (free_vec == {ENTRIES{1'b0}});
+      (|drain_oldest) && pick_short;
+
+  // A fill that wants two entries and holds one drained entry has the next
+  // one drained for it too
+  assign drain_again = (drain_state_reg == DRAIN_HOLD) && (drain_kind_reg == WAITER_FILL) &&
+      fill_eligible[drain_mshr_reg] && !fill_drain_take && (|drain_oldest);
   assign drain_wait_active = (drain_kind_reg == WAITER_FILL) ? drain_mshr_request :
       (drain_kind_reg == WAITER_WALK) ? walk_wait_reg : around_wait_reg;
 
@@ -676,7 +761,8 @@ module hw_l2_miss_wbb #(
     end else begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
         // Release of unused fill reservations
-        if ((state_reg[i] == ST_RES_FILL) && !fill_keep[owner_reg[i]] && !push_select[i]) begin
+        if ((state_reg[i] == ST_RES_FILL) && !push_select[i] &&
+            (!fill_keep[owner_reg[i]] || fill_partial[owner_reg[i][MSHR_BITS:1]])) begin
           state_reg[i] <= ST_FREE;
         end
         if (cancel_vec[i]) begin
@@ -710,9 +796,9 @@ module hw_l2_miss_wbb #(
         if (cam_grant && (cam_grant_entry == i[ENTRY_BITS-1:0])) begin
           state_reg[i] <= ST_RES_CAM;
         end
-        if (fill_grant && (fill_grant_entry == i[ENTRY_BITS-1:0])) begin
+        if (fill_grant_vec[i]) begin
           state_reg[i] <= ST_RES_FILL;
-          owner_reg[i] <= fill_grant_owner;
+          owner_reg[i] <= fill_grant_second[i] ? {fill_grant_mshr, 1'b1} : fill_grant_owner;
         end
         for (j = 0; j < ENTRIES; j = j + 1) begin
           if (done_select[j]) begin
@@ -762,7 +848,10 @@ module hw_l2_miss_wbb #(
           end
         end
         default: begin
-          if ((state_reg[drain_entry_reg] != ST_RES_DRAIN) || cam_drain_take || fill_drain_take) begin
+          if (drain_again) begin
+            drain_state_reg <= DRAIN_FORCE;
+            drain_entry_reg <= encode(drain_oldest);
+          end else if ((drain_res_vec == {ENTRIES{1'b0}}) || cam_drain_take || fill_drain_take) begin
             drain_state_reg <= DRAIN_IDLE;
           end
         end
