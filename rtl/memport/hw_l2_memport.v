@@ -122,8 +122,9 @@ module hw_l2_memport #(
   localparam integer WBB_BITS = $clog2(WBB_ENTRIES);
   localparam integer ID_W = `HW_L2_M_ID_W;
   localparam integer ID_BANK_W = `HW_L2_M_BANK_ID_W;
-  localparam integer READ_IDS = NUM_BANKS * MSHRS_PER_BANK;
-  localparam integer WRITE_IDS = NUM_BANKS * WBB_ENTRIES;
+  // ID tables are indexed by {bank, index}, so they are sized by powers of two
+  localparam integer READ_IDS = NUM_BANKS * (1 << MSHR_BITS);
+  localparam integer WRITE_IDS = NUM_BANKS * (1 << WBB_BITS);
   localparam integer READ_ID_W = BANK_BITS + MSHR_BITS;
   localparam integer WRITE_ID_W = BANK_BITS + WBB_BITS;
   localparam integer WDATA_SLOTS = 4;
