@@ -1430,11 +1430,18 @@ answered.
 
 The bank is the only unit that writes new WBB entries. It pushes at most
 one line per cycle, each into an entry reserved for it, either by the CAM
-request of its op or by the miss unit for a fill op. Unused reservations
-are returned on ``m_wbb_cancel``. A pushed entry is visible in the CAM from
-the next cycle. A victim record leaves the CAM in the same cycle as its
-push becomes visible, and an MSHR without a way ends in that cycle too, so
-a line is never absent from every structure between the two. A push ends
+request of its op or by the miss unit for a fill op. The miss unit
+reserves a fill's entries before it presents the fill op, all of them in
+one cycle or none: one for a dirty victim and one for the line of an MSHR
+that holds dirty data. The bank pushes that line in the cycle of the fill
+completion, or returns its reservation on ``m_wbb_cancel`` in that cycle
+when the line is installed without a push, and pushes a dirty victim in
+the cycle of the fill completion or the next. Every other reservation
+counted on ``m_wbb_cancel`` is one granted through a CAM request. A pushed
+entry is visible in the CAM from the next cycle. A victim record stays in
+the CAM until its push becomes visible, and an MSHR without a way ends in
+that cycle too, so a line is never absent from every structure between the
+two. A push ends
 its op's window no earlier than the push itself (section 4.5), so every op
 that enters the window later sees it.
 
