@@ -5,7 +5,6 @@
 
 import argparse
 import csv
-import fnmatch
 import glob
 import hashlib
 import os
@@ -261,7 +260,7 @@ def builds(root, pattern, command):
     seen = set()
     for test in run_tests.read_lists(os.path.join(root, "dv/tb/*/tests.txt")):
         key = (test["filelist"], test["top"])
-        if not fnmatch.fnmatch(test["name"], pattern) or key in seen:
+        if not run_tests.matches(test["name"], pattern) or key in seen:
             continue
         seen.add(key)
         result = subprocess.run(

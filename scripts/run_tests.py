@@ -47,6 +47,10 @@ def read_lists(pattern):
     return tests
 
 
+def matches(name, patterns):
+    return any(fnmatch.fnmatch(name, pattern) for pattern in patterns.split(","))
+
+
 def read_known(path):
     known = {}
     if os.path.exists(path):
@@ -103,7 +107,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--lists", default="dv/tb/*/tests.txt")
     parser.add_argument("--known", default="dv/known_failures.txt")
-    parser.add_argument("--filter", default="*", help="glob over test names")
+    parser.add_argument("--filter", default="*", help="comma-separated globs over test names")
     parser.add_argument("--logdir", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
@@ -112,7 +116,7 @@ def main():
 
     if not args.command:
         sys.exit("no simulator command: SIM_TEST_CMD is empty")
-    tests = [test for test in read_lists(args.lists) if fnmatch.fnmatch(test["name"], args.filter)]
+    tests = [test for test in read_lists(args.lists) if matches(test["name"], args.filter)]
     if not tests:
         sys.exit("no test matches")
     known = read_known(args.known)
