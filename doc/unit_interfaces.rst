@@ -141,6 +141,10 @@ entry has no older outstanding response of the same ID and channel, the
 channel register is free in that cycle and no buffered response of higher
 priority waits for that channel, otherwise into the response buffer.
 A response taken in cycle 8 of the hit budget is on R in cycle 9.
+A bank may replace the response it offers before it is taken, so that a
+latency-class response goes first: ``s_rsp_entry``, ``s_rsp_resp`` and
+``s_rsp_data`` can change while ``s_rsp_valid`` stays high, and the offered
+response goes later.
 
 .. list-table:: Bank response port (one per bank)
    :header-rows: 1
@@ -602,7 +606,8 @@ The bank drives ``m_op_ready`` from its own registers and from ``m_op_set``
 and ``m_op_urgent``. It is low in a cycle in which the walker or a fill
 takes the input, the input is held for a second array access, a mask commit
 holds the input (section 8.2), the bank is initializing, the bank's
-response queue has no free slot for the op, or an op taken earlier with the
+response queue has no free slot for the op (the last slot is kept for
+urgent lookups), or an op taken earlier with the
 set ``m_op_set`` has not ended its window by the previous cycle (section
 4.5). Every taken op of admission reserves one slot of the bank's response
 queue until its response leaves or its outcome needs none, so the queue

@@ -293,6 +293,7 @@ module hw_l2_bank #(
   wire [SET_W-1:0] s5_set;
   wire s5_long;
   wire slot_free;
+  wire slot_spare;
   wire data_en;
   wire data_we;
   wire [DATA_ADDR_W-1:0] data_addr;
@@ -467,7 +468,8 @@ module hw_l2_bank #(
       .s5_valid(s5_valid),
       .s5_set(s5_set),
       .s5_long(s5_long),
-      .slot_free(slot_free)
+      .slot_free(slot_free),
+      .slot_spare(slot_spare)
   );
 
   // ===========================================================================
@@ -599,6 +601,7 @@ module hw_l2_bank #(
       .s5_set_reg(s5_set),
       .s5_long_reg(s5_long),
       .slot_free(slot_free),
+      .slot_spare(slot_spare),
       .install_row(install_row),
       .s2_read(s2_read),
       .s2_read_way(s2_read_way),

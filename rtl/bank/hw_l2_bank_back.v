@@ -143,6 +143,7 @@ module hw_l2_bank_back #(
     output reg  [          SET_W-1:0] s5_set_reg,
     output reg                        s5_long_reg,
     output wire                       slot_free,
+    output wire                       slot_spare,
     // Stage 2 and 3 state of the front end
     input  wire [          ROW_W-1:0] install_row,
     input  wire                       s2_read,
@@ -626,6 +627,7 @@ module hw_l2_bank_back #(
       .take            (take_op),
       .release_none    (s4_release_none_reg),
       .slot_free       (slot_free),
+      .slot_spare      (slot_spare),
       .pipe_valid      (s4_rsp_valid_reg),
       .pipe_entry      (s4_entry_reg),
       .pipe_resp       (s4_rsp_error ? `HW_L2_RESP_SLVERR : `HW_L2_RESP_OKAY),

@@ -178,7 +178,8 @@ module hw_l2_bank_front #(
     input  wire                               s5_valid,
     input  wire [                  SET_W-1:0] s5_set,
     input  wire                               s5_long,
-    input  wire                               slot_free
+    input  wire                               slot_free,
+    input  wire                               slot_spare
 );
 
   // ===========================================================================
@@ -326,6 +327,7 @@ module hw_l2_bank_front #(
       .init_busy       (init_busy_reg),
       .tag_write_busy  (s4_tag_we),
       .slot_free       (slot_free),
+      .slot_spare      (slot_spare),
       .pipe_busy       (s1_valid_reg || s2_valid_reg || s3_valid_reg),
       .window_valid    (window_valid),
       .window_set      (window_set),

@@ -17,6 +17,7 @@ module hw_l2_bank_input #(
     input  wire                        init_busy,
     input  wire                        tag_write_busy,
     input  wire                        slot_free,
+    input  wire                        slot_spare,
     input  wire                        pipe_busy,
     // Ops already taken whose window is still open
     input  wire [      WINDOW_OPS-1:0] window_valid,
@@ -119,7 +120,10 @@ module hw_l2_bank_input #(
   // ===========================================================================
   wire common_free = !init_busy && !tag_write_busy;
 
-  wire op_ok = op_valid && common_free && slot_free && op_slots_free && !op_in_window &&
+  // The last response slot is kept for urgent lookups, so a latency-class
+  // lookup never waits for ingress to drain the other classes' responses.
+  wire op_slot_ok = slot_free && (op_urgent || slot_spare);
+  wire op_ok = op_valid && common_free && op_slot_ok && op_slots_free && !op_in_window &&
       (!commit_hold || op_exempt);
   wire fill_ok = fill_valid && common_free && fill_slots_free && !fill_in_window && !commit_hold;
   wire walk_ok = walk_valid && common_free && walk_slots_free && !walk_in_window && !commit_hold;

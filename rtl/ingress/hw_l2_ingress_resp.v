@@ -114,7 +114,7 @@ module hw_l2_ingress_resp #(
   wire               sel_valid;
   wire [ BANK_W-1:0] sel_bank;
   // verilator lint_off UNUSEDSIGNAL
-  // The winning key is not needed past the select
+  // Only the class bit of the winning key is used past the select
   wire [  KEY_W-1:0] sel_key;
   // verilator lint_on UNUSEDSIGNAL
   wire [ENTRY_W-1:0] sel_entry;
@@ -241,13 +241,20 @@ module hw_l2_ingress_resp #(
   assign r_hold = (rq_valid_reg && rq_long) || (dq_valid_reg && dq_long) ||
       (r_valid_reg && (r_beats_reg > 8'd2));
 
-  // A bypass waits while the read stage is full, so it never passes an entry
-  // already fired
-  assign dq_load = dq_valid_reg && r_open;
-  assign dq_stall = dq_valid_reg && !r_open;
+  // A bypass waits while the drain holds an entry already fired, unless the
+  // bypass is latency-class and the drain holds none. The passed entries
+  // then wait a cycle in the drain.
+  wire sel_latency = sel_key[KEY_W-1];
+  wire drain_latency = (rq_valid_reg && entry_key[rq_entry_reg*KEY_W+KEY_W-1]) ||
+      (dq_valid_reg && entry_key[dq_entry_reg*KEY_W+KEY_W-1]);
+  wire drain_busy = dq_valid_reg || rq_valid_reg;
+
+  assign r_bypass = sel_valid && !sel_write && sel_head && r_open &&
+      (!drain_busy || (sel_latency && !drain_latency && !r_hold));
+  assign dq_load = dq_valid_reg && r_open && !r_bypass;
+  assign dq_stall = dq_valid_reg && !dq_load;
   assign r_fire = (r_chain_valid || r_best_valid) && !(rq_valid_reg && dq_stall) && !r_hold;
   assign r_fire_entry = r_chain_valid ? r_chain_entry : r_best_entry;
-  assign r_bypass = sel_valid && !sel_write && sel_head && r_open && !dq_valid_reg && !rq_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
