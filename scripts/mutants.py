@@ -182,10 +182,19 @@ def locate(row):
 
 def run(args):
     rows = [row for row in read_table() if row["unit"] in args.units]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids.split(",")]
+    if args.test:
+        for row in rows:
+            row["test"] = args.test
     if not rows:
         sys.exit("no faults for " + " ".join(args.units))
     killed = survived = waived = 0
     waivers = read_waivers()
+    sys.path.insert(0, "scripts")
+    import mutant_eqy
+
+    proofs = {fault: (module, builds) for fault, module, builds in mutant_eqy.read_proofs()}
     for row in rows:
         lines, index = locate(row)
         if index is None:
@@ -201,6 +210,14 @@ def run(args):
         with open(os.path.join(root, row["file"]), "w") as handle:
             handle.write("\n".join(lines) + "\n")
 
+        if row["id"] in proofs:
+            import mutant_eqy
+
+            if mutant_eqy.prove(row["id"], *proofs[row["id"]]):
+                killed += 1
+            else:
+                survived += 1
+            continue
         if not builds(root, row["test"], args.build_command):
             print(f"{row['id']}  BUILD ERROR {row['file']}:{row['line']}  (no kill; the row leaves the table)")
             survived += 1
@@ -232,7 +249,7 @@ def run(args):
         else:
             print(f"{row['id']}  SURVIVED    {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}")
             survived += 1
-    print(f"mutants: {killed} killed, {waived} waived, {survived} not killed")
+    print(f"mutants: {killed} killed or proved equivalent, {waived} waived, {survived} not killed")
     print(f"{killed} passed, {survived} failed")
     sys.exit(1 if survived else 0)
 
@@ -281,6 +298,8 @@ def main():
     run_parser.add_argument("units", nargs="+")
     run_parser.add_argument("--command", default=os.environ.get("SIM_TEST_CMD", ""))
     run_parser.add_argument("--build-command", default=os.environ.get("SIM_BUILD_CMD", ""))
+    run_parser.add_argument("--ids", default="", help="comma-separated fault IDs to run")
+    run_parser.add_argument("--test", default="", help="tests to run instead of the table's, for trying a new test")
     args = parser.parse_args()
     if args.verb == "draw":
         draw(args)
