@@ -68,6 +68,7 @@ package hw_l2_ref_pkg;
     bit                          read_valid    [REF_SLOTS];
 
     bit                          loose;
+    int unsigned                 untracked;
     string                       message;
     int unsigned                 merges;
     int unsigned                 loosenings;
@@ -78,6 +79,7 @@ package hw_l2_ref_pkg;
       merges = 0;
       loosenings = 0;
       loose = 0;
+      untracked = 0;
       start = '0;
       configs.push_back(start);
       foreach (write_valid[i]) begin
@@ -88,6 +90,7 @@ package hw_l2_ref_pkg;
     endfunction
 
     function automatic bit idle();
+      if (untracked != 0) return 0;
       foreach (write_valid[i]) if (write_valid[i] || read_valid[i]) return 0;
       return 1;
     endfunction
@@ -237,6 +240,17 @@ package hw_l2_ref_pkg;
         if (other.known[b] != value.known[b] || other.data[b*8+:8] != value.data[b*8+:8])
           unsure[b] = 1'b1;
       end
+
+      // Reads in flight keep only the one value below, so every byte that a
+      // value they could have seen holds differently is left unchecked
+      foreach (configs[c])
+      for (int r = 0; r < REF_SLOTS; r++)
+      if (read_valid[r])
+        for (int v = 0; v < values.size(); v++)
+        if (configs[c].seen[r][v])
+          for (int b = 0; b < LINE_BYTES; b++)
+          if (values[v].known[b] != value.known[b] || values[v].data[b*8+:8] != value.data[b*8+:8])
+            unsure[b] = 1'b1;
       value.known = value.known & ~unsure;
       values.delete();
       values.push_back(value);
@@ -252,15 +266,13 @@ package hw_l2_ref_pkg;
       if (loose && idle()) loose = 0;
     endfunction
 
+    // The bytes are cleared in every stored value, so every serialization and
+    // every read in flight stops checking them. This needs no free entry in
+    // the value table. Writes already applied in a serialization may still
+    // land after the loss, so with requests in flight it counts as loosening.
     function automatic void forget_bytes(input line_strb_t bytes);
-      value_t value;
-      foreach (configs[c]) begin
-        int slot;
-        value = value_of(configs[c]);
-        value.known = value.known & ~bytes;
-        slot = value_index(value);
-        if (slot >= 0) configs[c].value = 8'(slot);
-      end
+      foreach (values[v]) values[v].known = values[v].known & ~bytes;
+      if (!idle() && !loose) loosenings++;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -268,9 +280,11 @@ package hw_l2_ref_pkg;
     // -------------------------------------------------------------------------
     function automatic void close();
       int index;
+      int merge_at;
       if (loose) return;
       index_configs();
       index = 0;
+      merge_at = REF_MERGE_AT;
       while (index < configs.size()) begin
         if (!dead[index]) begin
           for (int w = 0; w < REF_SLOTS; w++) begin
@@ -298,12 +312,15 @@ package hw_l2_ref_pkg;
           end
         end
         index++;
-        if (live_count() > REF_MERGE_AT) begin
+        if (live_count() > merge_at) begin
           merge_configs();
           if (configs.size() > REF_MAX_CONFIGS) begin
             enter_loose();
             return;
           end
+          // Merge again only once the list has doubled. A merge that leaves
+          // more than the threshold would otherwise repeat forever at index 0.
+          merge_at = configs.size() > REF_MERGE_AT / 2 ? 2 * configs.size() : REF_MERGE_AT;
           index = 0;
         end
       end
@@ -400,6 +417,22 @@ package hw_l2_ref_pkg;
       leave_loose_when_idle();
     endfunction
 
+    // A write beyond REF_SLOTS: the line stays loose until it has completed,
+    // and the bytes it carries are unknown from its data on
+    function automatic void add_untracked_write();
+      untracked++;
+      if (!loose) enter_loose();
+    endfunction
+
+    function automatic void untracked_write_data(input line_strb_t strobes);
+      forget_bytes(strobes);
+    endfunction
+
+    function automatic void complete_untracked_write();
+      if (untracked != 0) untracked--;
+      leave_loose_when_idle();
+    endfunction
+
     // The read's data: keep the serializations in which it could see it
     function automatic bit complete_read(input int slot, input line_data_t data,
                                          input line_strb_t compared, input bit check_data);
@@ -452,6 +485,7 @@ package hw_l2_ref_pkg;
       end
       replace_configs(kept);
       loose = 0;
+      untracked = 0;
     endfunction
 
     // Memory lost a write-back of the line: its bytes are unknown from now on
@@ -634,12 +668,9 @@ package hw_l2_ref_pkg;
       if (!requests[handle].protocol_error) begin
         hw_l2_ref_line state;
         state = line_of(requests[handle].line);
+        // A read past the model's capacity keeps its order checks only
         requests[handle].slot = state.add_read();
-        if (requests[handle].slot < 0)
-          return violation(
-              $sformatf(
-                  "more than %0d reads of line %0h in flight", REF_SLOTS, requests[handle].line)
-          );
+        if (requests[handle].slot < 0) state.loosenings++;
       end
       return 1;
     endfunction
@@ -659,11 +690,7 @@ package hw_l2_ref_pkg;
         state = line_of(requests[handle].line);
         requests[handle].slot = state.add_write(id);
         written[requests[handle].line] = 1;
-        if (requests[handle].slot < 0)
-          ok = violation(
-              $sformatf(
-                  "more than %0d writes of line %0h in flight", REF_SLOTS, requests[handle].line)
-          );
+        if (requests[handle].slot < 0) state.add_untracked_write();
       end
       if (!pair_data()) ok = 0;
       return ok;
@@ -700,7 +727,8 @@ package hw_l2_ref_pkg;
           end else if (!requests[handle].protocol_error) begin
             hw_l2_ref_line state;
             state = line_of(requests[handle].line);
-            state.set_write_data(requests[handle].slot, data, strobes);
+            if (requests[handle].slot < 0) state.untracked_write_data(strobes);
+            else state.set_write_data(requests[handle].slot, data, strobes);
           end
         end
       end
@@ -817,8 +845,9 @@ package hw_l2_ref_pkg;
                   resp)
           );
         state = line_of(requests[handle].line);
-        void'(state.complete_read(requests[handle].slot, data, '0, 0));
-      end else begin
+        if (requests[handle].slot >= 0)
+          void'(state.complete_read(requests[handle].slot, data, '0, 0));
+      end else if (requests[handle].slot >= 0) begin
         hw_l2_ref_line state;
         state = line_of(requests[handle].line);
         if (!state.complete_read(requests[handle].slot, data, '1, 1))
@@ -847,7 +876,8 @@ package hw_l2_ref_pkg;
         if (!requests[handle].protocol_error) begin
           hw_l2_ref_line state;
           state = line_of(requests[handle].line);
-          state.drop_write(requests[handle].slot);
+          if (requests[handle].slot < 0) state.complete_untracked_write();
+          else state.drop_write(requests[handle].slot);
         end
         requests[handle].responded = 1;
         return ok;
@@ -862,7 +892,8 @@ package hw_l2_ref_pkg;
               $sformatf("write of ID %0h line %0h answered %0d", id, requests[handle].line, resp)
           );
         state = line_of(requests[handle].line);
-        if (!state.complete_write(requests[handle].slot))
+        if (requests[handle].slot < 0) state.complete_untracked_write();
+        else if (!state.complete_write(requests[handle].slot))
           ok = violation(
               $sformatf("write of ID %0h line %0h: %s", id, requests[handle].line, state.message)
           );

@@ -646,6 +646,7 @@ module tb_top
   int unsigned            mem_reads       [logic [63:0]];
   int unsigned            mem_writes      [logic [63:0]];
   logic            [63:0] mem_last_strobes[logic [63:0]];
+  int unsigned            mem_strobed     [logic [63:0]];
   int unsigned            write_out       [logic [63:0]];
   logic            [63:0] ar_id_line      [64];
   bit                     ar_id_busy      [64];
@@ -670,6 +671,10 @@ module tb_top
   logic            [63:0] written_lines   [logic [63:0]];
 
   function automatic void clear_memory_side();
+    // Writes abandoned by a reset never get their W beats
+    foreach (aw_line_queue[i])
+    mem_strobed[aw_line_queue[i]] = mem_strobed.exists(aw_line_queue[i]) ?
+        mem_strobed[aw_line_queue[i]] + 1 : 1;
     write_out.delete();
     aw_line_queue.delete();
     w_strobe_queue.delete();
@@ -774,8 +779,12 @@ module tb_top
           w_strobes_now = '0;
         end
       end
-      while (aw_line_queue.size() != 0 && w_strobe_queue.size() != 0)
-      mem_last_strobes[aw_line_queue.pop_front()] = w_strobe_queue.pop_front();
+      while (aw_line_queue.size() != 0 && w_strobe_queue.size() != 0) begin
+        logic [63:0] line;
+        line = aw_line_queue.pop_front();
+        mem_last_strobes[line] = w_strobe_queue.pop_front();
+        mem_strobed[line] = mem_strobed.exists(line) ? mem_strobed[line] + 1 : 1;
+      end
 
       // Responses
       if (m_axi_rvalid && m_axi_rready) begin
@@ -836,6 +845,13 @@ module tb_top
     return mem_writes.exists(line) ? mem_writes[line] : 0;
   endfunction
 
+  // Memory writes of the line whose W beats have both arrived
+  function automatic int unsigned strobed_writes_of(input logic [63:0] addr);
+    logic [63:0] line;
+    line = line_of(addr);
+    return mem_strobed.exists(line) ? mem_strobed[line] : 0;
+  endfunction
+
   // ===========================================================================
   // Outputs held during reset
   // ===========================================================================
@@ -862,18 +878,18 @@ module tb_top
   // ===========================================================================
   // Upstream monitor: handshake times and read latency
   // ===========================================================================
-  longint          ar_time_queue   [256]         [$];
+  longint          ar_time_queue     [256]         [$];
   // A read is sampled when its partition is the one measured (or any, -1) and
   // no older read of its ID was outstanding at its handshake
-  bit              ar_sampled      [256]         [$];
+  bit              ar_sampled        [256]         [$];
   int              latency_partition;
-  longint          first_beat_time [256];
-  bit              r_in_burst      [256];
+  longint          first_beat_time   [256];
+  bit              r_in_burst        [256];
   bit              collect_latency;
-  int unsigned     latency_samples [  $];
+  int unsigned     latency_samples   [  $];
   longint unsigned s_r_beats;
   // Handshake time of each read, by line, for entry-time measurements
-  longint          read_handshake  [logic [63:0]][$];
+  longint          read_handshake    [logic [63:0]][$];
 
   // Cycles a read of the watched partition waited at AR
   int              watch_partition;
@@ -902,7 +918,10 @@ module tb_top
         if (int'(s_axi_aruser[5:0]) == watch_partition && ar_wait > worst_ar_wait)
           worst_ar_wait = ar_wait;
         ar_wait = 0;
-        ar_sampled[s_axi_arid].push_back(ar_time_queue[s_axi_arid].size() == 0 &&
+        // Decided at the handshake, so reads already in flight when the
+        // collection starts (of any partition) never count
+        ar_sampled[s_axi_arid].push_back(
+            collect_latency && ar_time_queue[s_axi_arid].size() == 0 &&
                                           (latency_partition < 0 ||
                                            int'(s_axi_aruser[5:0]) == latency_partition));
         ar_time_queue[s_axi_arid].push_back(cycle);
@@ -1303,7 +1322,7 @@ module tb_top
   end
 
   initial begin
-    watchdog_cycles = 400000;
+    watchdog_cycles = 120000;
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     repeat (watchdog_cycles) @(posedge clk);
     $fatal(1, "tb_top: watchdog, test %s still running after %0d cycles", test_name,
