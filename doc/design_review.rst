@@ -78,7 +78,7 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | not performed, so requests chained |              | partial write whose fetch failed   | waiting partial write and a    |
 |       | behind it waited forever and its   |              | leaves through the WBB with its    | same-set, same-ID successor.   |
 |       | freed entry could be reused under  |              | strobes.                           | Comes with miss.               |
-|       | a stale predecessor.               |              |                                    | ``memport_read_error``         |
+|       | a stale predecessor.               |              |                                    | ``memport_errors_*``           |
 |       |                                    |              |                                    | (memport testbench, built)     |
 |       |                                    |              |                                    | covers the error routing.      |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
@@ -317,3 +317,33 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | for a B that never came.           |              | wait ends at the first B after its |                                |
 |       |                                    |              | match.                             |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+
+3 Status of the Covering Tests
+==============================
+
+The rows below have their covering tests in the test lists, and ``make
+test`` runs them on every landing. DR-11 and DR-24 are measured by the
+target tests named in the table, and ``top_latency_class``, which belongs to
+no row, is a listed known failure.
+
++--------------------------------------------+------------------------------------------------+
+| Rows                                       | Status                                         |
++============================================+================================================+
+| DR-1 to DR-5, DR-8 to DR-11, DR-13 to      | covering tests built and passing               |
+| DR-15, DR-18 to DR-20, DR-24, DR-27, DR-29,|                                                |
+| DR-32, DR-33                               |                                                |
++--------------------------------------------+------------------------------------------------+
+| DR-6                                       | ``top_fetch_error_chain`` and the memory port  |
+|                                            | error tests built and passing                  |
++--------------------------------------------+------------------------------------------------+
+| DR-30                                      | the window assertion of the bank checker runs  |
+|                                            | in every top-level test, and the formal proof  |
+|                                            | is not built yet                               |
++--------------------------------------------+------------------------------------------------+
+| DR-7, DR-16, DR-25, DR-26, DR-28, DR-31    | come with the maintenance walker and sweeper   |
++--------------------------------------------+------------------------------------------------+
+| DR-12, DR-21 to DR-23                      | come with the bandwidth regulator              |
++--------------------------------------------+------------------------------------------------+
+| DR-17                                      | comes with the allocation engine               |
++--------------------------------------------+------------------------------------------------+
+
