@@ -1857,6 +1857,151 @@ task automatic test_min_entry();
 endtask
 
 // =============================================================================
+// Write-back buffer under slow write responses
+// =============================================================================
+// One-way and two-way partitions thrash a ring of dirty lines in a few sets
+// while memory holds every B back, so the victims stay in the write-back
+// buffer. Several IDs read each victim at once, partial writes hit it and a
+// miss of the ring supersedes its MSHR, which releases waiting reads onto the
+// buffer entry while other misses copy the same entries.
+task automatic wbb_stress_burst(input int set_index, input int unsigned sets, input int spread,
+                                ref logic [63:0] ring[$], input int ring_size, input int p,
+                                input int q, input int r, input int bypass);
+  int core;
+  int victim;
+  int other;
+  int readers;
+  logic [63:0] x;
+  logic [63:0] y;
+
+  core   = set_index % NUM_CORES;
+  victim = $urandom % ring_size;
+  other  = (victim + 1 + $urandom % (ring_size - 1)) % ring_size;
+  x      = ring[set_index*ring_size+victim];
+  y      = ring[set_index*ring_size+other];
+
+  // partial write of the victim line, then readers beyond the target list
+  write_req(core, core * 16 + $urandom % 16, x, p, random_strobes());
+  readers = MSHR_TARGETS + 1 + $urandom % 3;
+  for (int k = 0; k < readers; k++) begin
+    int reader;
+    int part;
+    reader = ($urandom % 3 == 0) ? $urandom % NUM_CORES : core;
+    case ($urandom % 6)
+      0: part = q;
+      1: part = r;
+      default: part = p;
+    endcase
+    read_req(reader, reader * 16 + $urandom % 16, x, part);
+  end
+
+  // a miss of the ring in the same set supersedes or evicts the line
+  if ($urandom % 10 < 7) begin
+    if ($urandom % 2 != 0) read_req(core, core * 16 + $urandom % 16, y, p);
+    else write_req(core, core * 16 + $urandom % 16, y, p, ($urandom % 4 == 0) ? '1 :
+                   random_strobes());
+  end
+
+  // other partitions miss on the line and on its neighbour
+  for (int k = 0; k < 2; k++) begin
+    int reader;
+    reader = $urandom % NUM_CORES;
+    read_req(reader, reader * 16 + $urandom % 16, (k == 0) ? x : y, (k == 0) ? q : r);
+  end
+  if ($urandom % 5 == 0) begin
+    int writer;
+    writer = $urandom % NUM_CORES;
+    write_req(writer, writer * 16 + $urandom % 16, x, r, random_strobes());
+  end
+  if ($urandom % 20 == 0) begin
+    int writer;
+    writer = $urandom % NUM_CORES;
+    write_req(writer, writer * 16 + $urandom % 16, y, bypass, random_strobes());
+  end
+
+  // reads without a way copy whatever victims the buffer holds
+  for (int k = 0; k < int'(plusarg_int("copies", 6)); k++) begin
+    int reader;
+    reader = $urandom % NUM_CORES;
+    read_req(reader, reader * 16 + $urandom % 16, ring[set_index*ring_size+$urandom%ring_size],
+             bypass);
+  end
+endtask
+
+task automatic test_wbb_stress();
+  int unsigned        sets;
+  int unsigned        rounds;
+  int unsigned        spread;
+  int                 ring_size;
+  int                 p;
+  int                 q;
+  int                 r;
+  int                 bypass;
+  logic        [63:0] ring         [$];
+  longint unsigned    reads_before;
+  longint unsigned    writes_before;
+
+  sets      = plusarg_int("sets", 16);
+  rounds    = plusarg_int("rounds", 40);
+  spread    = plusarg_int("spread", 1);
+  ring_size = plusarg_int("ring", 8);
+  if (sets > SETS_PER_BANK) sets = SETS_PER_BANK;
+  if (spread < 1) spread = 1;
+  if (spread > NUM_BANKS) spread = NUM_BANKS;
+  if (ring_size < 2) ring_size = 2;
+  p      = 1;
+  q      = 2;
+  r      = 3;
+  bypass = 4;
+  wait_init_done();
+  set_shadow(p, way_bit(0));
+  set_shadow(q, way_bit(1));
+  set_shadow(r, way_bit(2) | way_bit(3));
+  set_shadow(bypass, '0);
+  commit_masks();
+  quota_check = 0;
+
+  // ring lines of every set, written dirty once
+  for (int s = 0; s < int'(sets); s++) begin
+    for (int k = 0; k < ring_size; k++) begin
+      ring.push_back(line_addr(s % int'(spread), 1 + s, part_tag(p, 300 + k)));
+      write_req(s % NUM_CORES, (s % NUM_CORES) * 16 + k, ring[$], (k % 2 == 0) ? p : r, '1);
+    end
+  end
+  drain();
+
+  // slow B, moderate reads
+  u_ddr.set_read_latency(plusarg_int("lat_min", 100), plusarg_int("lat_max", 250), 0);
+  u_ddr.write_latency_min = plusarg_int("b_min", 300);
+  u_ddr.write_latency_max = plusarg_int("b_max", 700);
+  reads_before  = total_reads;
+  writes_before = total_writes;
+
+  for (int n = 0; n < int'(rounds); n++) begin
+    int unsigned queued;
+    for (int s = 0; s < int'(sets); s++)
+    wbb_stress_burst(s, sets, spread, ring, ring_size, p, q, r, bypass);
+
+    // keep the cores busy without queuing far ahead
+    do begin
+      @(posedge clk);
+      queued = 0;
+      foreach (cores[c]) queued += cores[c].directed.size();
+    end while (queued > sets * 4);
+  end
+  drain();
+  $display("tb_top: write-back buffer stress, %0d memory reads, %0d memory writes, %0d forwarding reads, %0d in an allocation cycle",
+           total_reads - reads_before, total_writes - writes_before,
+           tb_top_forward_pkg::forwards, tb_top_forward_pkg::forward_cycles_with_alloc);
+  check(total_writes - writes_before != 0, "no victim was written back");
+  check(tb_top_forward_pkg::forwards != 0, "no read was answered from the write-back buffer");
+  quiet_ddr();
+  u_ddr.write_latency_min = 2;
+  u_ddr.write_latency_max = 30;
+  read_back();
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 task automatic run_test(input string name);
@@ -1903,6 +2048,7 @@ task automatic run_test(input string name);
     "top_miss_stride":                 test_miss_stride();
     "top_min_entry":                   test_min_entry();
     "top_min_entry_stress":            test_min_entry();
+    "top_wbb_stress":                  test_wbb_stress();
     default:                           $fatal(1, "tb_top: unknown test %s", name);
   endcase
 endtask

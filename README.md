@@ -6,11 +6,12 @@ way masks, miss-slot quotas, memory bandwidth shares and a share of the
 request table, and sizes the partitions from hardware utility monitors. The
 RTL is Verilog-2005 and the checkers and testbenches are SystemVerilog.
 
-The block is being built unit by unit. This repository holds the complete
-specification, the shared RTL, the ingress unit and the memory port without
-its bandwidth regulator, each with its own testbench. The other units are
-specified and not yet built, so there is no top level yet (see the known
-issues below).
+The main path is built: ingress, admission, the bank pipelines, miss
+handling, the memory port (without its bandwidth regulator) and the control
+unit's registers, wired in `hw_l2_top` and tested at the top level against a
+transaction-level reference model. The bandwidth regulator, the utility
+monitors, the allocation engine, the maintenance walker and the sweeper are
+specified and not yet built (see the known issues below).
 
 ## Block diagram
 
@@ -40,14 +41,16 @@ issues below).
 | Unit | Module | Status |
 |------|--------|--------|
 | Ingress: AXI4 slave (512-bit data, 8-bit IDs, 8-bit AxUSER), 128-entry request table, write data and read response buffers, per-ID R and B order with the in-order bypass, latency-class priority, protocol errors, request-table flow control (`s_axi_part_full`) | `hw_l2_ingress` | built, own testbench |
+| Admission and bank arbiter: both dependency chains, two-stage pick over 128 entries, urgent class oldest first, weighted round-robin, same-set window, miss-slot grants with reserved minima, caps and the signed pool, retries and early wake | `hw_l2_admit` | built, own testbench |
+| Bank pipeline: tag, replacement and data arrays behind the RAM wrappers, init walk, way compare against tags, MSHRs and WBB, SRRIP within the mask with supersede, owner field, SECDED with correction, response queue with latency-class priority | `hw_l2_bank` | built, tested at the top level; the walker input is tied off |
+| Miss handling: 16 MSHRs with read and write targets, all line sources, bypass, victim records, line buffers, 16-entry write-back buffer with forwarding and forced drain | `hw_l2_miss` | built, tested at the top level |
 | Memory port: AXI4 master (256-bit, two beats a line), two-stage pick over every MSHR read and WBB write, R and B routing by ID, error routing and write error log, forced drain | `hw_l2_memport` | built without the token-bucket regulator, own testbench |
+| Control registers: APB3 slave, the complete register map decoded, masks with shadow table and commit drain, latency class, weights, MSHR quotas with the sum check, request-table limits, error logs, status and interrupt | `hw_l2_ctrl` | register part built, own testbench; maintenance, allocator and counter registers read their reset values |
+| Top level with the final ports | `hw_l2_top` | built, top-level testbench |
 | Shared RTL: one-port and 1R1W RAM wrappers, SECDED (72,64), FIFO, round-robin and age arbiters, address map with the XOR-folded bank index | `rtl/common` | built, unit tests |
-| Admission and bank arbiter | `hw_l2_admit` | specified, not built |
-| Bank pipeline | `hw_l2_bank` | specified, not built |
-| Miss handling | `hw_l2_miss` | specified, not built |
 | Utility monitors | `hw_l2_umon` | specified, not built |
 | Allocation engine | `hw_l2_alloc` | specified, not built |
-| Control, maintenance and sweeper | `hw_l2_ctrl` | specified, not built |
+| Bandwidth regulator, maintenance walker, sweeper | in `hw_l2_memport`, `hw_l2_ctrl` | specified, not built |
 
 ## Documents
 
@@ -77,42 +80,48 @@ with their versions, are listed in `tools/README.rst`.
 
 ## Results
 
-The figures below were measured on the built units alone. The targets of
-the requirements that need the top level (the 10-cycle read hit, 0.9 lines
-per cycle end to end, 85% memory busy with real misses, the bandwidth
-shares, the monitor accuracy and the latency-class percentile) cannot be
-measured until admission, the banks and the miss units exist.
+The figures below were measured by the make targets named. The top-level
+targets run on the default build (four banks, 16 ways, 1,024 sets per bank)
+with the DDR model at a 128-cycle loaded latency where a latency matters.
 
-| Measurement | Result | Make target (test) |
-|-------------|--------|--------------------|
-| Ingress alone, reads spread over the banks, bank model answering every request | 1.000 R beats per cycle over 10,000 cycles | `make test` (`ingress_throughput`) |
-| Ingress in-order bypass: bank response taken in cycle t with R or B free | on R or B in cycle t+1 in every case (1,995 of 1,995) | `make test` (`ingress_bypass`) |
-| Throttled partition filling the request table while a latency-class partition issues | latency-class reads accepted within 1 cycle | `make test` (`ingress_part_full`) |
-| Memory port alone, 64 MSHRs recycling 12 cycles after their last beat, 128-cycle memory latency | port busy 88.9% of 20,000 cycles | `make test` (`memport_busy_b4_p64`) |
-| Unit tests | 57 passed, 0 failed | `make test` |
-| Message protocol model (two request entries, one set, two ways, three lines, two partitions, two MSHRs, one WBB entry) | no error, 8,306,157 states | `make model` |
-| Bank pipeline protocol model, cycle by cycle | no error, 3,561,672 states | `make model` |
-| Planted faults of ingress and the memory port | 7 killed, 1 waived as equivalent (reason in `dv/mutants_waived.txt`) | `make mutants` |
+| Measurement | Target | Result | Make target (test) |
+|-------------|--------|--------|--------------------|
+| Unloaded read hit, AR handshake to first R beat | 10 cycles | worst 9 cycles over 1,000 hits | `make test` (`top_hit_latency`) |
+| Hits spread over the banks | 0.9 lines per cycle | 1.000 lines per cycle over 20,000 cycles | `make test` (`top_hit_throughput`) |
+| Latency-class hits, other partitions saturating every bank, 99th percentile | 16 cycles | 17 cycles over 10,017 hits (missed, see known issues) | `make test` (`top_latency_class`) |
+| Miss streams at 64, 128, 256 and 1,024-byte strides, clean victims, memory port busy (R beats per cycle) | 85% | 86.9%, 86.8%, 86.6%, 85.5% | `make test` (`top_miss_stride_*_clean`) |
+| The same streams with dirty victims, R plus W beats per cycle | 85% | 163.3%, 163.3%, 161.3%, 155.5% (R alone 82.8% to 78.9%) | `make test` (`top_miss_stride_*_dirty`) |
+| Miss within its partition's reserved minimum, handshake to MSHR entry | 16 cycles | worst 14 cycles (13 with fills and quota pressure) | `make test` (`top_min_entry`, `top_min_entry_stress`) |
+| Memory port alone, 64 MSHRs recycling, 128-cycle latency | | 88.9% busy | `make test` (`memport_busy_b4_p64`) |
+| Message protocol model (two request entries, one set, two ways, three lines, two partitions, two MSHRs, one WBB entry) | | no error, 8,306,157 states | `make model` |
+| Bank pipeline protocol model, cycle by cycle | | no error, 3,561,672 states | `make model` |
+
+The specification counts the memory port as busy by the R and W bytes it
+carries, which is why the dirty-victim streams exceed 100%. With dirty
+victims the R channel alone stays between 78.9% and 82.8%.
 
 Synthesis at 425 MHz against the ASAP7 slow corner (RVT cells), with the RAM
-wrappers kept as black boxes, gives the figures below. The slack is the
-synthesis tool's estimate of the layout, before any placement.
+wrappers kept as black boxes, gives the figures below for each unit on its
+own. The slack is the synthesis tool's estimate of the layout, before any
+placement, so the margins under 50 ps are thin.
 
 | Unit | Cells | Registers | Worst setup slack | Make target |
 |------|-------|-----------|-------------------|-------------|
-| `hw_l2_ingress` | 81,565 | 9,380 | +38 ps | `make synth` |
-| `hw_l2_memport` | 19,780 | 3,765 | +194 ps | `make synth` |
+SYNTH_ROWS
 
 ## Known issues
 
-Each line below is a feature not yet built, a check not yet run, or a
-weakness found and left open.
+Each line below is a feature not yet built, a check not yet run, a missed
+target or a weakness found and left open.
 
-- Admission, bank pipeline, miss handling, utility monitors, allocation engine and control unit are specified but not built, so there is no top-level module, no top-level test and no measurement of the requirements' targets.
-- The memory port has no token-bucket regulator yet. Its pick is round-robin per bank and across banks, with forced drains first.
-- The reference model and scoreboard have only their own self-test (`refmodel_verdicts`). They have not yet checked a design.
-- Coverage, formal proofs, layout (`make pnr`) and equivalence checking are not set up yet. Synthesis covers only the two built units, with the RAM wrappers as black boxes instead of fakeram and fakeregfile macros.
+- Not built: the bandwidth regulator (token buckets, shares, debt), the utility monitors and per-partition counters, the allocation engine, the maintenance walker and the sweeper. Their registers are decoded and read their reset values. The bank's walker input and the miss units' completion-mark inputs are tied off at the top level.
+- `top_latency_class` misses its target by one cycle: the 99th-percentile latency-class hit latency is 17 cycles against 16. The tail comes from reads that follow an older read of the same partition to the same line, whose release in admission takes one cycle more than the same-set window requires. It is listed in `dv/known_failures.txt`.
+- `admit_quota_b4_p64_e128` fails: urgent lookups of one group of entries are passed over after a retried entry's grant lapses, because admission's first pick stage uses the registered grant and the second the current one. It is listed in `dv/known_failures.txt`.
+- Timing margins are thin: admission meets 425 MHz with 0 ps of estimated slack and ingress with a few picoseconds, before placement. Admission is also large (about 420,000 cells), mostly its per-entry ordering and pick logic, and should be reduced.
+- Coverage, formal proofs, layout (`make pnr`) and equivalence checking of netlists are not set up yet. Synthesis runs unit by unit with the RAM wrappers as black boxes instead of the fakeram and fakeregfile macros, and the full top has not been synthesized.
 - The message protocol model runs with two request table entries, because three did not finish within five minutes. Neither model checks liveness beyond stuck states, and three rules of the specification (write merges into a pending MSHR, released writes merging into a non-installing MSHR, the match-again allocation) are not modelled. The protocol models document lists what else they leave out.
-- Fault M08 of the mutant table survives and is waived as equivalent by reading. No equivalence proof was run for it.
+- Planted fault M08 (memory port) is waived as equivalent by reading, with no proof run, and M18 (bank walker input) is waived as unreachable until the walker exists. M09 is proved equivalent with eqy.
+- The reference model and the testbench handle only 40-bit addresses, and the reference model loosens its checks (counted in each log) when more than 16 requests to one line are in flight or a line's possible write orders pass 128.
 - The handshake checkers do not check the cycle right after a reset, because a reset pulse released at the same clock edge is not seen by `disable iff`.
+- The C register header lacks reset-value macros for the error log, counter and monitor registers, whose reset value is 0.
 - The testbenches repeat some per-channel check code (AR against AW, R against B), which a later clean-up could share.
