@@ -107,7 +107,12 @@ placement, so the margins under 50 ps are thin.
 
 | Unit | Cells | Registers | Worst setup slack | Make target |
 |------|-------|-----------|-------------------|-------------|
-SYNTH_ROWS
+| `hw_l2_ingress` | 84,263 | 9,380 | +1 ps | `make synth` |
+| `hw_l2_admit` | 419,538 | 20,756 | 0 ps | `make synth` |
+| `hw_l2_bank` (one bank) | 43,615 | 11,166 | +13 ps | `make synth` |
+| `hw_l2_miss` (one bank) | 84,640 | 18,342 | +44 ps | `make synth` |
+| `hw_l2_memport` | 19,780 | 3,765 | +194 ps | `make synth` |
+| `hw_l2_ctrl` | 21,788 | 5,862 | +88 ps | `make synth` |
 
 ## Known issues
 
