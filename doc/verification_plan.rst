@@ -674,11 +674,13 @@ reported in the README.
 12 Status
 =========
 
-At this revision the ``common_*`` unit tests run in ``make test``. The
-ingress and memory port testbenches are written with those units, and
-their mutant shares join CI with them. The memory port tests of the token
-buckets come with the regulator. Every ``top_*`` test, the formal
-properties, the coverage run and the mutant shares of the other units are
-planned and come with their units. Until then they stand in the
-known-issues list as features not yet built.
-
+At this revision ``make test`` runs the unit tests of the shared RTL, the
+testbenches of ingress, admission, the memory port and the control unit's
+registers, the reference model's self-test, and the top-level tests of
+the main path, including the target measurements. The mutant shares of
+ingress, admission, the bank, the miss unit, the memory port and the
+control unit run in ``make mutants``. Tests that fail are listed with their
+reason in ``dv/known_failures.txt`` and run without failing CI. The tests
+of the bandwidth regulator, the utility monitors, the allocation engine,
+the maintenance walker and the sweeper, the formal properties and the
+coverage run come with those features and are not written yet.
