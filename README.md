@@ -121,7 +121,7 @@ target or a weakness found and left open.
 
 - Not built: the bandwidth regulator (token buckets, shares, debt), the utility monitors and per-partition counters, the allocation engine, the maintenance walker and the sweeper. Their registers are decoded and read their reset values. The bank's walker input and the miss units' completion-mark inputs are tied off at the top level.
 - `top_latency_class` misses its target by one cycle: the 99th-percentile latency-class hit latency is 17 cycles against 16. The tail comes from reads that follow an older read of the same partition to the same line, whose release in admission takes one cycle more than the same-set window requires. It is listed in `dv/known_failures.txt`.
-- `admit_quota_b4_p64_e128` fails: urgent lookups of one group of entries are passed over after a retried entry's grant lapses, because admission's first pick stage uses the registered grant and the second the current one. It is listed in `dv/known_failures.txt`.
+- `admit_quota_b4_p64_e128` fails: urgent lookups are passed over in three cases. A group's first urgent winner that has lost its grant or urgency since the first pick stage hides the younger urgent entries of its group, a second such winner can hide a third, and an urgent write blocked by the single write slot holds older urgent reads back. A fix that cleared most of the reports missed timing by 45 ps and was not kept. It is listed in `dv/known_failures.txt`.
 - Timing margins are thin: admission meets 425 MHz with 0 ps of estimated slack and ingress with a few picoseconds, before placement. Admission is also large (about 420,000 cells), mostly its per-entry ordering and pick logic, and should be reduced.
 - Coverage, formal proofs, layout (`make pnr`) and equivalence checking of netlists are not set up yet. Synthesis runs unit by unit with the RAM wrappers as black boxes instead of the fakeram and fakeregfile macros, and the full top has not been synthesized.
 - The message protocol model runs with two request table entries, because three did not finish within five minutes. Neither model checks liveness beyond stuck states, and three rules of the specification (write merges into a pending MSHR, released writes merging into a non-installing MSHR, the match-again allocation) are not modelled. The protocol models document lists what else they leave out.
