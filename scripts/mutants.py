@@ -177,6 +177,8 @@ def locate(row):
     matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
     if len(matches) == 1:
         return lines, matches[0]
+    # The text stands in several places and none at the recorded line: the
+    # row's line number must be brought up to date by hand
     return lines, None
 
 
