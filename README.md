@@ -66,8 +66,9 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs the targets below that are marked as CI. The tools each target uses,
-with their versions, are listed in `tools/README.rst`.
+It runs the targets below that are marked as CI, in about 20 minutes on
+eight cores. The tools each target uses, with their versions, are listed in
+`tools/README.rst`.
 
 | Target | What it does | CI |
 |--------|--------------|----|
@@ -93,6 +94,8 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 | The same streams with dirty victims, R plus W beats per cycle | 85% | 163.3%, 163.3%, 161.3%, 155.5% (R alone 82.8% to 78.9%) | `make test` (`top_miss_stride_*_dirty`) |
 | Miss within its partition's reserved minimum, handshake to MSHR entry | 16 cycles | worst 14 cycles (13 with fills and quota pressure) | `make test` (`top_min_entry`, `top_min_entry_stress`) |
 | Memory port alone, 64 MSHRs recycling, 128-cycle latency | | 88.9% busy | `make test` (`memport_busy_b4_p64`) |
+| Unit and top-level tests | | 149 passed, 0 failed, 2 listed known failures | `make test` |
+| Planted faults (deliberate test bugs) of ingress, admission, bank, miss unit, memory port and control unit | | 25 drawn: 22 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
 | Message protocol model (two request entries, one set, two ways, three lines, two partitions, two MSHRs, one WBB entry) | | no error, 8,306,157 states | `make model` |
 | Bank pipeline protocol model, cycle by cycle | | no error, 3,561,672 states | `make model` |
 
