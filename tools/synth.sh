@@ -19,7 +19,7 @@ args=()
 for lib in $libs; do args+=(--lib "$lib"); done
 for box in $blackboxes; do args+=(--blackbox "$box"); done
 
-gatesyn --top "$top" "${args[@]}" --threads "$(nproc)" --sdc "$sdc" \
+gatesyn --top "$top" "${args[@]}" --threads "${SYNTH_THREADS:-$(nproc)}" --sdc "$sdc" \
   --same-polarity -o "$outdir/$top.v" -f "$filelist" > "$outdir/$top.log" 2>&1 || {
   tail -n 20 "$outdir/$top.log" >&2
   echo "$top synthesis failed" >&2
