@@ -1115,7 +1115,8 @@ the epoch timer.
 +------------------+-------------+------+--------+------------------+-----------------------------------------------------+
 
 The first epoch ends ``EPOCH_LENGTH`` cycles after reset. A lower
-``REG_BURST`` clips every bucket to the new depth at its next refill.
+``REG_BURST`` clips every bucket to the new depth at its next update, at
+most eight cycles after the write.
 
 9.8 Allocator and Mask Commit
 -----------------------------
@@ -1207,10 +1208,11 @@ offset 0x1C of each row is unmapped. The fields of a row are listed below.
 | ``PART_REQ_LIMIT(p)`` | ``LIMIT``   | 7:0          | RW     | ``REQ_ENTRIES``    | REQ_LIMIT, the most request table entries      |
 |                       |             |              |        |                    | partition p may hold, 3 to ``REQ_ENTRIES``     |
 +-----------------------+-------------+--------------+--------+--------------------+------------------------------------------------+
-| ``PART_BW(p)``        | ``MIN``     | 8:0          | RW     | 0                  | minimum share of the memory port in 1/256 of   |
-|                       |             |              |        |                    | 32 bytes per cycle, 0 to ``MAX``               |
+| ``PART_BW(p)``        | ``MIN``     | 8:0          | RW     | 0                  | minimum share of the bytes that the memory     |
+|                       |             |              |        |                    | port issues, in 1/256, 0 to ``MAX``            |
 +-----------------------+-------------+--------------+--------+--------------------+------------------------------------------------+
-|                       | ``MAX``     | 24:16        | RW     | 256                | maximum share in the same unit, 1 to 256       |
+|                       | ``MAX``     | 24:16        | RW     | 256                | maximum share of the port's 32 bytes per       |
+|                       |             |              |        |                    | cycle, in 1/256, 1 to 256                      |
 +-----------------------+-------------+--------------+--------+--------------------+------------------------------------------------+
 | ``PART_ALLOC(p)``     | ``FLOOR``   | 4:0          | RW     | 0                  | fewest ways the allocator gives, 0 to          |
 |                       |             |              |        |                    | ``CEILING``                                    |
@@ -1222,8 +1224,10 @@ offset 0x1C of each row is unmapped. The fields of a row are listed below.
 Every field of one register is checked against the values written in the
 same access, so ``MIN`` and ``MAX`` can be raised together. The sum of
 ``PART_BW.MIN`` over the partitions is not checked. Above 256 the minimum
-shares cannot all be met. A change of ``PART_MSHR``, ``PART_REQ_LIMIT`` or
-``PART_BW`` while the partition holds resources follows section 8.
+shares cannot all be met, and the port is shared as the Highworth-L2
+Specification, section 8.6, gives. A change of ``PART_MSHR``,
+``PART_REQ_LIMIT`` or ``PART_BW`` while the partition holds resources
+follows section 8.
 
 9.10 Partition Counters
 -----------------------

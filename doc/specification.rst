@@ -980,43 +980,92 @@ partial entry writes only its written bytes.
 8.2 Token Buckets
 -----------------
 
-Each partition has two token buckets counted in bytes: a minimum bucket
-that refills at ``PART_BW.MIN`` and a maximum bucket that refills at
-``PART_BW.MAX``. A share is in units of 1/256 of the port's 32 bytes per
-cycle, so a share of s adds s/8 bytes per cycle. Both buckets of every
-partition refill in every cycle, kept in eighths of a byte, so the refill
-is exact. Both saturate at the burst depth (``REG_BURST``, in 64-byte
-lines) and are signed, so a forced drain (section 8.5) can take them below
-zero. A debt is repaid in full by the refill. Each bucket is a 32-bit
-signed count of eighths of a byte and saturates only at the bottom of that
-range, more than four million lines of debt, which no traffic reaches in
-practice.
+Each partition has a minimum bucket and a maximum bucket. Both are 32-bit
+signed counts of eighths of a byte, and a share is given in units of 1/256.
+The two buckets refill on different clocks:
+
+* The maximum bucket refills by time. It gains ``PART_BW.MAX`` eighths of a
+  byte in every cycle, which is MAX/256 of the port's nominal 32 bytes per
+  cycle, so it caps the partition's rate in absolute terms.
+* The minimum bucket refills by traffic. Every line that the memory port
+  issues, on AR or on AW and for whichever partition, adds 2 x
+  ``PART_BW.MIN`` eighths of a byte (MIN/256 of 64 bytes) to the minimum
+  bucket of every partition. A cycle that issues on both channels adds
+  twice that amount.
+
+The minimum buckets therefore run on a virtual clock that advances once per
+line delivered, so a partition's guaranteed bytes are a fraction of what
+the memory accepts, at whatever rate it accepts them, rather than of the
+port's nominal rate. When the minima of the partitions that have traffic
+sum to 256, the minimum refills add exactly the 64 bytes that each issue
+takes. Both refills are exact.
+
+Both buckets saturate at the top at the burst depth (``REG_BURST`` lines,
+512 x ``REG_BURST`` eighths). The burst depth bounds what an idle partition
+saves, and a partition that starts issuing can spend at most that many
+lines of each bucket ahead of its share. The only lower limit is the end of
+the 32-bit range, more than four million lines of debt, which no traffic
+reaches, so every debt is repaid in full by the refill. Reset clears both
+buckets of every partition.
+
+Every bucket is updated in every cycle, and each update applies the
+saturation, so a lower burst depth takes effect even where nothing is
+added. The update may instead be applied to groups of eight partitions in
+turn, each group adding eight cycles of maximum refill and the issues
+counted since its previous turn (at most 16). A minimum bucket then lags
+its exact value by at most 16 issues of refill. No token is lost, and the
+error this adds to a window is below 1% of every partition's expected
+bytes (section 8.6) in any window in which the port issues at least 1,600
+lines.
 
 8.3 Selection
 -------------
 
 A candidate is a read of an MSHR that may issue or a WBB entry that may
-issue. A candidate is guaranteed when its partition's minimum bucket holds
-at least 64 bytes, excess when only the maximum bucket does, and held
-otherwise. The memory port issues at most one read on AR and one write on
-AW per cycle. A forced entry (section 8.5) goes before every other write
-candidate, and guaranteed candidates go before excess ones, round-robin
-over partitions within each class. Each issued line is taken from the
-buckets of its charged partition, and reads and writes draw on the same
-buckets. What an issue takes depends on its class:
+issue. Its class is set by the buckets of its charged partition, as the
+next table shows.
 
-* a guaranteed issue takes 64 bytes from both buckets;
-* an excess issue takes 64 bytes from the maximum bucket, and takes the
-  minimum bucket down by 64 bytes but never below zero (a minimum bucket
-  already below zero is left as it is);
-* a held candidate issued by a forced drain takes 64 bytes from both
-  buckets, which may go below zero.
++------------+----------------------------------+---------------------------------+
+| Class      | Minimum bucket                   | Maximum bucket                  |
++============+==================================+=================================+
+| guaranteed | at least 64 bytes                | at least 64 bytes               |
++------------+----------------------------------+---------------------------------+
+| excess     | less than 64 bytes               | at least 64 bytes               |
++------------+----------------------------------+---------------------------------+
+| held       | any value                        | less than 64 bytes              |
++------------+----------------------------------+---------------------------------+
 
-An excess issue therefore never leaves a partition owing guaranteed
-bandwidth that it took from idle capacity.
+The memory port issues at most one read on AR and one write on AW per
+cycle, and picks each on its own. A forced entry (section 8.5) goes before
+every other write candidate. Guaranteed candidates go before excess ones,
+round-robin over partitions within each class, and a held candidate is
+issued only when it is forced. Reads and writes draw on the same buckets.
+An issued line takes from the buckets of its charged partition as listed
+below.
 
-When the sum of minimum shares exceeds 256, the guaranteed class
-is oversubscribed and is still served round-robin.
++---------------------------------+------------------+------------------+
+| Class at issue                  | Minimum bucket   | Maximum bucket   |
++=================================+==================+==================+
+| guaranteed                      | minus 64 bytes   | minus 64 bytes   |
++---------------------------------+------------------+------------------+
+| excess                          | unchanged        | minus 64 bytes   |
++---------------------------------+------------------+------------------+
+| held, issued because it is      | minus 64 bytes   | minus 64 bytes   |
+| forced                          |                  |                  |
++---------------------------------+------------------+------------------+
+
+An excess issue uses bandwidth that no guaranteed candidate wanted, so it
+leaves the minimum bucket alone. A partition that has used an idle port
+keeps the guaranteed bytes it has earned and owes none, and when another
+partition starts, both get their minimum shares from the first full window.
+
+The class is taken from bucket values at most one cycle old, and a read and
+a write of one partition may issue in the same cycle. Each issue is charged
+in full, so ordinary issues can take a bucket below zero by up to three
+lines, and the refill repays that debt like any other.
+
+Refill and charge both happen at the issue. A read or write response other
+than OKAY (section 11.2) changes neither, and no issue is refunded.
 
 8.4 Charging
 ------------
@@ -1076,11 +1125,119 @@ rule of section 5.8, so when an older entry of its line has not received
 its B, that older entry is forced first, unless it is charged to the
 waiting operation's own partition.
 
+A forced line is charged by its class at issue (section 8.3), so a held
+line takes 64 bytes from both buckets. The maximum bucket repays that debt
+by time, and the partition issues nothing unforced until it has. Over any
+interval its bytes, forced lines included, therefore stay within its
+maximum share, one burst depth and the debt still owed at the end. The
+minimum bucket repays the debt from the virtual clock, so forced lines come
+out of the partition's guaranteed bytes.
+
 A forced drain lets no partition exceed its share by its own traffic,
 because its own waits never force its entries, and every forced line is
 repaid from its buckets. It keeps a partition with a small share from
 holding up other partitions' fills, reads and writes and the completion of
 maintenance.
+
+8.6 Expected Shares
+-------------------
+
+A partition is backlogged in a window when it has a read or write
+candidate in every cycle of the window. The bytes that each backlogged
+partition gets in a window of T cycles follow from the rules above, and a
+reference model computes them from D, the bytes that the port issued in the
+window (counted at the DDR controller), as below. For partition p, m is its ``PART_BW.MIN`` and its cap
+c = ``PART_BW.MAX`` x T / 8 bytes is the refill of its maximum bucket.
+
+1. Each backlogged partition is owed a = min(m x D / 256, c) guaranteed
+   bytes. When these sum to D or less, its guaranteed bytes are g = a.
+   Otherwise g = min(a, L), with the level L chosen so that the g of the
+   backlogged partitions sum to D.
+2. The rest of D is excess. Each backlogged partition gets
+   e = min(c - g, L2), with the level L2 chosen so that the e sum to the
+   rest, or e = c - g for every partition when these sum to less.
+3. The expected bytes of the partition are g + e.
+
+Step 2 splits the excess equally because each channel serves the excess
+class round-robin. It is exact when the backlogged partitions all have
+candidates on the same channels. When only some of them have writes, the
+excess of AW goes to those, and each partition is then checked only to lie
+between g and c.
+
+The outcome of the rule in the cases that verification must cover is
+listed in the next table. The examples use a memory that accepts one line
+every three cycles (21.3 bytes per cycle) unless they say otherwise.
+
++-------------------------------+--------------------------------------------------------------+
+| Case                          | Outcome                                                      |
++===============================+==============================================================+
+| every partition backlogged,   | each gets m/256 of D, below its cap, at any memory rate. A   |
+| minima summing to 256         | (192) and B (64) get 16.0 and 5.3 bytes per cycle, 75% and   |
+|                               | 25%.                                                         |
++-------------------------------+--------------------------------------------------------------+
+| idle partitions               | their minimum buckets saturate at the burst depth and the    |
+|                               | rest of their refill is lost. The minima of the backlogged   |
+|                               | partitions then sum below 256, and the remainder is excess,  |
+|                               | split equally up to each cap. With A at 128 and B at 64      |
+|                               | (``MIN`` equal to ``MAX``) and C (64) idle, A and B get 13.3 |
+|                               | and 8.0 bytes per cycle. With one line every two cycles both |
+|                               | caps bind at 16 and 8 bytes per cycle, and the port is 75%   |
+|                               | busy. A partition that starts again first spends the burst   |
+|                               | it saved.                                                    |
++-------------------------------+--------------------------------------------------------------+
+| share of 1/256                | the minimum bucket gains a quarter of a byte per issue, one  |
+|                               | guaranteed line per 256 lines issued, 16 lines in a window   |
+|                               | of a fully busy port.                                        |
++-------------------------------+--------------------------------------------------------------+
+| minima summing above 256      | step 1 water-fills. Partitions owed less than the level get  |
+|                               | all they are owed and the others share the rest equally.     |
+|                               | With every cap at 256, A (192), B (64) and C (64) get 50%,   |
+|                               | 25% and 25%, and A (256) and B (128) get 50% each. The       |
+|                               | buckets above the level saturate and the round-robin of the  |
+|                               | guaranteed class sets the level. Minima are scaled in        |
+|                               | proportion only by keeping their sum at 256 or less.         |
++-------------------------------+--------------------------------------------------------------+
+| ``MIN`` below ``MAX``         | m/256 of D is guaranteed and the rest is excess, shared      |
+|                               | equally up to each cap. A partition with ``MIN`` 0 gets      |
+|                               | excess only. With A at 64 and 256, B at 64 and 64, C (128)   |
+|                               | idle and one line every two cycles, A gets 24 and B 8 bytes  |
+|                               | per cycle.                                                   |
++-------------------------------+--------------------------------------------------------------+
+| ``MIN`` equal to ``MAX``      | the share of D is guaranteed. Excess comes only when other   |
+|                               | partitions are idle or the memory is slower than the caps,   |
+|                               | and never takes the partition above MAX/8 bytes per cycle.   |
++-------------------------------+--------------------------------------------------------------+
+| share rewritten in a window   | a new ``MIN`` applies from the next issue and a new ``MAX``  |
+|                               | from the next cycle. Bucket contents are kept, clipped to    |
+|                               | the burst depth. The window is split at the cycle the write  |
+|                               | takes effect, and its expected bytes are the sum of the      |
+|                               | parts, each computed with its own D and settings.            |
++-------------------------------+--------------------------------------------------------------+
+| forced drain with debt        | the forced lines count in the window they issue in. The      |
+|                               | partition is held until its maximum bucket has repaid them,  |
+|                               | so over windows that start and end without debt its bytes    |
+|                               | follow the rule.                                             |
++-------------------------------+--------------------------------------------------------------+
+| read and write of one         | both lines advance the virtual clock and both are charged,   |
+| partition in one cycle        | which can leave up to three lines of debt (section 8.3).     |
++-------------------------------+--------------------------------------------------------------+
+| memory error response         | no effect on the buckets. The line was charged and counted   |
+|                               | in the refill at its issue.                                  |
++-------------------------------+--------------------------------------------------------------+
+| reset                         | every bucket is cleared. At the reset settings (``MIN`` 0,   |
+|                               | ``MAX`` 256) every partition is excess after two cycles and  |
+|                               | the port is shared equally.                                  |
++-------------------------------+--------------------------------------------------------------+
+
+Over one window a partition's bytes differ from the expected figure by the
+change of its buckets across the window, and by one line for the turn of
+the excess round-robin. In steady state each bucket stays between three
+lines of debt and the burst depth, so the difference is at most
+``REG_BURST`` + 4 lines (12 lines at the reset depth), plus the lag of a
+time-multiplexed refill. The 5% figure of section 13 is therefore assured
+for a partition whose expected bytes in a window are at least 20 times that
+difference (240 lines at the reset depth). A smaller share, such as 1/256
+at 16 lines a window, can miss it by whole lines.
 
 9 Monitors and Allocation Engine
 ================================
@@ -1425,13 +1582,12 @@ The targets are read as follows:
 * The memory port is busy for one cycle per 32 bytes moved on R or on W,
   so the write-backs of a miss stream with dirty victims count, as they
   draw on the same buckets as its reads.
-* The port is oversubscribed when the partitions ask for more than 32 bytes
-  per cycle and the memory accepts one line every two cycles. The buckets
-  refill in bytes per cycle, so with a slower memory every partition keeps
-  guaranteed tokens and the round-robin serves them alike rather than by
-  share. Each partition then gets at least its minimum share and at most its
-  maximum share of the port's bytes in each window, within 5%, which with
-  ``PART_BW.MIN`` equal to ``MAX`` is its configured share.
+* The port is oversubscribed when the backlogged partitions ask for more
+  lines than the memory accepts, at whatever rate it accepts them. Each
+  partition's configured share is then its expected bytes of section 8.6,
+  which with the minima summing to 256 is ``PART_BW.MIN``/256 of the bytes
+  the memory accepted, and the figure is relative to it. Section 8.6 also
+  gives the smallest expected count for which the rule assures 5%.
 * The monitor figure applies to traffic whose accesses are spread evenly
   over the global sets, as set sampling assumes. A footprint confined to a
   few sets is sampled in full or not at all.

@@ -468,13 +468,21 @@ partition for the per-partition byte counters.
 -------------
 
 The regulator of the memory port keeps a minimum and a maximum bucket per
-partition as 32-bit signed counts of eighths of a byte. Every cycle each
-bucket gains its share (``cfg_bw_min`` or ``cfg_bw_max``, which is the
-refill in eighths of a byte per cycle) and saturates at the top at
-``cfg_burst`` x 512. It saturates at the bottom only at the limit of the
-32-bit range. An issued line takes 512 from the buckets of its charged
-partition as listed below, and the class is that of the candidate in the
-cycle it is issued.
+partition as 32-bit signed counts of eighths of a byte. In every cycle the
+maximum bucket of partition p gains ``cfg_bw_max`` of p. The minimum bucket
+of every partition gains 2 x ``cfg_bw_min`` of that partition for each line
+issued in the cycle on AR or AW, whatever its partition, so a cycle with
+``m_rd_issue_valid`` and ``m_wr_issue_valid`` both high adds 4 x
+``cfg_bw_min``. Both buckets saturate at the top at ``cfg_burst`` x 512
+and only at the limit of the 32-bit range at the bottom. Reset clears
+them. The refill may be applied to groups of eight partitions in turn with
+a count of the issues since each group's previous turn (Highworth-L2
+Specification, section 8.2).
+
+An issued line takes 512 from the buckets of its charged partition as
+listed below. The class is that of the candidate, taken from bucket values
+at most one cycle old, and a read and a write issued in one cycle for the
+same partition are both charged.
 
 .. list-table:: Bucket charge per issued line
    :header-rows: 1
@@ -482,20 +490,21 @@ cycle it is issued.
    * - Class
      - Minimum bucket
      - Maximum bucket
-   * - guaranteed (minimum bucket at least 512)
+   * - guaranteed (both buckets at least 512)
      - minus 512
      - minus 512
-   * - excess (only the maximum bucket at least 512)
-     - minus 512, not below 0, unchanged when already negative
+   * - excess (maximum bucket at least 512, minimum bucket below)
+     - unchanged
      - minus 512
-   * - held, issued because it is forced
+   * - held (maximum bucket below 512), issued because it is forced
      - minus 512
      - minus 512
 
 Forced write candidates go first, then guaranteed and then excess
-candidates, round-robin over partitions within each class. Reads and
-writes are selected separately and draw on the same buckets. The settings
-below come from the control unit (section 8.1).
+candidates, round-robin over partitions within each class. Held candidates
+that are not forced wait. Reads and writes are selected separately and
+draw on the same buckets. The settings below come from the control unit
+(section 8.1).
 
 .. list-table:: Regulator configuration (control unit to memory port)
    :header-rows: 1
@@ -503,9 +512,12 @@ below come from the control unit (section 8.1).
    * - Signal
      - Width
      - Meaning
-   * - ``cfg_bw_min``, ``cfg_bw_max``
-     - 9 x ``NUM_PARTITIONS`` each
-     - ``PART_BW.MIN`` and ``MAX``, refill in eighths of a byte per cycle
+   * - ``cfg_bw_min``
+     - 9 x ``NUM_PARTITIONS``
+     - ``PART_BW.MIN``, refill in quarters of a byte per issued line
+   * - ``cfg_bw_max``
+     - 9 x ``NUM_PARTITIONS``
+     - ``PART_BW.MAX``, refill in eighths of a byte per cycle
    * - ``cfg_burst``
      - 8
      - ``REG_BURST``, bucket depth in 64-byte lines
