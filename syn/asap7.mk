@@ -21,6 +21,7 @@ SYNTH_UNITS := \
   hw_l2_ingress:rtl/ingress.f \
   hw_l2_memport:rtl/memport.f \
   hw_l2_ctrl:rtl/ctrl.f \
+  hw_l2_alloc:rtl/alloc.f \
   hw_l2_admit:rtl/admit.f \
   hw_l2_bank:rtl/bank.f \
   hw_l2_miss:rtl/miss.f
