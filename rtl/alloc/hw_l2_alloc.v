@@ -72,9 +72,7 @@ module hw_l2_alloc #(
   localparam [COUNT_W-1:0] COUNT_ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
   localparam [COUNT_W-1:0] WAYS = NUM_WAYS[COUNT_W-1:0];
   localparam [SUM_W-1:0] SUM_WAYS = NUM_WAYS[SUM_W-1:0];
-  localparam integer LAST_CHUNK_VALUE = CHUNKS - 1;
   localparam [INDEX_W:0] PASS_END = NUM_PARTITIONS[INDEX_W:0];
-  localparam [CHUNK_W-1:0] LAST_CHUNK = LAST_CHUNK_VALUE[CHUNK_W-1:0];
 
   // ===========================================================================
   // Epoch timer and activity
@@ -153,7 +151,8 @@ module hw_l2_alloc #(
   // ===========================================================================
   // Floor sum, one chunk of partitions per cycle
   // ===========================================================================
-  // Padded to a power of two of chunks, so every chunk index reads a row
+  // The pass reads every chunk index, so the padding up to a power of two of
+  // chunks must read as zero
   localparam integer SLOTS = (1 << CHUNK_W) * CHUNK;
 
   wire    [SLOTS*COUNT_W-1:0] counts_padded;
@@ -479,7 +478,7 @@ module hw_l2_alloc #(
         STATE_SUM: begin
           sum_reg   <= sum_reg + chunk_sum;
           chunk_reg <= chunk_reg + 1'b1;
-          if (chunk_reg == LAST_CHUNK) begin
+          if (&chunk_reg) begin
             state_reg <= STATE_CHECK;
           end
         end
