@@ -344,6 +344,12 @@ no row, is a listed known failure.
 +--------------------------------------------+------------------------------------------------+
 | DR-12, DR-21 to DR-23                      | come with the bandwidth regulator              |
 +--------------------------------------------+------------------------------------------------+
-| DR-17                                      | comes with the allocation engine               |
+| DR-17                                      | the allocation engine's unit tests lay out     |
+|                                            | masks from overlapping old masks               |
+|                                            | (``alloc_overlap_w16_p64`` and every           |
+|                                            | ``alloc_*`` test from the reset masks) against |
+|                                            | their own layout model, and the bound          |
+|                                            | disjointness assertion runs in each.           |
+|                                            | ``top_alloc_overlap`` is not built yet         |
 +--------------------------------------------+------------------------------------------------+
 

@@ -1291,7 +1291,8 @@ is sized from the lowest-numbered such group.
 
 At each epoch end with ``ALLOC_CTRL.ENABLE`` set, the allocator runs the
 steps below on the snapshot counters. Floors and ceilings are
-``PART_ALLOC.FLOOR`` and ``PART_ALLOC.CEILING``.
+``PART_ALLOC.FLOOR`` and ``PART_ALLOC.CEILING`` as they are in the first
+cycle of the run, so a write during a run applies from the next run.
 
 1. If the active partitions, or the sum over them of max(floor, 1), exceed
    ``NUM_WAYS``, the result is infeasible and nothing is applied.
@@ -1336,8 +1337,10 @@ so a run that ends while the previous apply still waits replaces it, and
 that run has laid out its masks from live masks that do not yet hold the
 previous result. In software mode the result waits in
 ``ALLOC_RESULT`` with ``ALLOC_STATUS.RESULT_READY`` set until software
-applies it with ``ALLOC_APPLY`` or a later run replaces it. An infeasible
-run sets ``ALLOC_STATUS.INFEASIBLE`` and changes no mask.
+applies it with ``ALLOC_APPLY`` or a later run replaces it. A run in
+software mode that ends while an automatic apply still waits cancels that
+apply, and its own result waits for ``ALLOC_APPLY``. An infeasible run sets
+``ALLOC_STATUS.INFEASIBLE`` and changes no mask.
 
 9.6 Partition Counters
 ----------------------

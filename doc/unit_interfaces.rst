@@ -1628,7 +1628,9 @@ counted. The memory byte counters are fed by the charge events of section
 ------------------------
 
 The allocator holds the epoch timer. It pulses ``m_epoch_valid`` in the
-last cycle of each epoch. A request reported on ``m_mon_valid`` or
+last cycle of each epoch. A restart in what would have been the last cycle
+moves the epoch end, so the pulse is a register gated by
+``m_epoch_restart`` (section 8.1) rather than a register alone. A request reported on ``m_mon_valid`` or
 ``m_act_valid`` (section 2.5) in that cycle or earlier belongs to the
 ending epoch. Umon finishes the accesses of the ending epoch still in its
 pipeline, copies every group's live counters to the snapshot registers,
@@ -1691,9 +1693,11 @@ of 0x2000 to 0x3FFF), and the value returns in the next cycle.
 ---------------------
 
 A run starts after ``m_snap_valid`` when ``cfg_alloc_enable`` was set at
-the epoch end, and ends within 256 cycles of the epoch pulse. The allocator
-lays out its masks from ``cfg_part_mask`` as latched in its first cycle
-and keeps the masks of the last feasible run in registers, which the
+the epoch end, and ends within 256 cycles of the epoch pulse. Its first
+cycle, in which ``m_run_start`` is high, is the cycle after
+``m_snap_valid``. The allocator takes ``cfg_part_mask``, ``cfg_floor``,
+``cfg_ceiling`` and the snapshot in that cycle, lays out its masks from
+them and keeps the masks of the last feasible run in registers, which the
 control unit reads for ``ALLOC_RESULT`` and copies for ``ALLOC_APPLY``. In
 automatic mode a feasible run also requests an apply, and a run that ends
 while an apply waits replaces it, so ``m_result_mask`` always holds the
@@ -1701,6 +1705,13 @@ result the apply will write. The control unit takes the request in a cycle
 when no commit is pending and no APB write to ``PART_SHADOW`` or
 ``MASK_COMMIT`` completes, copies ``m_result_mask`` into every
 ``PART_SHADOW`` row in that cycle and starts the commit.
+
+``m_running`` is high from the cycle of ``m_run_start`` to the cycle of
+``m_run_done``, both included. In the cycle of ``m_run_done`` of a feasible
+run, ``m_result_mask`` already holds the new masks, and in automatic mode
+``m_apply_valid`` is high. A run in software mode that ends while an
+automatic apply still waits withdraws that apply in the cycle of its
+``m_run_done``, because its own result must wait for ``ALLOC_APPLY``.
 
 .. list-table:: Allocator to control unit
    :header-rows: 1

@@ -39,8 +39,11 @@ where each unit is tested.
 | memory port                    | own testbench with candidate models and  | ``memport_*``, built with the      |
 |                                | the DDR model                            | memory port                        |
 +--------------------------------+------------------------------------------+------------------------------------+
-| admit, bank, miss, umon,       | top level only                           | ``top_*``, each with its unit      |
-| alloc, ctrl                    |                                          |                                    |
+| allocation engine              | own testbench with a snapshot model, a   | ``alloc_*``, built with the        |
+|                                | control unit model and its own model of  | allocation engine                  |
+|                                | the allocation and the mask layout       |                                    |
++--------------------------------+------------------------------------------+------------------------------------+
+| admit, bank, miss, umon, ctrl  | top level only                           | ``top_*``, each with its unit      |
 +--------------------------------+------------------------------------------+------------------------------------+
 
 The ingress tests are listed below.
