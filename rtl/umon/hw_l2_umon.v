@@ -1,0 +1,510 @@
+// =============================================================================
+// hw_l2_umon.v : utility monitors and partition counters
+// =============================================================================
+
+`include "hw_l2_defs.vh"
+
+module hw_l2_umon #(
+    parameter integer NUM_BANKS      = 4,
+    parameter integer NUM_WAYS       = 16,
+    parameter integer SETS_PER_BANK  = 1024,
+    parameter integer NUM_PARTITIONS = 64,
+    parameter integer SAMPLED_SETS   = 32,
+    parameter integer ADDR_WIDTH     = 40,
+    // Derived widths
+    parameter integer LINE_W         = ADDR_WIDTH - `HW_L2_OFFSET_W,
+    parameter integer BANK_BITS      = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 0,
+    parameter integer BANK_W         = (NUM_BANKS > 1) ? BANK_BITS : 1,
+    parameter integer SET_W          = $clog2(SETS_PER_BANK),
+    parameter integer TAG_W          = LINE_W - BANK_BITS - SET_W,
+    parameter integer PART_W         = `HW_L2_PART_W,
+    parameter integer GROUP_W        = `HW_L2_GROUP_W,
+    parameter integer NUM_GROUPS     = `HW_L2_NUM_GROUPS,
+    parameter integer COUNT_W        = 32,
+    parameter integer COUNTER_ADDR_W = 11
+) (
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+    // Monitor feed
+    input  wire                                   s_mon_valid,
+    input  wire [                    GROUP_W-1:0] s_mon_group,
+    // verilator lint_off UNUSEDSIGNAL
+    // The bank is one unused bit in a one-bank build
+    input  wire [                     BANK_W-1:0] s_mon_bank,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire [                      SET_W-1:0] s_mon_set,
+    input  wire [                      TAG_W-1:0] s_mon_tag,
+    // Occupancy events
+    input  wire [                  NUM_BANKS-1:0] s_occ_valid,
+    input  wire [                  NUM_BANKS-1:0] s_occ_old_valid,
+    input  wire [           NUM_BANKS*PART_W-1:0] s_occ_old_owner,
+    input  wire [                  NUM_BANKS-1:0] s_occ_new_valid,
+    input  wire [           NUM_BANKS*PART_W-1:0] s_occ_new_owner,
+    // Lookup counts
+    input  wire [                  NUM_BANKS-1:0] s_count_valid,
+    input  wire [           NUM_BANKS*PART_W-1:0] s_count_partition,
+    input  wire [                  NUM_BANKS-1:0] s_count_miss,
+    // Charges
+    input  wire                                   s_charge_rd_valid,
+    input  wire [                     PART_W-1:0] s_charge_rd_partition,
+    input  wire                                   s_charge_wr_valid,
+    input  wire [                     PART_W-1:0] s_charge_wr_partition,
+    // Configuration
+    input  wire [          PART_W*NUM_GROUPS-1:0] cfg_group_partition,
+    input  wire [                 NUM_GROUPS-1:0] cfg_group_enable,
+    input  wire [                 NUM_GROUPS-1:0] s_group_clear,
+    input  wire                                   cfg_init_done,
+    // Epochs and snapshots
+    input  wire                                   s_epoch_valid,
+    output wire                                   m_snap_valid,
+    output wire [NUM_GROUPS*NUM_WAYS*COUNT_W-1:0] m_snap_hits,
+    output wire [                 NUM_GROUPS-1:0] m_snap_enable,
+    output wire [          NUM_GROUPS*PART_W-1:0] m_snap_partition,
+    // Counter read port
+    input  wire                                   s_counter_rd_valid,
+    input  wire [             COUNTER_ADDR_W-1:0] s_counter_rd_addr,
+    output wire [                    COUNT_W-1:0] s_counter_rd_data,
+    // Initialization
+    output wire                                   m_umon_init_done
+);
+
+  // ===========================================================================
+  // Sampling geometry
+  // ===========================================================================
+  localparam integer TOTAL_SETS = NUM_BANKS * SETS_PER_BANK;
+  localparam integer RATIO = (TOTAL_SETS > SAMPLED_SETS) ? TOTAL_SETS / SAMPLED_SETS : 1;
+  localparam integer RATIO_BITS = $clog2(RATIO);
+  localparam integer GLOBAL_W = SET_W + BANK_BITS;
+  localparam integer SHADOW_W = GLOBAL_W - RATIO_BITS;
+  localparam integer SHADOW_SETS = 1 << SHADOW_W;
+  localparam integer ROWS = NUM_GROUPS * SHADOW_SETS;
+  localparam integer ROW_ADDR_W = GROUP_W + SHADOW_W;
+  localparam integer SCALED_W = SHADOW_W + RATIO_BITS;
+
+  // Shadow rows
+  localparam integer POS_W = $clog2(NUM_WAYS);
+  localparam integer ENTRY_W = 1 + TAG_W + POS_W;
+  localparam integer ROW_W = NUM_WAYS * ENTRY_W;
+
+  // Counter read map, word offsets from the partition counter base
+  localparam integer GROUP_WORD_W = 6;
+  localparam [COUNTER_ADDR_W-1:0] MONITOR_BASE = 11'h400;
+
+  // ===========================================================================
+  // Global set index and sampled-set rule
+  // ===========================================================================
+  wire [GLOBAL_W-1:0] global_set;
+  wire [SHADOW_W-1:0] shadow_set;
+  wire                sampled;
+
+  generate
+    if (BANK_BITS > 0) begin : g_banked
+      assign global_set = {s_mon_set, s_mon_bank[BANK_BITS-1:0]};
+    end else begin : g_one_bank
+      assign global_set = s_mon_set;
+    end
+
+    if (RATIO_BITS > 0) begin : g_ratio
+      // verilator lint_off UNUSEDSIGNAL
+      // Only the product modulo the ratio is compared
+      wire [SCALED_W-1:0] scaled;
+      // verilator lint_on UNUSEDSIGNAL
+      localparam [SCALED_W-1:0] SAMPLE_STEP = 29;
+
+      assign shadow_set = global_set[GLOBAL_W-1:RATIO_BITS];
+      assign scaled     = {{(SCALED_W - SHADOW_W) {1'b0}}, shadow_set} * SAMPLE_STEP;
+      assign sampled    = (global_set[RATIO_BITS-1:0] == scaled[RATIO_BITS-1:0]);
+    end else begin : g_every_set
+      assign shadow_set = global_set;
+      assign sampled    = 1'b1;
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Shadow tag initialization
+  // ===========================================================================
+  reg                   init_active_reg;
+  reg                   init_done_reg;
+  reg  [ROW_ADDR_W-1:0] init_row_reg;
+  wire [     ROW_W-1:0] init_row_data;
+
+  localparam integer LAST_ROW_INDEX = ROWS - 1;
+  localparam [ROW_ADDR_W-1:0] LAST_ROW = LAST_ROW_INDEX[ROW_ADDR_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_active_reg <= 1'b1;
+      init_done_reg   <= 1'b0;
+      init_row_reg    <= {ROW_ADDR_W{1'b0}};
+    end else if (init_active_reg) begin
+      init_row_reg <= init_row_reg + {{(ROW_ADDR_W - 1) {1'b0}}, 1'b1};
+      if (init_row_reg == LAST_ROW) begin
+        init_active_reg <= 1'b0;
+        init_done_reg   <= 1'b1;
+      end
+    end
+  end
+
+  // Every way invalid, positions numbered by way
+  genvar w;
+  generate
+    for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_init_way
+      localparam [POS_W-1:0] POSITION = w;
+      assign init_row_data[w*ENTRY_W+:ENTRY_W] = {1'b0, {TAG_W{1'b0}}, POSITION};
+    end
+  endgenerate
+
+  assign m_umon_init_done = init_done_reg;
+
+  // ===========================================================================
+  // Stage 0: filter and shadow read
+  // ===========================================================================
+  // Accesses of a group are dropped in the cycle of its clear and the next,
+  // because the feed still carries requests accepted under the old binding.
+  reg  [NUM_GROUPS-1:0] clear_d1_reg;
+  wire                  dropped;
+  wire                  take;
+  wire [ROW_ADDR_W-1:0] row_addr;
+
+  reg                   s1_valid_reg;
+  reg  [ROW_ADDR_W-1:0] s1_row_reg;
+  reg  [   GROUP_W-1:0] s1_group_reg;
+  reg  [     TAG_W-1:0] s1_tag_reg;
+  reg  [           2:0] s1_forward_reg;
+  reg                   s2_valid_reg;
+  reg  [ROW_ADDR_W-1:0] s2_row_reg;
+  reg  [   GROUP_W-1:0] s2_group_reg;
+  reg  [     TAG_W-1:0] s2_tag_reg;
+  reg  [           2:0] s2_forward_reg;
+  reg  [     ROW_W-1:0] s2_read_reg;
+  reg                   s3_valid_reg;
+  reg  [ROW_ADDR_W-1:0] s3_row_reg;
+  reg  [   GROUP_W-1:0] s3_group_reg;
+  reg                   s3_hit_reg;
+  reg  [     POS_W-1:0] s3_position_reg;
+  reg  [     ROW_W-1:0] s3_data_reg;
+  reg                   s4_valid_reg;
+  reg  [     ROW_W-1:0] s4_data_reg;
+  reg  [     ROW_W-1:0] s5_data_reg;
+
+  wire [           2:0] forward;
+  wire                  ram_rd_en;
+  wire [     ROW_W-1:0] ram_rd_data;
+
+  assign dropped    = s_group_clear[s_mon_group] || clear_d1_reg[s_mon_group];
+  assign take       = s_mon_valid && cfg_init_done && init_done_reg && sampled && !dropped;
+  assign row_addr   = {s_mon_group, shadow_set};
+
+  // A row is written three cycles after its read, so the read misses the
+  // updates of the three accesses ahead of it. Their rows are taken from the
+  // stage registers instead (bit 0 the nearest). The read is then skipped,
+  // because it could meet the write of the access three ahead, for which the
+  // RAM returns undefined data.
+  assign forward[0] = s1_valid_reg && (s1_row_reg == row_addr);
+  assign forward[1] = s2_valid_reg && (s2_row_reg == row_addr);
+  assign forward[2] = s3_valid_reg && (s3_row_reg == row_addr);
+  assign ram_rd_en  = take && !(|forward);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg   <= 1'b0;
+      s1_row_reg     <= {ROW_ADDR_W{1'b0}};
+      s1_group_reg   <= {GROUP_W{1'b0}};
+      s1_tag_reg     <= {TAG_W{1'b0}};
+      s1_forward_reg <= 3'b000;
+    end else begin
+      s1_valid_reg <= take;
+      if (take) begin
+        s1_row_reg     <= row_addr;
+        s1_group_reg   <= s_mon_group;
+        s1_tag_reg     <= s_mon_tag;
+        s1_forward_reg <= forward;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: read data register
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg   <= 1'b0;
+      s2_row_reg     <= {ROW_ADDR_W{1'b0}};
+      s2_group_reg   <= {GROUP_W{1'b0}};
+      s2_tag_reg     <= {TAG_W{1'b0}};
+      s2_forward_reg <= 3'b000;
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+      if (s1_valid_reg) begin
+        s2_row_reg     <= s1_row_reg;
+        s2_group_reg   <= s1_group_reg;
+        s2_tag_reg     <= s1_tag_reg;
+        s2_forward_reg <= s1_forward_reg;
+      end
+    end
+  end
+
+  // Row data is used only behind the valid bits of its stage
+  always @(posedge clk) begin
+    if (s1_valid_reg) begin
+      s2_read_reg <= ram_rd_data;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: LRU update
+  // ===========================================================================
+  wire [ROW_W-1:0] current_row;
+  wire [ROW_W-1:0] updated_row;
+  wire             lookup_hit;
+  wire [POS_W-1:0] lookup_position;
+
+  assign current_row = s2_forward_reg[0] ? s3_data_reg :
+                       s2_forward_reg[1] ? s4_data_reg :
+                       s2_forward_reg[2] ? s5_data_reg : s2_read_reg;
+
+  hw_l2_umon_lru #(
+      .NUM_WAYS(NUM_WAYS),
+      .TAG_W   (TAG_W)
+  ) u_lru (
+      .row         (current_row),
+      .tag         (s2_tag_reg),
+      .new_row     (updated_row),
+      .hit         (lookup_hit),
+      .hit_position(lookup_position)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid_reg    <= 1'b0;
+      s3_row_reg      <= {ROW_ADDR_W{1'b0}};
+      s3_group_reg    <= {GROUP_W{1'b0}};
+      s3_hit_reg      <= 1'b0;
+      s3_position_reg <= {POS_W{1'b0}};
+      s4_valid_reg    <= 1'b0;
+    end else begin
+      s3_valid_reg <= s2_valid_reg;
+      if (s2_valid_reg) begin
+        s3_row_reg      <= s2_row_reg;
+        s3_group_reg    <= s2_group_reg;
+        s3_hit_reg      <= lookup_hit;
+        s3_position_reg <= lookup_position;
+      end
+      s4_valid_reg <= s3_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_valid_reg) begin
+      s3_data_reg <= updated_row;
+    end
+    if (s3_valid_reg) begin
+      s4_data_reg <= s3_data_reg;
+    end
+    if (s4_valid_reg) begin
+      s5_data_reg <= s4_data_reg;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: shadow write-back
+  // ===========================================================================
+  wire                  ram_wr_en;
+  wire [ROW_ADDR_W-1:0] ram_wr_addr;
+  wire [     ROW_W-1:0] ram_wr_data;
+
+  assign ram_wr_en   = init_active_reg || s3_valid_reg;
+  assign ram_wr_addr = init_active_reg ? init_row_reg : s3_row_reg;
+  assign ram_wr_data = init_active_reg ? init_row_data : s3_data_reg;
+
+  hw_ram_1r1w #(
+      .WIDTH(ROW_W),
+      .DEPTH(ROWS)
+  ) u_shadow (
+      .clk    (clk),
+      .rd_en  (ram_rd_en),
+      .rd_addr(row_addr),
+      .rd_data(ram_rd_data),
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data)
+  );
+
+  // ===========================================================================
+  // Epoch, clear and binding delays
+  // ===========================================================================
+  // The epoch pulse and the clears are delayed to meet the access of their
+  // own cycle in stage 3. The binding is taken one cycle before the epoch
+  // pulse, which is the one the snapshot counts were gathered under.
+  reg                         epoch_d1_reg;
+  reg                         epoch_d2_reg;
+  reg                         epoch_d3_reg;
+  reg [       NUM_GROUPS-1:0] clear_d2_reg;
+  reg [       NUM_GROUPS-1:0] clear_d3_reg;
+  reg [NUM_GROUPS*PART_W-1:0] partition_d1_reg;
+  reg [NUM_GROUPS*PART_W-1:0] partition_d2_reg;
+  reg [NUM_GROUPS*PART_W-1:0] partition_d3_reg;
+  reg [NUM_GROUPS*PART_W-1:0] partition_d4_reg;
+  reg [       NUM_GROUPS-1:0] enable_d1_reg;
+  reg [       NUM_GROUPS-1:0] enable_d2_reg;
+  reg [       NUM_GROUPS-1:0] enable_d3_reg;
+  reg [       NUM_GROUPS-1:0] enable_d4_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_d1_reg     <= 1'b0;
+      epoch_d2_reg     <= 1'b0;
+      epoch_d3_reg     <= 1'b0;
+      clear_d1_reg     <= {NUM_GROUPS{1'b0}};
+      clear_d2_reg     <= {NUM_GROUPS{1'b0}};
+      clear_d3_reg     <= {NUM_GROUPS{1'b0}};
+      partition_d1_reg <= {(NUM_GROUPS * PART_W) {1'b0}};
+      partition_d2_reg <= {(NUM_GROUPS * PART_W) {1'b0}};
+      partition_d3_reg <= {(NUM_GROUPS * PART_W) {1'b0}};
+      partition_d4_reg <= {(NUM_GROUPS * PART_W) {1'b0}};
+      enable_d1_reg    <= {NUM_GROUPS{1'b0}};
+      enable_d2_reg    <= {NUM_GROUPS{1'b0}};
+      enable_d3_reg    <= {NUM_GROUPS{1'b0}};
+      enable_d4_reg    <= {NUM_GROUPS{1'b0}};
+    end else begin
+      epoch_d1_reg     <= s_epoch_valid;
+      epoch_d2_reg     <= epoch_d1_reg;
+      epoch_d3_reg     <= epoch_d2_reg;
+      clear_d1_reg     <= s_group_clear;
+      clear_d2_reg     <= clear_d1_reg;
+      clear_d3_reg     <= clear_d2_reg;
+      partition_d1_reg <= cfg_group_partition;
+      partition_d2_reg <= partition_d1_reg;
+      partition_d3_reg <= partition_d2_reg;
+      partition_d4_reg <= partition_d3_reg;
+      enable_d1_reg    <= cfg_group_enable;
+      enable_d2_reg    <= enable_d1_reg;
+      enable_d3_reg    <= enable_d2_reg;
+      enable_d4_reg    <= enable_d3_reg;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: group counters and snapshot
+  // ===========================================================================
+  localparam integer GROUP_HITS_W = NUM_WAYS * COUNT_W;
+
+  reg  [ NUM_GROUPS*PART_W-1:0] snap_partition_reg;
+  reg  [        NUM_GROUPS-1:0] snap_enable_reg;
+  reg                           snap_valid_reg;
+  wire [      GROUP_WORD_W-1:0] group_word;
+  wire [NUM_GROUPS*COUNT_W-1:0] group_values;
+
+  assign group_word = s_counter_rd_addr[GROUP_WORD_W-1:0];
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin : g_group
+      localparam [GROUP_W-1:0] GROUP = g;
+
+      hw_l2_umon_group #(
+          .NUM_WAYS(NUM_WAYS),
+          .COUNT_W (COUNT_W),
+          .WORD_W  (GROUP_WORD_W)
+      ) u_group (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .access      (s3_valid_reg && (s3_group_reg == GROUP)),
+          .hit         (s3_hit_reg),
+          .hit_position(s3_position_reg),
+          .snapshot    (epoch_d3_reg),
+          .clear       (clear_d3_reg[g]),
+          .snap_hits   (m_snap_hits[g*GROUP_HITS_W+:GROUP_HITS_W]),
+          .rd_word     (group_word),
+          .rd_value    (group_values[g*COUNT_W+:COUNT_W])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snap_valid_reg     <= 1'b0;
+      snap_partition_reg <= {(NUM_GROUPS * PART_W) {1'b0}};
+      snap_enable_reg    <= {NUM_GROUPS{1'b0}};
+    end else begin
+      snap_valid_reg <= epoch_d3_reg;
+      if (epoch_d3_reg) begin
+        snap_partition_reg <= partition_d4_reg;
+        snap_enable_reg    <= enable_d4_reg;
+      end
+    end
+  end
+
+  assign m_snap_valid     = snap_valid_reg;
+  assign m_snap_partition = snap_partition_reg;
+  assign m_snap_enable    = snap_enable_reg;
+
+  // ===========================================================================
+  // Partition counters
+  // ===========================================================================
+  wire [COUNT_W-1:0] part_value;
+
+  hw_l2_umon_part #(
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_WAYS      (NUM_WAYS),
+      .SETS_PER_BANK (SETS_PER_BANK),
+      .NUM_PARTITIONS(NUM_PARTITIONS),
+      .COUNT_W       (COUNT_W)
+  ) u_part (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_occ_valid          (s_occ_valid),
+      .s_occ_old_valid      (s_occ_old_valid),
+      .s_occ_old_owner      (s_occ_old_owner),
+      .s_occ_new_valid      (s_occ_new_valid),
+      .s_occ_new_owner      (s_occ_new_owner),
+      .s_count_valid        (s_count_valid),
+      .s_count_partition    (s_count_partition),
+      .s_count_miss         (s_count_miss),
+      .s_charge_rd_valid    (s_charge_rd_valid),
+      .s_charge_rd_partition(s_charge_rd_partition),
+      .s_charge_wr_valid    (s_charge_wr_valid),
+      .s_charge_wr_partition(s_charge_wr_partition),
+      .rd_partition         (s_counter_rd_addr[PART_W+1:2]),
+      .rd_word              (s_counter_rd_addr[1:0]),
+      .rd_value             (part_value)
+  );
+
+  // ===========================================================================
+  // Counter read port
+  // ===========================================================================
+  // Partition rows at word 0x000 to 0x0FF, group rows of 0x40 words at 0x400
+  wire                  part_region;
+  wire                  group_region;
+  wire    [GROUP_W-1:0] read_group;
+  reg     [COUNT_W-1:0] group_selected;
+  reg     [GROUP_W-1:0] group_index;
+  reg     [COUNT_W-1:0] rd_data_reg;
+  integer               h;
+
+  assign part_region = (s_counter_rd_addr[COUNTER_ADDR_W-1:PART_W+2] == {(COUNTER_ADDR_W - PART_W - 2) {1'b0}});
+  assign group_region = (s_counter_rd_addr[COUNTER_ADDR_W-1:GROUP_WORD_W+GROUP_W] ==
+                         MONITOR_BASE[COUNTER_ADDR_W-1:GROUP_WORD_W+GROUP_W]);
+  assign read_group = s_counter_rd_addr[GROUP_WORD_W+:GROUP_W];
+
+  always @* begin
+    group_selected = {COUNT_W{1'b0}};
+    for (h = 0; h < NUM_GROUPS; h = h + 1) begin
+      group_index = h[GROUP_W-1:0];
+      if (read_group == group_index) begin
+        group_selected = group_selected | group_values[h*COUNT_W+:COUNT_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_data_reg <= {COUNT_W{1'b0}};
+    end else if (s_counter_rd_valid) begin
+      rd_data_reg <= ({COUNT_W{part_region}} & part_value) | ({COUNT_W{group_region}} & group_selected);
+    end
+  end
+
+  assign s_counter_rd_data = rd_data_reg;
+
+endmodule

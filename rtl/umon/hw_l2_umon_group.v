@@ -1,0 +1,129 @@
+// =============================================================================
+// hw_l2_umon_group.v : live and snapshot counters of one monitor group
+// =============================================================================
+
+module hw_l2_umon_group #(
+    parameter integer NUM_WAYS = 16,
+    // Derived widths
+    parameter integer POS_W    = $clog2(NUM_WAYS),
+    parameter integer COUNT_W  = 32,
+    parameter integer WORD_W   = 6
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    // Counted access
+    input  wire                        access,
+    input  wire                        hit,
+    input  wire [           POS_W-1:0] hit_position,
+    // Epoch end and rebinding clear
+    input  wire                        snapshot,
+    input  wire                        clear,
+    // Snapshot hits for the allocator
+    output wire [NUM_WAYS*COUNT_W-1:0] snap_hits,
+    // Counter read
+    input  wire [          WORD_W-1:0] rd_word,
+    output reg  [         COUNT_W-1:0] rd_value
+);
+
+  localparam integer WORD_ACCESSES = 1;
+  localparam integer WORD_ACCESSES_SNAP = 2;
+  localparam integer WORD_HITS = 16;
+  localparam integer WORD_HITS_SNAP = 32;
+
+  // ===========================================================================
+  // Accesses
+  // ===========================================================================
+  // The snapshot takes the count with this cycle's access, before a clear in
+  // the same cycle
+  wire [COUNT_W-1:0] accesses_value;
+  wire [COUNT_W-1:0] accesses_plus;
+  reg  [COUNT_W-1:0] accesses_snap_reg;
+
+  hw_l2_umon_counter #(
+      .WIDTH   (COUNT_W),
+      .STEP_W  (1),
+      .SATURATE(1)
+  ) u_accesses (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .step      (access),
+      .clear     (snapshot || clear),
+      .value     (accesses_value),
+      .value_next(accesses_plus)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      accesses_snap_reg <= {COUNT_W{1'b0}};
+    end else if (snapshot) begin
+      accesses_snap_reg <= accesses_plus;
+    end
+  end
+
+  // ===========================================================================
+  // Hits per LRU position
+  // ===========================================================================
+  wire [NUM_WAYS*COUNT_W-1:0] hits_flat;
+
+  genvar k;
+  generate
+    for (k = 0; k < NUM_WAYS; k = k + 1) begin : g_position
+      localparam [POS_W-1:0] POSITION = k;
+
+      wire [COUNT_W-1:0] hits_plus;
+      reg  [COUNT_W-1:0] hits_snap_reg;
+
+      hw_l2_umon_counter #(
+          .WIDTH   (COUNT_W),
+          .STEP_W  (1),
+          .SATURATE(1)
+      ) u_hits (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .step      (access && hit && (hit_position == POSITION)),
+          .clear     (snapshot || clear),
+          .value     (hits_flat[k*COUNT_W+:COUNT_W]),
+          .value_next(hits_plus)
+      );
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          hits_snap_reg <= {COUNT_W{1'b0}};
+        end else if (snapshot) begin
+          hits_snap_reg <= hits_plus;
+        end
+      end
+
+      assign snap_hits[k*COUNT_W+:COUNT_W] = hits_snap_reg;
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Read select
+  // ===========================================================================
+  reg     [WORD_W-1:0] word;
+  integer              k2;
+
+  always @* begin
+    rd_value = {COUNT_W{1'b0}};
+    word     = WORD_ACCESSES[WORD_W-1:0];
+    if (rd_word == word) begin
+      rd_value = rd_value | accesses_value;
+    end
+    word = WORD_ACCESSES_SNAP[WORD_W-1:0];
+    if (rd_word == word) begin
+      rd_value = rd_value | accesses_snap_reg;
+    end
+    for (k2 = 0; k2 < NUM_WAYS; k2 = k2 + 1) begin
+      word = WORD_HITS[WORD_W-1:0] + k2[WORD_W-1:0];
+      if (rd_word == word) begin
+        rd_value = rd_value | hits_flat[k2*COUNT_W+:COUNT_W];
+      end
+      word = WORD_HITS_SNAP[WORD_W-1:0] + k2[WORD_W-1:0];
+      if (rd_word == word) begin
+        rd_value = rd_value | snap_hits[k2*COUNT_W+:COUNT_W];
+      end
+    end
+  end
+
+endmodule
