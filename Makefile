@@ -51,6 +51,9 @@ BUILDS := \
   hw_l2_alloc:rtl/alloc.f:NUM_WAYS=8,NUM_PARTITIONS=8 \
   hw_l2_alloc:rtl/alloc.f:NUM_WAYS=12,NUM_PARTITIONS=48 \
   hw_l2_alloc:rtl/alloc.f:NUM_WAYS=4,NUM_PARTITIONS=4 \
+  hw_l2_umon:rtl/umon.f:NUM_BANKS=4,NUM_WAYS=16,NUM_PARTITIONS=64 \
+  hw_l2_umon:rtl/umon.f:NUM_BANKS=1,NUM_WAYS=4,SETS_PER_BANK=4,NUM_PARTITIONS=4 \
+  hw_l2_umon:rtl/umon.f:NUM_BANKS=2,NUM_WAYS=12,SETS_PER_BANK=64,NUM_PARTITIONS=48,SAMPLED_SETS=64 \
   hw_l2_top:rtl/top.f: \
   hw_l2_top:rtl/top.f:SETS_PER_BANK=64,SAMPLED_SETS=16 \
   hw_l2_top:rtl/top.f:NUM_BANKS=1,NUM_WAYS=8,NUM_PARTITIONS=8,SETS_PER_BANK=16

@@ -24,4 +24,5 @@ SYNTH_UNITS := \
   hw_l2_alloc:rtl/alloc.f \
   hw_l2_admit:rtl/admit.f \
   hw_l2_bank:rtl/bank.f \
-  hw_l2_miss:rtl/miss.f
+  hw_l2_miss:rtl/miss.f \
+  hw_l2_umon:rtl/umon.f
