@@ -175,7 +175,7 @@ module hw_l2_umon #(
   reg  [ROW_ADDR_W-1:0] s2_row_reg;
   reg  [   GROUP_W-1:0] s2_group_reg;
   reg  [     TAG_W-1:0] s2_tag_reg;
-  reg  [           2:0] s2_forward_reg;
+  reg                   s2_near_reg;
   reg  [     ROW_W-1:0] s2_read_reg;
   reg                   s3_valid_reg;
   reg  [ROW_ADDR_W-1:0] s3_row_reg;
@@ -183,9 +183,7 @@ module hw_l2_umon #(
   reg                   s3_hit_reg;
   reg  [     POS_W-1:0] s3_position_reg;
   reg  [     ROW_W-1:0] s3_data_reg;
-  reg                   s4_valid_reg;
   reg  [     ROW_W-1:0] s4_data_reg;
-  reg  [     ROW_W-1:0] s5_data_reg;
 
   wire [           2:0] forward;
   wire                  ram_rd_en;
@@ -197,9 +195,10 @@ module hw_l2_umon #(
 
   // A row is written three cycles after its read, so the read misses the
   // updates of the three accesses ahead of it. Their rows are taken from the
-  // stage registers instead (bit 0 the nearest). The read is then skipped,
-  // because it could meet the write of the access three ahead, for which the
-  // RAM returns undefined data.
+  // stage registers instead (bit 0 the nearest), the two older ones in stage 1
+  // and the nearest in stage 2. The read is then skipped, because it could
+  // meet the write of the access three ahead, for which the RAM returns
+  // undefined data.
   assign forward[0] = s1_valid_reg && (s1_row_reg == row_addr);
   assign forward[1] = s2_valid_reg && (s2_row_reg == row_addr);
   assign forward[2] = s3_valid_reg && (s3_row_reg == row_addr);
@@ -228,18 +227,18 @@ module hw_l2_umon #(
   // ===========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
-      s2_valid_reg   <= 1'b0;
-      s2_row_reg     <= {ROW_ADDR_W{1'b0}};
-      s2_group_reg   <= {GROUP_W{1'b0}};
-      s2_tag_reg     <= {TAG_W{1'b0}};
-      s2_forward_reg <= 3'b000;
+      s2_valid_reg <= 1'b0;
+      s2_row_reg   <= {ROW_ADDR_W{1'b0}};
+      s2_group_reg <= {GROUP_W{1'b0}};
+      s2_tag_reg   <= {TAG_W{1'b0}};
+      s2_near_reg  <= 1'b0;
     end else begin
       s2_valid_reg <= s1_valid_reg;
       if (s1_valid_reg) begin
-        s2_row_reg     <= s1_row_reg;
-        s2_group_reg   <= s1_group_reg;
-        s2_tag_reg     <= s1_tag_reg;
-        s2_forward_reg <= s1_forward_reg;
+        s2_row_reg   <= s1_row_reg;
+        s2_group_reg <= s1_group_reg;
+        s2_tag_reg   <= s1_tag_reg;
+        s2_near_reg  <= s1_forward_reg[0];
       end
     end
   end
@@ -247,7 +246,7 @@ module hw_l2_umon #(
   // Row data is used only behind the valid bits of its stage
   always @(posedge clk) begin
     if (s1_valid_reg) begin
-      s2_read_reg <= ram_rd_data;
+      s2_read_reg <= s1_forward_reg[1] ? s3_data_reg : s1_forward_reg[2] ? s4_data_reg : ram_rd_data;
     end
   end
 
@@ -259,9 +258,7 @@ module hw_l2_umon #(
   wire             lookup_hit;
   wire [POS_W-1:0] lookup_position;
 
-  assign current_row = s2_forward_reg[0] ? s3_data_reg :
-                       s2_forward_reg[1] ? s4_data_reg :
-                       s2_forward_reg[2] ? s5_data_reg : s2_read_reg;
+  assign current_row = s2_near_reg ? s3_data_reg : s2_read_reg;
 
   hw_l2_umon_lru #(
       .NUM_WAYS(NUM_WAYS),
@@ -281,7 +278,6 @@ module hw_l2_umon #(
       s3_group_reg    <= {GROUP_W{1'b0}};
       s3_hit_reg      <= 1'b0;
       s3_position_reg <= {POS_W{1'b0}};
-      s4_valid_reg    <= 1'b0;
     end else begin
       s3_valid_reg <= s2_valid_reg;
       if (s2_valid_reg) begin
@@ -290,7 +286,6 @@ module hw_l2_umon #(
         s3_hit_reg      <= lookup_hit;
         s3_position_reg <= lookup_position;
       end
-      s4_valid_reg <= s3_valid_reg;
     end
   end
 
@@ -300,9 +295,6 @@ module hw_l2_umon #(
     end
     if (s3_valid_reg) begin
       s4_data_reg <= s3_data_reg;
-    end
-    if (s4_valid_reg) begin
-      s5_data_reg <= s4_data_reg;
     end
   end
 
