@@ -20,7 +20,9 @@ kind of cases. Its findings are DR-19 to DR-30, each fixed in the
 specification. The protocol models of Highworth-L2 Protocol Models, run on
 the architecture's protocol, found the faults DR-31 to DR-33 and four more
 already listed (DR-13 to DR-16). Their rules are stated in the
-specification.
+specification. The refill rule of the regulator was later rewritten so that
+the minimum buckets follow the delivered rate, and a review of the changed
+rules found DR-34 to DR-39.
 
 2 Findings
 ==========
@@ -200,10 +202,10 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 | DR-21 | Partition a, with a maximum share  | share target | A forced drain never issues an     | ``memport_forced_own``         |
 |       | of 1/256, streamed full-line write |              | entry charged to the waiting op's  | (memport testbench) and        |
 |       | misses over its own dirty lines.   |              | own partition, which waits for its | ``top_drain_share``. Come with |
-|       | Its own fills forced its WBB       |              | own tokens. Buckets are 32-bit     | the memory port regulator and  |
-|       | entries out at about 16 times its  |              | signed counts with no floor in     | miss.                          |
-|       | share, and its bucket stopped at   |              | reach, so every forced line is     |                                |
-|       | the -65,536-byte floor, so the     |              | repaid.                            |                                |
+|       | Its own fills forced its WBB       |              | own tokens. Every forced line is   | the memory port regulator and  |
+|       | entries out at about 16 times its  |              | charged, and the debt of lines     | miss.                          |
+|       | share, and its bucket stopped at   |              | forced for other operations is     |                                |
+|       | the -65,536-byte floor, so the     |              | bounded as DR-35 gives.            |                                |
 |       | excess was never repaid.           |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-22 | Partition a left bank 0's WBB full | hang,        | Every WBB entry that another       | ``top_forced_waits``: each     |
@@ -217,11 +219,11 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | forced a drain.                    |              | own-partition exception of DR-21   |                                |
 |       |                                    |              | applies.                           |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-23 | Partition A (minimum 75%) used the | share target | An excess issue takes 64 bytes     | ``memport_late_start``         |
-|       | idle port alone, and every excess  |              | from the maximum bucket and takes  | (memport testbench): A alone,  |
-|       | line drained its minimum bucket to |              | the minimum bucket only down to    | then B, both shares within 5%  |
-|       | the floor. When B (25%) started, A |              | zero. A guaranteed issue takes     | from the first window after B  |
-|       | got at most 58% of the port in the |              | from both.                         | starts. Comes with the memory  |
+| DR-23 | Partition A (minimum 75%) used the | share target | The minimum bucket refills by      | ``memport_late_start``         |
+|       | idle port alone, and every excess  |              | issued lines and an excess issue   | (memport testbench): A alone,  |
+|       | line drained its minimum bucket to |              | leaves it unchanged. A guaranteed  | then B, both shares within 5%  |
+|       | the floor. When B (25%) started, A |              | issue takes from both buckets.     | from the first window after B  |
+|       | got at most 58% of the port in the |              |                                    | starts. Comes with the memory  |
 |       | first 8,192-cycle window.          |              |                                    | port regulator.                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-24 | A miss within p's reserved minimum | 16-cycle     | Fills and urgent lookups alternate | ``top_min_entry_stress``: the  |
@@ -316,6 +318,74 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | read's MSHR was allocated to wait  |              | line, and a released request's     | Comes with miss.               |
 |       | for a B that never came.           |              | wait ends at the first B after its |                                |
 |       |                                    |              | match.                             |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-34 | REG_BURST was 1. A (minimum 192,   | share target | The minimum bucket is              | ``memport_reg_burst1`` and     |
+|       | maximum 256) and B (64, 256) read  |              | max(REG_BURST, 4) lines deep. The  | ``memport_reg_burst2``: the    |
+|       | at one line every two cycles. A's  |              | maximum bucket keeps the REG_BURST | two cases, every window within |
+|       | minimum bucket held one line and   |              | depth.                             | 5% of the expected bytes.      |
+|       | gained 0.75 line per issue, so     |              |                                    |                                |
+|       | refill was lost whenever A sat at  |              |                                    |                                |
+|       | the top across an issue it did not |              |                                    |                                |
+|       | win, and A got 2,560 lines of a    |              |                                    |                                |
+|       | window against 3,072 (2,048 with   |              |                                    |                                |
+|       | the class one cycle old). At       |              |                                    |                                |
+|       | REG_BURST 2 with both channels     |              |                                    |                                |
+|       | busy A got 2,728 against 4,095.    |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-35 | P (minimum 0, maximum 16) had      | share        | Both buckets stop at minus         | ``memport_reg_forced_debt`` (P |
+|       | 10,000 lines forced while held.    | target,      | max(REG_BURST, 4) lines and the    | within 5% in the first window  |
+|       | Its minimum bucket never refilled  | starvation   | charge below that is forgiven.     | after the rewrite) and         |
+|       | at minimum 0, and after P was set  |              | Ordinary issues never reach it.    | ``memport_reg_forced_recover`` |
+|       | to 64/256 beside three partitions  |              | The sweep after an automatic apply | (first read within 512 x (B +  |
+|       | at 64/256 it got 257 lines of the  |              | has no own partition.              | 1) / MAX cycles of the last    |
+|       | first window against 1,024. A      |              |                                    | forced line).                  |
+|       | strict partition with maximum 8    |              |                                    |                                |
+|       | had 16,384 lines forced by a sweep |              |                                    |                                |
+|       | and issued no read for about       |              |                                    |                                |
+|       | 1,048,576 cycles. A sweep after an |              |                                    |                                |
+|       | automatic apply was said to be     |              |                                    |                                |
+|       | started by software.               |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-36 | Sixteen partitions had minimum     | share target | The minimum bucket of a partition  | ``memport_reg_wake_a2``,       |
+|       | equal to maximum, P0 at 4/256. P0  |              | with no candidate is held at one   | ``_a3``, ``_a5``,              |
+|       | idled for 16,384 cycles and woke   |              | line. The target is kept as        | ``memport_reg_wake_b2``,       |
+|       | at the start of a window with a    |              | written, and the whole-line limit  | ``_b3``, ``_b5``. The steady   |
+|       | full minimum bucket, getting 71,   |              | is stated as a known limit.        | case at 2/256 is               |
+|       | 50 and 33 lines against 64.0, 42.7 |              |                                    | ``memport_reg_small_share``, a |
+|       | and 25.6 at one line every 2, 3    |              |                                    | listed known failure.          |
+|       | and 5 cycles. Four partitions at   |              |                                    |                                |
+|       | 8, 83, 83 and 82 gave the 8/256    |              |                                    |                                |
+|       | one up to 15.2% more. The 5%       |              |                                    |                                |
+|       | target was narrowed to 240 lines a |              |                                    |                                |
+|       | window.                            |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-37 | A (128/256), B (64/256) and C      | verification | The excess is D less the           | ``memport_reg_not_backlogged`` |
+|       | (64/256) read at one line every    |              | guaranteed bytes of the backlogged | runs the case above against    |
+|       | two cycles, and C had no candidate |              | partitions and less the bytes of   | the corrected model.           |
+|       | for one cycle. The expected-share  |              | the others. The MIN/256 reading    |                                |
+|       | model left C out of the excess and |              | needs every partition with a       |                                |
+|       | expected A 2,560 and B 1,536 where |              | nonzero minimum backlogged.        |                                |
+|       | the rule gives 2,048 and 1,024.    |              |                                    |                                |
+|       | The performance section promised   |              |                                    |                                |
+|       | MIN/256 of the bytes whenever the  |              |                                    |                                |
+|       | minima summed to 256.              |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-38 | With the refill applied to groups  | verification | Every bucket is updated in every   | ``memport_reg_rewrite_p64``:   |
+|       | of eight partitions in turn, a     |              | cycle. The grouped refill was      | minimum rewritten within a     |
+|       | minimum rewritten from 0 to 256    |              | taken out.                         | window, the window split at    |
+|       | one cycle before its group's turn  |              |                                    | the write.                     |
+|       | multiplied up to 16 earlier issues |              |                                    |                                |
+|       | by the new value, and a rewrite    |              |                                    |                                |
+|       | from 256 to 0 lost up to 8 lines.  |              |                                    |                                |
+|       | A new minimum did not apply from   |              |                                    |                                |
+|       | the next issue as stated.          |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-39 | The grouped refill's figures       | verification | The grouped refill and its figures | ``memport_reg_rewrite_p8`` at  |
+|       | assumed eight groups, a lag of     |              | were taken out, and the unit       | eight partitions.              |
+|       | exactly 1,600 lines gave 1.0%      |              | interfaces describe the port with  |                                |
+|       | rather than below 1%, and the unit |              | the regulator.                     |                                |
+|       | interfaces still described a       |              |                                    |                                |
+|       | memory port without the regulator. |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 3 Status of the Covering Tests

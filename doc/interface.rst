@@ -614,8 +614,9 @@ that are in flight.
 | has requests in the table             | request already in the table may be served in either class.  |
 |                                       | Responses keep the order of section 4.3.                     |
 +---------------------------------------+--------------------------------------------------------------+
-| ``PART_CTRL.WEIGHT``, ``PART_BW`` or  | applies from the next arbitration round or bucket refill.    |
-| ``REG_BURST`` changed                 | Bucket contents are kept, clipped to the burst depth.        |
+| ``PART_CTRL.WEIGHT``, ``PART_BW`` or  | applies from the next arbitration round or bucket update. A  |
+| ``REG_BURST`` changed                 | new ``PART_BW.MIN`` applies from the next issue. Bucket      |
+|                                       | contents are kept, clipped to the new limits.                |
 +---------------------------------------+--------------------------------------------------------------+
 | ``PART_SHADOW`` written               | no effect on lookups or fills until a commit                 |
 +---------------------------------------+--------------------------------------------------------------+
@@ -1104,8 +1105,9 @@ the epoch timer.
 |                  |             |      |        |                  | value is min(8, ``REQ_ENTRIES`` / 4), 8 in the      |
 |                  |             |      |        |                  | default build.                                      |
 +------------------+-------------+------+--------+------------------+-----------------------------------------------------+
-| ``REG_BURST``    | ``LINES``   | 7:0  | RW     | 8                | depth of every token bucket in 64-byte lines, 1 to  |
-|                  |             |      |        |                  | 255                                                 |
+| ``REG_BURST``    | ``LINES``   | 7:0  | RW     | 8                | depth of the maximum token buckets in 64-byte       |
+|                  |             |      |        |                  | lines, 1 to 255. The minimum buckets are            |
+|                  |             |      |        |                  | max(``LINES``, 4) lines deep.                       |
 +------------------+-------------+------+--------+------------------+-----------------------------------------------------+
 | ``EPOCH_LENGTH`` | ``CYCLES``  | 31:0 | RW     | ``EPOCH_CYCLES`` | epoch length in cycles, 256 or more. A write        |
 |                  |             |      |        |                  | restarts the epoch timer, so the current epoch ends |
@@ -1115,8 +1117,7 @@ the epoch timer.
 +------------------+-------------+------+--------+------------------+-----------------------------------------------------+
 
 The first epoch ends ``EPOCH_LENGTH`` cycles after reset. A lower
-``REG_BURST`` clips every bucket to the new depth at its next update, at
-most eight cycles after the write.
+``REG_BURST`` clips every bucket to the new depth in the next cycle.
 
 9.8 Allocator and Mask Commit
 -----------------------------

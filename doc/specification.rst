@@ -980,8 +980,8 @@ partial entry writes only its written bytes.
 8.2 Token Buckets
 -----------------
 
-Each partition has a minimum bucket and a maximum bucket. Both are 32-bit
-signed counts of eighths of a byte, and a share is given in units of 1/256.
+Each partition has a minimum bucket and a maximum bucket. Both are signed
+counts of eighths of a byte, and a share is given in units of 1/256.
 The two buckets refill on different clocks:
 
 * The maximum bucket refills by time. It gains ``PART_BW.MAX`` eighths of a
@@ -1000,23 +1000,32 @@ port's nominal rate. When the minima of the partitions that have traffic
 sum to 256, the minimum refills add exactly the 64 bytes that each issue
 takes. Both refills are exact.
 
-Both buckets saturate at the top at the burst depth (``REG_BURST`` lines,
-512 x ``REG_BURST`` eighths). The burst depth bounds what an idle partition
-saves, and a partition that starts issuing can spend at most that many
-lines of each bucket ahead of its share. The only lower limit is the end of
-the 32-bit range, more than four million lines of debt, which no traffic
-reaches, so every debt is repaid in full by the refill. Reset clears both
-buckets of every partition.
+The limits of the buckets are listed in the next table, where B is
+max(``REG_BURST``, 4) lines.
+
++----------------+-------------------------------------------+----------------------+
+| Bucket         | Top                                       | Bottom               |
++================+===========================================+======================+
+| maximum        | ``REG_BURST`` lines                       | minus B              |
++----------------+-------------------------------------------+----------------------+
+| minimum        | B, or one line while the partition has no | minus B              |
+|                | read or write candidate                   |                      |
++----------------+-------------------------------------------+----------------------+
+
+The burst depth bounds what an idle partition saves in its maximum bucket.
+The minimum bucket is kept at least four lines deep because a partition
+gains less than one line of it per issue, and a shallower bucket that sits
+at the top across an issue it does not win loses that refill to the excess
+class. A partition without candidates keeps at most one line of guaranteed
+bytes, so one that wakes starts at its share rather than ahead of it.
+
+Ordinary issues never reach the bottom (section 8.3). A forced line can
+(section 8.5), and the part of its charge below the bottom is forgiven, so
+no partition owes more than B. Reset clears both buckets of every
+partition.
 
 Every bucket is updated in every cycle, and each update applies the
-saturation, so a lower burst depth takes effect even where nothing is
-added. The update may instead be applied to groups of eight partitions in
-turn, each group adding eight cycles of maximum refill and the issues
-counted since its previous turn (at most 16). A minimum bucket then lags
-its exact value by at most 16 issues of refill. No token is lost, and the
-error this adds to a window is below 1% of every partition's expected
-bytes (section 8.6) in any window in which the port issues at least 1,600
-lines.
+limits, so a lower burst depth takes effect even where nothing is added.
 
 8.3 Selection
 -------------
@@ -1118,24 +1127,37 @@ An entry charged to the waiting operation's own partition is never forced
 for it, and that partition waits for its own tokens. The own partition of
 a fill or an MSHR is its requester, and that of a write-around or a
 released data movement is the writer or reader. Walker set ops and
-completions are started by software and have no own partition, so every
-entry they wait on is forced. The entry freed by a forced drain for a full
+completions have no own partition, whether software or the sweep after an
+automatic apply started them, so every entry they wait on is forced. The entry freed by a forced drain for a full
 WBB goes to the operation that caused it. A forced entry still obeys the
 rule of section 5.8, so when an older entry of its line has not received
 its B, that older entry is forced first, unless it is charged to the
 waiting operation's own partition.
 
 A forced line is charged by its class at issue (section 8.3), so a held
-line takes 64 bytes from both buckets. The maximum bucket repays that debt
-by time, and the partition issues nothing unforced until it has. Over any
-interval its bytes, forced lines included, therefore stay within its
-maximum share, one burst depth and the debt still owed at the end. The
-minimum bucket repays the debt from the virtual clock, so forced lines come
-out of the partition's guaranteed bytes.
+line takes 64 bytes from both buckets, down to their bottom (section 8.2).
+The maximum bucket repays that debt by time, and the partition issues
+nothing unforced until it has, which takes at most 512 x (B + 1) / ``MAX``
+cycles. The minimum bucket repays the debt from the virtual clock, so
+forced lines come out of the partition's guaranteed bytes. Over any
+interval a partition's bytes, forced lines included, stay within its
+maximum share, one burst depth, the debt still owed at the end and the
+forced lines forgiven at the bottom.
 
 A forced drain lets no partition exceed its share by its own traffic,
-because its own waits never force its entries, and every forced line is
-repaid from its buckets. It keeps a partition with a small share from
+because its own waits never force its entries. A forced line is repaid
+from its buckets unless it was forgiven, and a forgiven line was drained
+for another operation's wait.
+
+Reads are never forced. A request of another partition that merges into
+or waits on an MSHR (sections 5.7 and 5.9) waits for the read of that MSHR
+and therefore for the tokens of its requester. The wait is bounded when the
+requester has a nonzero ``MIN``. Its debt is at most B, its maximum
+bucket refills by time, its minimum bucket gains a line within 256 /
+``MIN`` issues, and its candidates are served in turn. A requester with
+``MIN`` 0 issues only excess, so while guaranteed candidates take every
+issue, a request that shares its line waits with it. Such sharing is
+outside the isolation conditions of section 5.11. It keeps a partition with a small share from
 holding up other partitions' fills, reads and writes and the completion of
 maintenance.
 
@@ -1153,9 +1175,11 @@ c = ``PART_BW.MAX`` x T / 8 bytes is the refill of its maximum bucket.
    bytes. When these sum to D or less, its guaranteed bytes are g = a.
    Otherwise g = min(a, L), with the level L chosen so that the g of the
    backlogged partitions sum to D.
-2. The rest of D is excess. Each backlogged partition gets
-   e = min(c - g, L2), with the level L2 chosen so that the e sum to the
-   rest, or e = c - g for every partition when these sum to less.
+2. The excess is D less the g of the backlogged partitions and less the
+   bytes that the partitions which are not backlogged issued in the
+   window. Each backlogged partition gets e = min(c - g, L2), with the
+   level L2 chosen so that the e sum to the excess, or e = c - g for every
+   partition when these sum to less.
 3. The expected bytes of the partition are g + e.
 
 Step 2 splits the excess equally because each channel serves the excess
@@ -1175,7 +1199,7 @@ every three cycles (21.3 bytes per cycle) unless they say otherwise.
 | minima summing to 256         | (192) and B (64) get 16.0 and 5.3 bytes per cycle, 75% and   |
 |                               | 25%.                                                         |
 +-------------------------------+--------------------------------------------------------------+
-| idle partitions               | their minimum buckets saturate at the burst depth and the    |
+| idle partitions               | their minimum buckets hold at most one line and the          |
 |                               | rest of their refill is lost. The minima of the backlogged   |
 |                               | partitions then sum below 256, and the remainder is excess,  |
 |                               | split equally up to each cap. With A at 128 and B at 64      |
@@ -1232,12 +1256,14 @@ every three cycles (21.3 bytes per cycle) unless they say otherwise.
 Over one window a partition's bytes differ from the expected figure by the
 change of its buckets across the window, and by one line for the turn of
 the excess round-robin. In steady state each bucket stays between three
-lines of debt and the burst depth, so the difference is at most
-``REG_BURST`` + 4 lines (12 lines at the reset depth), plus the lag of a
-time-multiplexed refill. The 5% figure of section 13 is therefore assured
-for a partition whose expected bytes in a window are at least 20 times that
-difference (240 lines at the reset depth). A smaller share, such as 1/256
-at 16 lines a window, can miss it by whole lines.
+lines of debt and its top, so the difference is at most B + 4 lines (12
+lines at the reset depth). Every issue is a whole line, so a partition
+whose expected count in a window is small can still miss the 5% target of
+section 13.1 by a fraction of a line. Eight backlogged partitions with
+``MIN`` equal to ``MAX`` at 128, 64, 32, 16, 8, 4, 2 and 2, on a memory that
+accepts one line every five cycles, give each 2/256 partition 12 lines
+against 12.8 (6.3% low). This is a known limit of the design and does not
+change the target.
 
 9 Monitors and Allocation Engine
 ================================
@@ -1588,9 +1614,9 @@ The targets are read as follows:
 * The port is oversubscribed when the backlogged partitions ask for more
   lines than the memory accepts, at whatever rate it accepts them. Each
   partition's configured share is then its expected bytes of section 8.6,
-  which with the minima summing to 256 is ``PART_BW.MIN``/256 of the bytes
-  the memory accepted, and the figure is relative to it. Section 8.6 also
-  gives the smallest expected count for which the rule assures 5%.
+  and the figure is relative to it. When the minima sum to 256 and every
+  partition with a nonzero ``MIN`` is backlogged, that is ``PART_BW.MIN``/256
+  of the bytes the memory accepted.
 * The monitor figure applies to traffic whose accesses are spread evenly
   over the global sets, as set sampling assumes. A footprint confined to a
   few sets is sampled in full or not at all.

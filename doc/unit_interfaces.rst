@@ -345,14 +345,10 @@ is forced instead, under the same exception.
   (the WBB wait notice of section 6.2), forces that entry.
 * Every entry marked after ``m_mark_valid`` is forced (section 8.4).
 
-``s_wr_force`` and ``s_wr_force_entry`` are the single forced entry per bank
-of the memory port as built today, which has no regulator and honours
-only these two signals. Until the regulator is added, the miss unit drives
-``s_wr_force`` with the oldest entry whose ``s_wr_forced`` bit is high, so
-the present port drains the entries that the rules above choose, one per
-bank at a time. The final memory port treats ``s_wr_force`` with
-``s_wr_force_entry`` as one more forced bit, so a miss unit that drives
-both buses is correct with either port.
+The miss unit also drives ``s_wr_force`` with the oldest entry whose
+``s_wr_forced`` bit is high. The memory port treats ``s_wr_force`` with
+``s_wr_force_entry`` as one more forced bit, so it adds no entry that the
+rules above do not choose.
 
 3.3 Write data
 --------------
@@ -468,16 +464,16 @@ partition for the per-partition byte counters.
 -------------
 
 The regulator of the memory port keeps a minimum and a maximum bucket per
-partition as 32-bit signed counts of eighths of a byte. In every cycle the
+partition as signed counts of eighths of a byte. In every cycle the
 maximum bucket of partition p gains ``cfg_bw_max`` of p. The minimum bucket
 of every partition gains 2 x ``cfg_bw_min`` of that partition for each line
 issued in the cycle on AR or AW, whatever its partition, so a cycle with
 ``m_rd_issue_valid`` and ``m_wr_issue_valid`` both high adds 4 x
-``cfg_bw_min``. Both buckets saturate at the top at ``cfg_burst`` x 512
-and only at the limit of the 32-bit range at the bottom. Reset clears
-them. The refill may be applied to groups of eight partitions in turn with
-a count of the issues since each group's previous turn (Highworth-L2
-Specification, section 8.2).
+``cfg_bw_min``. Every bucket is updated in every cycle. With B equal to
+max(``cfg_burst``, 4) x 512, the maximum bucket is kept between -B and
+``cfg_burst`` x 512, and the minimum bucket between -B and B, or 512 while
+its partition has no candidate left to issue (Highworth-L2
+Specification, section 8.2). Reset clears them.
 
 An issued line takes 512 from the buckets of its charged partition as
 listed below. The class is that of the candidate, taken from bucket values
@@ -521,10 +517,6 @@ draw on the same buckets. The settings below come from the control unit
    * - ``cfg_burst``
      - 8
      - ``REG_BURST``, bucket depth in 64-byte lines
-
-The memory port as built has neither the regulator nor these inputs. It
-treats every candidate as guaranteed, and the inputs are added with the
-regulator.
 
 4 Admission and Banks
 =====================
