@@ -1627,10 +1627,11 @@ moves the epoch end, so the pulse is a register gated by
 ending epoch. Umon finishes the accesses of the ending epoch still in its
 pipeline, copies every group's live counters to the snapshot registers,
 clears the live counters, and pulses ``m_snap_valid`` within 8 cycles of
-the epoch pulse. With the counters it copies the binding they were counted
-under, so a rebinding in the epoch's last cycle cannot pair old counts with
-a new partition. The activity record for the allocator is kept in the
-allocator itself from ``m_act_valid`` of ingress.
+the epoch pulse (four cycles after it in this design). With the counters it
+copies the binding they were counted under, so a rebinding in the epoch's
+last cycle cannot pair old counts with a new partition. The activity
+record for the allocator is kept in the allocator itself from
+``m_act_valid`` of ingress.
 
 .. list-table:: Epoch and snapshot
    :header-rows: 1
@@ -1663,7 +1664,11 @@ value until the next ``m_snap_valid``.
 The control unit reads the counters held in umon for the APB through one
 read port. The address is the word offset from 0x2000, which covers the
 partition counter table and the monitor group rows (APB address bits 12:2
-of 0x2000 to 0x3FFF), and the value returns in the next cycle.
+of 0x2000 to 0x3FFF), and the value returns in the next cycle. Words of
+that range that hold no counter read as zero, and ``MON_CTRL`` is held by the
+control unit. A read in cycle r returns counts that include every access
+reported on ``m_mon_valid`` up to cycle r - 4, every lookup count and charge
+up to cycle r - 2 and every occupancy event up to cycle r - 1.
 
 .. list-table:: Counter read (control unit to umon)
    :header-rows: 1
@@ -1904,11 +1909,11 @@ The walker bus is listed below.
      - ``SET_W`` each
      - set
    * - ``m_walk_op``
-     - ``HW_L2_MAINT_OP_W`` each
+     - ``HW_L2_MAINT_OP_W``
      - ``HW_L2_MAINT_CLEAN``, ``HW_L2_MAINT_INVAL`` or
        ``HW_L2_MAINT_CLEAN_INV``
    * - ``m_walk_rule``
-     - 2 each
+     - 2
      - rule code
    * - ``m_walk_way``
      - ``WAY_W``
@@ -1974,6 +1979,14 @@ cycle after ``m_mark_valid``.
    * - ``m_mark_busy``
      - ``NUM_BANKS``
      - driven by each miss unit: marked items remain
+
+8.5 Counter Read Drive
+----------------------
+
+The control unit drives ``m_counter_rd_valid`` and ``m_counter_rd_addr``
+(section 7.4) from the APB setup phase, not from a register, so that the
+value umon returns in the next cycle reaches the first access cycle of the
+read.
 
 9 Errors and Initialization
 ===========================

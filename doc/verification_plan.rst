@@ -43,7 +43,11 @@ where each unit is tested.
 |                                | control unit model and its own model of  | allocation engine                  |
 |                                | the allocation and the mask layout       |                                    |
 +--------------------------------+------------------------------------------+------------------------------------+
-| admit, bank, miss, umon, ctrl  | top level only                           | ``top_*``, each with its unit      |
+| utility monitors               | own testbench with a recency stack model | ``umon_*``, built with umon        |
+|                                | per group and set, and models of the     |                                    |
+|                                | bank, memory port and control unit sides |                                    |
++--------------------------------+------------------------------------------+------------------------------------+
+| admit, bank, miss, ctrl        | top level only                           | ``top_*``, each with its unit      |
 +--------------------------------+------------------------------------------+------------------------------------+
 
 The ingress tests are listed below.
@@ -114,6 +118,36 @@ memory port.
 +------------------------------+------------------------------------------+------------------------------------------+
 | ``memport_reset``            | reset in mid-traffic, candidate in the   | no valid during reset, clean restart     |
 |                              | first cycle after reset                  |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+
+The utility monitor tests are listed below. The testbench keeps a recency
+stack of tags per group and global set, most recent first, and applies the
+sampled-set rule to the global set index by integer arithmetic, so it shares
+no structure with the shadow ways of the design. The tests run at several
+parameter corners, the formal build included.
+
++------------------------------+------------------------------------------+------------------------------------------+
+| Test                         | Stimulus                                 | Checks                                   |
++==============================+==========================================+==========================================+
+| ``umon_directed_*``          | loops of K tags for K from 1 to          | every counter word read back, every hit  |
+|                              | ``NUM_WAYS``, unsampled sets, runs of    | position reached, snapshot contents and  |
+|                              | one set back to back and one apart,      | binding, counters saturating at          |
+|                              | epochs with accesses in their last       | 2^32 - 1 and wrapping at 2^32            |
+|                              | cycles, rebinding at each offset from    |                                          |
+|                              | the epoch pulse, preset counters near    |                                          |
+|                              | their limits                             |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``umon_random_*``            | random feed over hot and cold sets,      | every read and snapshot against the      |
+|                              | occupancy, lookup counts, charges,       | model                                    |
+|                              | reads, epochs and rebinding              |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``umon_occupancy_*``         | occupancy events from every bank in one  | occupancy exact one cycle after each     |
+|                              | cycle, also all for one partition        | event                                    |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``umon_reset_*``             | reset in mid-traffic, an access and      | outputs low in reset, accesses before    |
+|                              | counts in the first cycle after reset,   | initialization ignored, clean restart    |
+|                              | an access in the first cycle after       |                                          |
+|                              | initialization                           |                                          |
 +------------------------------+------------------------------------------+------------------------------------------+
 
 3 Testbench
