@@ -21,8 +21,8 @@ module hw_l2_alloc_chk #(
     input logic [NUM_WAYS*NUM_PARTITIONS-1:0] m_result_mask,
     input logic                               m_apply_valid,
     input logic                               m_apply_ready,
-    input logic [                        2:0] state_reg,
-    input logic [                        1:0] step_reg,
+    input logic [                        7:0] state_reg,
+    input logic [                        3:0] step_reg,
     input logic                               winner_valid,
     input logic [                 PART_W-1:0] winner_part,
     input logic [ COUNT_W*NUM_PARTITIONS-1:0] count_rows_reg,
@@ -31,9 +31,9 @@ module hw_l2_alloc_chk #(
     input logic [                COUNT_W-1:0] shortfall
 );
 
-  localparam logic [2:0] STATE_GREEDY = 3'd4;
-  localparam logic [2:0] STATE_FILL = 3'd6;
-  localparam logic [1:0] STEP_GIVE = 2'd3;
+  localparam int S_GREEDY = 4;
+  localparam int S_FILL = 6;
+  localparam int STEP_GIVE = 3;
   localparam int RUN_LIMIT = 256;
 
   // Cycles after the first one out of reset, so $past sees no reset value
@@ -118,18 +118,25 @@ module hw_l2_alloc_chk #(
       m_apply_valid
   ) |-> m_run_done && !m_run_infeasible);
 
+  a_state_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) live |-> $onehot(
+      state_reg
+  ) && $onehot(
+      step_reg
+  ));
+
   // ===========================================================================
   // Greedy and layout
   // ===========================================================================
   a_give_below_ceiling :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state_reg == STATE_GREEDY && step_reg == STEP_GIVE && winner_valid |->
+                   state_reg[S_GREEDY] && step_reg[STEP_GIVE] && winner_valid |->
                    below_ceiling(
       count_rows_reg, ceiling_rows_reg, winner_part
   ));
 
   a_fill_complete :
-  assert property (@(posedge clk) disable iff (!rst_n) state_reg == STATE_FILL && high_active
+  assert property (@(posedge clk) disable iff (!rst_n) state_reg[S_FILL] && high_active
                    |-> shortfall == '0);
 
   // ===========================================================================

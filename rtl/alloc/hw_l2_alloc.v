@@ -47,32 +47,38 @@ module hw_l2_alloc #(
   // ===========================================================================
   localparam integer INDEX_W = $clog2(NUM_PARTITIONS);
   localparam integer SUM_W = INDEX_W + COUNT_W;
-  localparam integer CHUNK = 4;
+  localparam integer CHUNK = 2;
   localparam integer CHUNKS = (NUM_PARTITIONS + CHUNK - 1) / CHUNK;
   localparam integer CHUNK_W = (CHUNKS > 1) ? $clog2(CHUNKS) : 1;
   localparam integer ROWS_W = NUM_WAYS * NUM_PARTITIONS;
   localparam integer COUNTS_W = COUNT_W * NUM_PARTITIONS;
   localparam integer LOW_W = (NUM_WAYS + 1) / 2;
   localparam integer HIGH_W = NUM_WAYS - LOW_W;
+  localparam integer TOP = NUM_PARTITIONS - 1;
 
-  localparam [2:0] STATE_IDLE = 3'd0;
-  localparam [2:0] STATE_LOAD = 3'd1;
-  localparam [2:0] STATE_SUM = 3'd2;
-  localparam [2:0] STATE_CHECK = 3'd3;
-  localparam [2:0] STATE_GREEDY = 3'd4;
-  localparam [2:0] STATE_KEEP = 3'd5;
-  localparam [2:0] STATE_FILL = 3'd6;
-  localparam [2:0] STATE_COPY = 3'd7;
+  // One-hot states, so every enable comes straight from a flop
+  localparam integer STATES = 8;
+  localparam integer S_IDLE = 0;
+  localparam integer S_LOAD = 1;
+  localparam integer S_SUM = 2;
+  localparam integer S_CHECK = 3;
+  localparam integer S_GREEDY = 4;
+  localparam integer S_KEEP = 5;
+  localparam integer S_FILL = 6;
+  localparam integer S_COPY = 7;
 
-  localparam [1:0] STEP_GAIN = 2'd0;
-  localparam [1:0] STEP_PAIR = 2'd1;
-  localparam [1:0] STEP_FINAL = 2'd2;
-  localparam [1:0] STEP_GIVE = 2'd3;
+  localparam integer STEPS = 4;
+  localparam integer STEP_GAIN = 0;
+  localparam integer STEP_PAIR = 1;
+  localparam integer STEP_FINAL = 2;
+  localparam integer STEP_GIVE = 3;
 
+  localparam [STATES-1:0] IDLE = 1 << S_IDLE;
+  localparam [STEPS-1:0] FIRST_STEP = 1 << STEP_GAIN;
   localparam [COUNT_W-1:0] COUNT_ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
   localparam [COUNT_W-1:0] WAYS = NUM_WAYS[COUNT_W-1:0];
   localparam [SUM_W-1:0] SUM_WAYS = NUM_WAYS[SUM_W-1:0];
-  localparam [INDEX_W:0] PASS_END = NUM_PARTITIONS[INDEX_W:0];
+  localparam [INDEX_W:0] PASS_LAST = TOP[INDEX_W:0];
 
   // ===========================================================================
   // Epoch timer and activity
@@ -95,45 +101,51 @@ module hw_l2_alloc #(
   // ===========================================================================
   // Run control registers
   // ===========================================================================
-  reg     [              2:0] state_reg;
-  reg     [              1:0] step_reg;
-  reg                         request_reg;
-  reg                         request_auto_reg;
-  reg                         auto_reg;
-  reg                         start_reg;
-  reg                         running_reg;
-  reg                         done_reg;
-  reg                         infeasible_reg;
-  reg                         apply_reg;
-  reg     [        INDEX_W:0] index_reg;
-  reg     [      CHUNK_W-1:0] chunk_reg;
-  reg     [        SUM_W-1:0] sum_reg;
-  reg     [      COUNT_W-1:0] remaining_reg;
-  reg     [        LOW_W-1:0] taken_low_reg;
-  reg     [       HIGH_W-1:0] taken_high_reg;
+  reg     [        STATES-1:0] state_reg;
+  reg     [         STEPS-1:0] step_reg;
+  reg                          request_reg;
+  reg                          request_auto_reg;
+  reg                          auto_reg;
+  reg                          start_reg;
+  reg                          running_reg;
+  reg                          done_reg;
+  reg                          infeasible_reg;
+  reg                          apply_reg;
+  reg     [         INDEX_W:0] index_reg;
+  reg     [         CHUNK_W:0] chunk_reg;
+  reg     [         SUM_W-1:0] chunk_sum_reg;
+  reg     [         SUM_W-1:0] sum_reg;
+  reg     [       COUNT_W-1:0] remaining_reg;
+  reg     [         LOW_W-1:0] taken_low_reg;
+  reg     [        HIGH_W-1:0] taken_high_reg;
 
   // Rows hold the mask being laid out and the way count of every partition.
   // The layout passes rotate the rows by one partition per cycle, so the
   // partitions in hand always sit in row 0 and the top row, and no row is
   // read through an index.
-  reg     [       ROWS_W-1:0] mask_rows_reg;
-  reg     [     COUNTS_W-1:0] count_rows_reg;
-  reg     [     COUNTS_W-1:0] ceiling_rows_reg;
-  reg     [       ROWS_W-1:0] result_reg;
+  reg     [        ROWS_W-1:0] mask_rows_reg;
+  reg     [      COUNTS_W-1:0] count_rows_reg;
+  reg     [      COUNTS_W-1:0] ceiling_rows_reg;
+  reg     [        ROWS_W-1:0] result_reg;
 
-  // Groups as counted, latched at the run start
-  reg     [GROUPS*PART_W-1:0] group_partition_reg;
-  reg     [       GROUPS-1:0] group_first_reg;
+  // Groups as counted, with the count and ceiling of their partition
+  reg     [ GROUPS*PART_W-1:0] group_partition_reg;
+  reg     [        GROUPS-1:0] group_first_reg;
+  reg     [GROUPS*COUNT_W-1:0] group_count_reg;
+  reg     [GROUPS*COUNT_W-1:0] group_ceiling_reg;
+
+  wire                         keeping = state_reg[S_KEEP];
+  wire                         greedy_give = state_reg[S_GREEDY] && step_reg[STEP_GIVE];
 
   // ===========================================================================
   // Floors and activity at the run start
   // ===========================================================================
-  reg     [     COUNTS_W-1:0] start_counts;
-  reg     [      COUNT_W-1:0] floor_value;
-  integer                     part;
-  integer                     row;
-  integer                     search;
-  integer                     target;
+  reg     [      COUNTS_W-1:0] start_counts;
+  reg     [       COUNT_W-1:0] floor_value;
+  integer                      part;
+  integer                      row;
+  integer                      search;
+  integer                      target;
 
   always @(*) begin
     for (part = 0; part < NUM_PARTITIONS; part = part + 1) begin
@@ -171,7 +183,7 @@ module hw_l2_alloc #(
     chunk_sum = {SUM_W{1'b0}};
     for (slot = 0; slot < CHUNK; slot = slot + 1) begin
       chunk_sum = chunk_sum + {{(SUM_W - COUNT_W) {1'b0}},
-                               counts_padded[(chunk_reg*CHUNK+slot)*COUNT_W+:COUNT_W]};
+                               counts_padded[(chunk_reg[CHUNK_W-1:0]*CHUNK+slot)*COUNT_W+:COUNT_W]};
     end
   end
 
@@ -181,9 +193,13 @@ module hw_l2_alloc #(
   // A partition bound to several enabled groups is sized from the lowest one,
   // so only that group competes. A binding outside the build matches no row
   // and never becomes eligible.
-  reg     [GROUPS-1:0] group_first;
-  integer              group;
-  integer              lower;
+  reg     [        GROUPS-1:0] group_first;
+  reg     [GROUPS*COUNT_W-1:0] group_count_rows;
+  reg     [GROUPS*COUNT_W-1:0] group_ceiling_rows;
+  reg     [        PART_W-1:0] group_part;
+  integer                      group;
+  integer                      lower;
+  integer                      row_group;
 
   always @(*) begin
     for (group = 0; group < GROUPS; group = group + 1) begin
@@ -197,31 +213,35 @@ module hw_l2_alloc #(
     end
   end
 
+  // Count and ceiling of each row_group's partition, read once before the greedy
+  always @(*) begin
+    for (row_group = 0; row_group < GROUPS; row_group = row_group + 1) begin
+      group_part = group_partition_reg[row_group*PART_W+:PART_W];
+      group_count_rows[row_group*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+      group_ceiling_rows[row_group*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+      for (row = 0; row < NUM_PARTITIONS; row = row + 1) begin
+        if (group_part == row[PART_W-1:0]) begin
+          group_count_rows[row_group*COUNT_W+:COUNT_W]   = count_rows_reg[row*COUNT_W+:COUNT_W];
+          group_ceiling_rows[row_group*COUNT_W+:COUNT_W] = ceiling_rows_reg[row*COUNT_W+:COUNT_W];
+        end
+      end
+    end
+  end
+
   // ===========================================================================
-  // Greedy step 1: marginal gain of every bound group
+  // Greedy step 1: marginal gain of every bound bound
   // ===========================================================================
   reg     [GROUPS*HIT_W-1:0] gain;
   reg     [      GROUPS-1:0] eligible;
-  reg     [      PART_W-1:0] group_part;
   reg     [     COUNT_W-1:0] group_count;
-  reg     [     COUNT_W-1:0] group_ceiling;
   integer                    hit_way;
   integer                    bound;
 
   always @(*) begin
     for (bound = 0; bound < GROUPS; bound = bound + 1) begin
-      group_part    = group_partition_reg[bound*PART_W+:PART_W];
-      group_count   = {COUNT_W{1'b0}};
-      group_ceiling = {COUNT_W{1'b0}};
-      for (row = 0; row < NUM_PARTITIONS; row = row + 1) begin
-        if (group_part == row[PART_W-1:0]) begin
-          group_count   = count_rows_reg[row*COUNT_W+:COUNT_W];
-          group_ceiling = ceiling_rows_reg[row*COUNT_W+:COUNT_W];
-        end
-      end
-
+      group_count = group_count_reg[bound*COUNT_W+:COUNT_W];
       eligible[bound] = group_first_reg[bound] && (group_count != {COUNT_W{1'b0}}) &&
-          (group_count < group_ceiling);
+          (group_count < group_ceiling_reg[bound*COUNT_W+:COUNT_W]);
 
       gain[bound*HIT_W+:HIT_W] = {HIT_W{1'b0}};
       for (hit_way = 0; hit_way < NUM_WAYS; hit_way = hit_way + 1) begin
@@ -232,41 +252,33 @@ module hw_l2_alloc #(
     end
   end
 
-  // Lowest-numbered active partition below its ceiling, for a way that no
-  // bound partition can take
-  reg               spare_found;
-  reg [ PART_W-1:0] spare_part;
-  reg [COUNT_W-1:0] part_count;
+  // Active partitions below their ceiling, for a way that no bound partition
+  // can take
+  reg [NUM_PARTITIONS-1:0] spare;
+  reg [       COUNT_W-1:0] part_count;
 
   always @(*) begin
-    spare_found = 1'b0;
-    spare_part  = {PART_W{1'b0}};
-    for (search = NUM_PARTITIONS - 1; search >= 0; search = search - 1) begin
+    for (search = 0; search < NUM_PARTITIONS; search = search + 1) begin
       part_count = count_rows_reg[search*COUNT_W+:COUNT_W];
-      if ((part_count != {COUNT_W{1'b0}}) &&
-          (part_count < ceiling_rows_reg[search*COUNT_W+:COUNT_W])) begin
-        spare_found = 1'b1;
-        spare_part  = search[PART_W-1:0];
-      end
+      spare[search] = (part_count != {COUNT_W{1'b0}}) &&
+          (part_count < ceiling_rows_reg[search*COUNT_W+:COUNT_W]);
     end
   end
 
-  reg [GROUPS*HIT_W-1:0] gain_reg;
-  reg [      GROUPS-1:0] eligible_reg;
-  reg                    spare_found_reg;
-  reg [      PART_W-1:0] spare_part_reg;
+  reg [  GROUPS*HIT_W-1:0] gain_reg;
+  reg [        GROUPS-1:0] eligible_reg;
+  reg [NUM_PARTITIONS-1:0] spare_reg;
 
   always @(posedge clk) begin
-    if (state_reg == STATE_GREEDY && step_reg == STEP_GAIN) begin
-      gain_reg        <= gain;
-      eligible_reg    <= eligible;
-      spare_found_reg <= spare_found;
-      spare_part_reg  <= spare_part;
+    if (state_reg[S_GREEDY] && step_reg[STEP_GAIN]) begin
+      gain_reg     <= gain;
+      eligible_reg <= eligible;
+      spare_reg    <= spare;
     end
   end
 
   // ===========================================================================
-  // Greedy step 2: best of each pair of groups
+  // Greedy step 2: best of each pair of groups, lowest spare partition
   // ===========================================================================
   // Largest gain wins and the lower partition wins a tie
   function automatic better;
@@ -313,11 +325,31 @@ module hw_l2_alloc #(
     end
   end
 
+  reg                  spare_found;
+  reg     [PART_W-1:0] spare_part;
+  integer              lowest;
+
+  always @(*) begin
+    spare_found = 1'b0;
+    spare_part  = {PART_W{1'b0}};
+    for (lowest = NUM_PARTITIONS - 1; lowest >= 0; lowest = lowest - 1) begin
+      if (spare_reg[lowest]) begin
+        spare_found = 1'b1;
+        spare_part  = lowest[PART_W-1:0];
+      end
+    end
+  end
+
+  reg              spare_found_reg;
+  reg [PART_W-1:0] spare_part_reg;
+
   always @(posedge clk) begin
-    if (state_reg == STATE_GREEDY && step_reg == STEP_PAIR) begin
-      pair_valid_reg <= pair_valid;
-      pair_gain_reg  <= pair_gain;
-      pair_part_reg  <= pair_part;
+    if (state_reg[S_GREEDY] && step_reg[STEP_PAIR]) begin
+      pair_valid_reg  <= pair_valid;
+      pair_gain_reg   <= pair_gain;
+      pair_part_reg   <= pair_part;
+      spare_found_reg <= spare_found;
+      spare_part_reg  <= spare_part;
     end
   end
 
@@ -349,13 +381,29 @@ module hw_l2_alloc #(
     end
   end
 
+  always @(posedge clk) begin
+    if (state_reg[S_GREEDY] && step_reg[STEP_FINAL]) begin
+      winner_valid <= winner;
+      winner_part  <= winner_choice;
+    end
+  end
+
   // ===========================================================================
   // Greedy step 4: the winner takes one way
   // ===========================================================================
+  integer member;
+
   always @(posedge clk) begin
-    if (state_reg == STATE_GREEDY && step_reg == STEP_FINAL) begin
-      winner_valid <= winner;
-      winner_part  <= winner_choice;
+    if (state_reg[S_CHECK]) begin
+      group_count_reg   <= group_count_rows;
+      group_ceiling_reg <= group_ceiling_rows;
+    end else if (greedy_give && winner_valid) begin
+      for (member = 0; member < GROUPS; member = member + 1) begin
+        if (group_partition_reg[member*PART_W+:PART_W] == winner_part) begin
+          group_count_reg[member*COUNT_W+:COUNT_W] <=
+              group_count_reg[member*COUNT_W+:COUNT_W] + COUNT_ONE;
+        end
+      end
     end
   end
 
@@ -369,9 +417,6 @@ module hw_l2_alloc #(
   // upper half of the previous partition, rotated to the top row, is handled
   // in the same cycle. Each half depends only on its own taken ways, so this
   // gives the result of a whole-row pass at half the depth.
-  localparam integer TOP = NUM_PARTITIONS - 1;
-
-  wire                keeping = (state_reg == STATE_KEEP);
   wire [NUM_WAYS-1:0] low_row_mask = mask_rows_reg[0+:NUM_WAYS];
   wire [ COUNT_W-1:0] low_row_count = count_rows_reg[0+:COUNT_W];
   wire [NUM_WAYS-1:0] high_row_mask = mask_rows_reg[TOP*NUM_WAYS+:NUM_WAYS];
@@ -414,17 +459,24 @@ module hw_l2_alloc #(
       .remaining (shortfall)
   );
 
-  // The lower half runs for every partition, the upper half one cycle later
-  wire low_active = (index_reg != PASS_END);
-  wire high_active = (index_reg != {INDEX_W + 1{1'b0}});
+  // The lower half runs for every partition, the upper half one cycle later.
+  // Both flags are registers because they steer every row.
+  reg  low_active;
+  reg  high_active;
+
+  // Row rotation and the in-place write of the top row, decoded a cycle
+  // early so that the wide row enables come straight from flops
+  reg  rows_shift_reg;
+  reg  rows_top_reg;
+  wire layout = state_reg[S_KEEP] || state_reg[S_FILL];
 
   // ===========================================================================
   // Sequencer
   // ===========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg        <= STATE_IDLE;
-      step_reg         <= STEP_GAIN;
+      state_reg        <= IDLE;
+      step_reg         <= FIRST_STEP;
       request_reg      <= 1'b0;
       request_auto_reg <= 1'b0;
       auto_reg         <= 1'b0;
@@ -434,15 +486,22 @@ module hw_l2_alloc #(
       infeasible_reg   <= 1'b0;
       apply_reg        <= 1'b0;
       index_reg        <= {INDEX_W + 1{1'b0}};
-      chunk_reg        <= {CHUNK_W{1'b0}};
+      low_active       <= 1'b0;
+      high_active      <= 1'b0;
+      rows_shift_reg   <= 1'b0;
+      rows_top_reg     <= 1'b0;
+      chunk_reg        <= {CHUNK_W + 1{1'b0}};
+      chunk_sum_reg    <= {SUM_W{1'b0}};
       sum_reg          <= {SUM_W{1'b0}};
       remaining_reg    <= {COUNT_W{1'b0}};
       taken_low_reg    <= {LOW_W{1'b0}};
       taken_high_reg   <= {HIGH_W{1'b0}};
       result_reg       <= {ROWS_W{1'b0}};
     end else begin
-      start_reg <= 1'b0;
-      done_reg  <= 1'b0;
+      start_reg      <= 1'b0;
+      done_reg       <= 1'b0;
+      rows_shift_reg <= 1'b0;
+      rows_top_reg   <= 1'b0;
 
       if (done_reg) begin
         running_reg <= 1'b0;
@@ -458,86 +517,89 @@ module hw_l2_alloc #(
         request_auto_reg <= cfg_alloc_mode;
       end
 
-      case (state_reg)
-        STATE_IDLE: begin
-          if (request_reg && s_snap_valid && !m_epoch_valid) begin
-            state_reg   <= STATE_LOAD;
-            request_reg <= 1'b0;
-            auto_reg    <= request_auto_reg;
-            start_reg   <= 1'b1;
-            running_reg <= 1'b1;
-          end
-        end
+      if (state_reg[S_IDLE] && request_reg && s_snap_valid && !m_epoch_valid) begin
+        state_reg   <= 1 << S_LOAD;
+        request_reg <= 1'b0;
+        auto_reg    <= request_auto_reg;
+        start_reg   <= 1'b1;
+        running_reg <= 1'b1;
+      end
 
-        STATE_LOAD: begin
-          state_reg <= STATE_SUM;
-          chunk_reg <= {CHUNK_W{1'b0}};
-          sum_reg   <= {SUM_W{1'b0}};
-        end
+      if (state_reg[S_LOAD]) begin
+        state_reg     <= 1 << S_SUM;
+        chunk_reg     <= {CHUNK_W + 1{1'b0}};
+        chunk_sum_reg <= {SUM_W{1'b0}};
+        sum_reg       <= {SUM_W{1'b0}};
+      end
 
-        STATE_SUM: begin
-          sum_reg   <= sum_reg + chunk_sum;
-          chunk_reg <= chunk_reg + 1'b1;
-          if (&chunk_reg) begin
-            state_reg <= STATE_CHECK;
-          end
+      // Each chunk sum is added in the cycle after it is read
+      if (state_reg[S_SUM]) begin
+        chunk_sum_reg <= chunk_sum;
+        sum_reg       <= sum_reg + chunk_sum_reg;
+        chunk_reg     <= chunk_reg + 1'b1;
+        if (chunk_reg[CHUNK_W]) begin
+          state_reg <= 1 << S_CHECK;
         end
+      end
 
-        STATE_CHECK: begin
-          if (sum_reg > SUM_WAYS) begin
-            state_reg      <= STATE_IDLE;
-            done_reg       <= 1'b1;
-            infeasible_reg <= 1'b1;
-          end else begin
-            state_reg     <= STATE_GREEDY;
-            step_reg      <= STEP_GAIN;
-            remaining_reg <= WAYS - sum_reg[COUNT_W-1:0];
-          end
-        end
-
-        STATE_GREEDY: begin
-          case (step_reg)
-            STEP_GAIN: begin
-              if (remaining_reg == {COUNT_W{1'b0}}) begin
-                state_reg      <= STATE_KEEP;
-                index_reg      <= {INDEX_W + 1{1'b0}};
-                taken_low_reg  <= {LOW_W{1'b0}};
-                taken_high_reg <= {HIGH_W{1'b0}};
-              end else begin
-                step_reg <= STEP_PAIR;
-              end
-            end
-            STEP_PAIR:  step_reg <= STEP_FINAL;
-            STEP_FINAL: step_reg <= STEP_GIVE;
-            default: begin
-              step_reg      <= STEP_GAIN;
-              remaining_reg <= remaining_reg - COUNT_ONE;
-            end
-          endcase
-        end
-
-        STATE_KEEP, STATE_FILL: begin
-          if (low_active) begin
-            taken_low_reg <= taken_low_reg | low_picked;
-          end
-          if (high_active) begin
-            taken_high_reg <= taken_high_reg | high_picked;
-          end
-          index_reg <= index_reg + 1'b1;
-          if (!low_active) begin
-            index_reg <= {INDEX_W + 1{1'b0}};
-            state_reg <= keeping ? STATE_FILL : STATE_COPY;
-          end
-        end
-
-        default: begin
-          state_reg      <= STATE_IDLE;
+      if (state_reg[S_CHECK]) begin
+        if (sum_reg > SUM_WAYS) begin
+          state_reg      <= IDLE;
           done_reg       <= 1'b1;
-          infeasible_reg <= 1'b0;
-          result_reg     <= mask_rows_reg;
-          apply_reg      <= auto_reg;
+          infeasible_reg <= 1'b1;
+        end else begin
+          state_reg     <= 1 << S_GREEDY;
+          step_reg      <= FIRST_STEP;
+          remaining_reg <= WAYS - sum_reg[COUNT_W-1:0];
         end
-      endcase
+      end
+
+      if (state_reg[S_GREEDY]) begin
+        step_reg <= {step_reg[STEPS-2:0], step_reg[STEPS-1]};
+        if (step_reg[STEP_GAIN] && remaining_reg == {COUNT_W{1'b0}}) begin
+          state_reg      <= 1 << S_KEEP;
+          step_reg       <= FIRST_STEP;
+          index_reg      <= {INDEX_W + 1{1'b0}};
+          low_active     <= 1'b1;
+          high_active    <= 1'b0;
+          rows_shift_reg <= 1'b1;
+          taken_low_reg  <= {LOW_W{1'b0}};
+          taken_high_reg <= {HIGH_W{1'b0}};
+        end
+        if (step_reg[STEP_GIVE]) begin
+          remaining_reg <= remaining_reg - COUNT_ONE;
+        end
+      end
+
+      if (layout) begin
+        if (low_active) begin
+          taken_low_reg <= taken_low_reg | low_picked;
+        end
+        if (high_active) begin
+          taken_high_reg <= taken_high_reg | high_picked;
+        end
+        index_reg      <= index_reg + 1'b1;
+        low_active     <= (index_reg != PASS_LAST);
+        high_active    <= 1'b1;
+        rows_shift_reg <= (index_reg != PASS_LAST);
+        rows_top_reg   <= (index_reg == PASS_LAST);
+        if (!low_active) begin
+          index_reg      <= {INDEX_W + 1{1'b0}};
+          low_active     <= 1'b1;
+          high_active    <= 1'b0;
+          rows_shift_reg <= keeping;
+          rows_top_reg   <= 1'b0;
+          state_reg      <= keeping ? (1 << S_FILL) : (1 << S_COPY);
+        end
+      end
+
+      if (state_reg[S_COPY]) begin
+        state_reg      <= IDLE;
+        done_reg       <= 1'b1;
+        infeasible_reg <= 1'b0;
+        result_reg     <= mask_rows_reg;
+        apply_reg      <= auto_reg;
+      end
     end
   end
 
@@ -545,50 +607,43 @@ module hw_l2_alloc #(
   // Row storage
   // ===========================================================================
   always @(posedge clk) begin
-    case (state_reg)
-      STATE_LOAD: begin
-        mask_rows_reg       <= cfg_part_mask;
-        count_rows_reg      <= start_counts;
-        ceiling_rows_reg    <= cfg_ceiling;
-        group_partition_reg <= s_snap_partition;
-        group_first_reg     <= group_first;
-      end
+    if (state_reg[S_LOAD]) begin
+      mask_rows_reg       <= cfg_part_mask;
+      count_rows_reg      <= start_counts;
+      ceiling_rows_reg    <= cfg_ceiling;
+      group_partition_reg <= s_snap_partition;
+      group_first_reg     <= group_first;
+    end
 
-      STATE_GREEDY: begin
-        if (step_reg == STEP_GIVE && winner_valid) begin
-          for (target = 0; target < NUM_PARTITIONS; target = target + 1) begin
-            if (winner_part == target[PART_W-1:0]) begin
-              count_rows_reg[target*COUNT_W+:COUNT_W] <=
-                  count_rows_reg[target*COUNT_W+:COUNT_W] + COUNT_ONE;
-            end
-          end
+    if (greedy_give && winner_valid) begin
+      for (target = 0; target < NUM_PARTITIONS; target = target + 1) begin
+        if (winner_part == target[PART_W-1:0]) begin
+          count_rows_reg[target*COUNT_W+:COUNT_W] <=
+              count_rows_reg[target*COUNT_W+:COUNT_W] + COUNT_ONE;
         end
       end
+    end
 
-      // Rows rotate down by one while the lower half runs, and the top row
-      // is written in place in the last cycle of a pass
-      STATE_KEEP, STATE_FILL: begin
-        if (low_active) begin
-          mask_rows_reg[0+:(TOP-1)*NUM_WAYS] <= mask_rows_reg[NUM_WAYS+:(TOP-1)*NUM_WAYS];
-          count_rows_reg[0+:(TOP-1)*COUNT_W] <= count_rows_reg[COUNT_W+:(TOP-1)*COUNT_W];
-          mask_rows_reg[TOP*NUM_WAYS+:NUM_WAYS] <= low_row_next;
-          count_rows_reg[TOP*COUNT_W+:COUNT_W] <= low_remaining;
-          if (high_active) begin
-            mask_rows_reg[(TOP-1)*NUM_WAYS+:NUM_WAYS] <= high_row_next;
-            count_rows_reg[(TOP-1)*COUNT_W+:COUNT_W]  <= shortfall;
-          end else begin
-            mask_rows_reg[(TOP-1)*NUM_WAYS+:NUM_WAYS] <= high_row_mask;
-            count_rows_reg[(TOP-1)*COUNT_W+:COUNT_W]  <= high_row_count;
-          end
-        end else begin
-          mask_rows_reg[TOP*NUM_WAYS+:NUM_WAYS] <= high_row_next;
-          count_rows_reg[TOP*COUNT_W+:COUNT_W]  <= shortfall;
-        end
+    // Rows rotate down by one while the lower half runs, and the top row is
+    // written in place in the last cycle of a pass
+    if (rows_shift_reg) begin
+      mask_rows_reg[0+:(TOP-1)*NUM_WAYS] <= mask_rows_reg[NUM_WAYS+:(TOP-1)*NUM_WAYS];
+      count_rows_reg[0+:(TOP-1)*COUNT_W] <= count_rows_reg[COUNT_W+:(TOP-1)*COUNT_W];
+      mask_rows_reg[TOP*NUM_WAYS+:NUM_WAYS] <= low_row_next;
+      count_rows_reg[TOP*COUNT_W+:COUNT_W] <= low_remaining;
+      if (high_active) begin
+        mask_rows_reg[(TOP-1)*NUM_WAYS+:NUM_WAYS] <= high_row_next;
+        count_rows_reg[(TOP-1)*COUNT_W+:COUNT_W]  <= shortfall;
+      end else begin
+        mask_rows_reg[(TOP-1)*NUM_WAYS+:NUM_WAYS] <= high_row_mask;
+        count_rows_reg[(TOP-1)*COUNT_W+:COUNT_W]  <= high_row_count;
       end
+    end
 
-      default: begin
-      end
-    endcase
+    if (rows_top_reg) begin
+      mask_rows_reg[TOP*NUM_WAYS+:NUM_WAYS] <= high_row_next;
+      count_rows_reg[TOP*COUNT_W+:COUNT_W]  <= shortfall;
+    end
   end
 
   // ===========================================================================
