@@ -105,6 +105,7 @@ module tb_alloc #(
   int soft_apply_pct = 70;
   int min_infeasible = 0;
   int min_applies = 0;
+  int min_withdraws = 0;
   int max_cycles;
 
   // ===========================================================================
@@ -202,6 +203,7 @@ module tb_alloc #(
   int                                        runs_feasible;
   int                                        runs_infeasible;
   int                                        applies_seen;
+  int                                        withdraws;
   int                                        stable_checks;
   int                                        reset_count;
   int                                        first_access_checks;
@@ -405,6 +407,7 @@ module tb_alloc #(
     void'($value$plusargs("soft_apply_pct=%d", soft_apply_pct));
     void'($value$plusargs("min_infeasible=%d", min_infeasible));
     void'($value$plusargs("min_applies=%d", min_applies));
+    void'($value$plusargs("min_withdraws=%d", min_withdraws));
     if (length_min < LENGTH_MIN) length_min = LENGTH_MIN;
     if (length_max < length_min) length_max = length_min;
     max_cycles = (epochs + 4) * length_max * 4;
@@ -590,7 +593,10 @@ module tb_alloc #(
       if (s_act_valid && s_act_partition < NUM_PARTITIONS) act_set[s_act_partition] = 1'b1;
 
       // Apply handshake state for this cycle
-      if (m_run_done && !m_run_infeasible && run_open) apply_expected = run_mode;
+      if (m_run_done && !m_run_infeasible && run_open) begin
+        if (apply_expected && !run_mode) withdraws++;
+        apply_expected = run_mode;
+      end
       if (m_apply_valid !== apply_expected)
         fail($sformatf("apply valid %0b, expected %0b", m_apply_valid, apply_expected));
 
@@ -685,11 +691,14 @@ module tb_alloc #(
     if (runs_checked == 0) fail("no run was checked");
     if (runs_infeasible < min_infeasible)
       fail($sformatf("%0d infeasible runs, at least %0d wanted", runs_infeasible, min_infeasible));
+    if (withdraws < min_withdraws)
+      fail($sformatf("%0d withdrawn applies, at least %0d wanted", withdraws, min_withdraws));
     if (applies_seen < min_applies)
       fail($sformatf("%0d applies, at least %0d wanted", applies_seen, min_applies));
-    $display("epochs %0d runs %0d feasible %0d infeasible %0d applies %0d stable %0d resets %0d",
-             epochs_seen, runs_checked, runs_feasible, runs_infeasible, applies_seen,
-             stable_checks, resets_released);
+    $display(
+        "epochs %0d runs %0d feasible %0d infeasible %0d applies %0d withdrawn %0d stable %0d resets %0d",
+        epochs_seen, runs_checked, runs_feasible, runs_infeasible, applies_seen, withdraws,
+        stable_checks, resets_released);
     $display("%0d passed, %0d failed", checks - errors, errors);
     $finish;
   endtask
