@@ -106,6 +106,8 @@ module tb_alloc #(
   int min_infeasible = 0;
   int min_applies = 0;
   int min_withdraws = 0;
+  int min_run_resets = 0;
+  int run_resets;
   int max_cycles;
 
   // ===========================================================================
@@ -408,6 +410,7 @@ module tb_alloc #(
     void'($value$plusargs("min_infeasible=%d", min_infeasible));
     void'($value$plusargs("min_applies=%d", min_applies));
     void'($value$plusargs("min_withdraws=%d", min_withdraws));
+    void'($value$plusargs("min_run_resets=%d", min_run_resets));
     if (length_min < LENGTH_MIN) length_min = LENGTH_MIN;
     if (length_max < length_min) length_max = length_min;
     max_cycles = (epochs + 4) * length_max * 4;
@@ -439,6 +442,7 @@ module tb_alloc #(
       // Reset in mid-run or mid-epoch
       if (resets > 0 && !in_reset && $urandom_range(m_running ? 300 : 4000) == 0) begin
         resets--;
+        if (m_running) run_resets++;
         rst_n    = 1'b0;
         in_reset = 1'b1;
         reset_inputs();
@@ -691,6 +695,8 @@ module tb_alloc #(
     if (runs_checked == 0) fail("no run was checked");
     if (runs_infeasible < min_infeasible)
       fail($sformatf("%0d infeasible runs, at least %0d wanted", runs_infeasible, min_infeasible));
+    if (run_resets < min_run_resets)
+      fail($sformatf("%0d resets inside a run, at least %0d wanted", run_resets, min_run_resets));
     if (withdraws < min_withdraws)
       fail($sformatf("%0d withdrawn applies, at least %0d wanted", withdraws, min_withdraws));
     if (applies_seen < min_applies)
