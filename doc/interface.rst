@@ -468,7 +468,10 @@ write-back buffer entry is freed as on an OKAY response.
 The register port is an APB3 slave without PPROT or PSTRB. Every access
 is a 32-bit word, and the register map is given in section 9. PREADY is
 asserted in the first cycle of the access phase or up to three cycles
-later, and the APB master must accept any number of wait states. PSLVERR
+later, and the APB master must accept any number of wait states. A write
+completes in the first cycle of its access phase, and a read or a
+``PART_MSHR`` write in the second.
+PSLVERR
 is given in the cases of section 9.1, and a read that gets PSLVERR returns
 zero data.
 
@@ -765,10 +768,11 @@ only, reads as 0). Reserved bits read as 0 and writes to them are ignored.
 Reset values are those of the default build. A reset value or field width
 that depends on a parameter is given by the parameter's name.
 
-A write takes effect in the cycle after its access phase completes, and a
-read returns the value held in the cycle its access phase completes. A
-write that gets PSLVERR changes no field of the register. PSLVERR is given
-in exactly these cases:
+A write takes effect in the cycle after its access phase completes. A read
+returns the value held in the first cycle of its access phase, except a
+partition counter or monitor counter, which returns the value held in the
+setup cycle. A write that gets PSLVERR changes no field of the register.
+PSLVERR is given in exactly these cases:
 
 * an unaligned address (PADDR[1:0] other than 0)
 * an unmapped address, including the gaps between registers, the table
@@ -810,103 +814,104 @@ The APB space is divided into the blocks listed below.
 The next table lists every register. A register of a table is named with
 its index, p for a partition, g for a monitor group and k for an LRU
 position. The status column gives the state of the register in the current
-RTL. A planned register is specified here but is not yet implemented.
+RTL. A planned register is decoded and read through the control unit, but
+the unit that holds it is not yet connected.
 
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
 | Offset               | Register                 | Access | Status  | Purpose                                 |
 +======================+==========================+========+=========+=========================================+
-| 0x0000               | ``ID``                   | RO     | planned | block identifier                        |
+| 0x0000               | ``ID``                   | RO     | built   | block identifier                        |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0004               | ``VERSION``              | RO     | planned | register map version                    |
+| 0x0004               | ``VERSION``              | RO     | built   | register map version                    |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0008               | ``PARAM_CACHE``          | RO     | planned | banks, ways, partitions, sampled sets   |
+| 0x0008               | ``PARAM_CACHE``          | RO     | built   | banks, ways, partitions, sampled sets   |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x000C               | ``PARAM_MISS``           | RO     | planned | sets, MSHRs, targets, WBB entries       |
+| 0x000C               | ``PARAM_MISS``           | RO     | built   | sets, MSHRs, targets, WBB entries       |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0010               | ``PARAM_PORT``           | RO     | planned | request entries, address width, groups  |
+| 0x0010               | ``PARAM_PORT``           | RO     | built   | request entries, address width, groups  |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0014               | ``PARAM_EPOCH``          | RO     | planned | ``EPOCH_CYCLES``                        |
+| 0x0014               | ``PARAM_EPOCH``          | RO     | built   | ``EPOCH_CYCLES``                        |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0020               | ``STATUS``               | W1C,   | planned | sticky events, initialization done      |
+| 0x0020               | ``STATUS``               | W1C,   | built   | sticky events, initialization done      |
 |                      |                          | RO     |         |                                         |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0024               | ``IRQ_ENABLE``           | RW     | planned | interrupt enables                       |
+| 0x0024               | ``IRQ_ENABLE``           | RW     | built   | interrupt enables                       |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0040               | ``MAINT_CTRL``           | RW, WO | planned | maintenance operation, scope and start  |
+| 0x0040               | ``MAINT_CTRL``           | RW, WO | built   | maintenance operation, scope and start  |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0044               | ``MAINT_STATUS``         | RO     | planned | maintenance and sweep busy              |
+| 0x0044               | ``MAINT_STATUS``         | RO     | built   | maintenance and sweep busy              |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0048               | ``MAINT_SET``            | RW     | planned | bank and set of a set/way operation     |
+| 0x0048               | ``MAINT_SET``            | RW     | built   | bank and set of a set/way operation     |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x004C               | ``MAINT_WAY``            | RW     | planned | way of a set/way operation              |
+| 0x004C               | ``MAINT_WAY``            | RW     | built   | way of a set/way operation              |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0050               | ``MAINT_BASE_L``         | RW     | planned | first address of a range, bits 31:6     |
+| 0x0050               | ``MAINT_BASE_L``         | RW     | built   | first address of a range, bits 31:6     |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0054               | ``MAINT_BASE_H``         | RW     | planned | first address of a range, upper bits    |
+| 0x0054               | ``MAINT_BASE_H``         | RW     | built   | first address of a range, upper bits    |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0058               | ``MAINT_LIMIT_L``        | RW     | planned | last address of a range, bits 31:6      |
+| 0x0058               | ``MAINT_LIMIT_L``        | RW     | built   | last address of a range, bits 31:6      |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x005C               | ``MAINT_LIMIT_H``        | RW     | planned | last address of a range, upper bits     |
+| 0x005C               | ``MAINT_LIMIT_H``        | RW     | built   | last address of a range, upper bits     |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0060               | ``MAINT_PART``           | RW     | planned | partition of a partition operation      |
+| 0x0060               | ``MAINT_PART``           | RW     | built   | partition of a partition operation      |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0080               | ``ECC_ERR_ADDR_L``       | RO     | planned | last uncorrectable error, address bits  |
+| 0x0080               | ``ECC_ERR_ADDR_L``       | RO     | built   | last uncorrectable error, address bits  |
 |                      |                          |        |         | 31:6                                    |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0084               | ``ECC_ERR_ADDR_H``       | RO     | planned | last uncorrectable error, upper address |
+| 0x0084               | ``ECC_ERR_ADDR_H``       | RO     | built   | last uncorrectable error, upper address |
 |                      |                          |        |         | bits                                    |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0088               | ``ECC_ERR_LOC``          | RO     | planned | last uncorrectable error, bank, set and |
+| 0x0088               | ``ECC_ERR_LOC``          | RO     | built   | last uncorrectable error, bank, set and |
 |                      |                          |        |         | way                                     |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x008C               | ``ECC_ERR_COUNT``        | RO     | planned | uncorrectable errors                    |
+| 0x008C               | ``ECC_ERR_COUNT``        | RO     | built   | uncorrectable errors                    |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0090               | ``ECC_CORR_COUNT``       | RO     | planned | corrected errors                        |
+| 0x0090               | ``ECC_CORR_COUNT``       | RO     | built   | corrected errors                        |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x00A0               | ``MEM_WERR_ADDR_L``      | RO     | planned | last memory write error, address bits   |
+| 0x00A0               | ``MEM_WERR_ADDR_L``      | RO     | built   | last memory write error, address bits   |
 |                      |                          |        |         | 31:6                                    |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x00A4               | ``MEM_WERR_ADDR_H``      | RO     | planned | last memory write error, upper address  |
+| 0x00A4               | ``MEM_WERR_ADDR_H``      | RO     | built   | last memory write error, upper address  |
 |                      |                          |        |         | bits                                    |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x00A8               | ``MEM_WERR_RESP``        | RO     | planned | last memory write error, BRESP          |
+| 0x00A8               | ``MEM_WERR_RESP``        | RO     | built   | last memory write error, BRESP          |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x00AC               | ``MEM_WERR_COUNT``       | RO     | planned | memory write errors                     |
+| 0x00AC               | ``MEM_WERR_COUNT``       | RO     | built   | memory write errors                     |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x00C0               | ``REQ_RESERVE``          | RW     | planned | request entries kept for latency-class  |
+| 0x00C0               | ``REQ_RESERVE``          | RW     | built   | request entries kept for latency-class  |
 |                      |                          |        |         | partitions                              |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x00C4               | ``REG_BURST``            | RW     | planned | token bucket depth of the regulator     |
+| 0x00C4               | ``REG_BURST``            | RW     | built   | token bucket depth of the regulator     |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x00C8               | ``EPOCH_LENGTH``         | RW     | planned | epoch length in cycles                  |
+| 0x00C8               | ``EPOCH_LENGTH``         | RW     | built   | epoch length in cycles                  |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x00CC               | ``EPOCH_COUNT``          | RO     | planned | epochs ended since reset                |
+| 0x00CC               | ``EPOCH_COUNT``          | RO     | built   | epochs ended since reset                |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0100               | ``ALLOC_CTRL``           | RW     | planned | allocator enable and mode               |
+| 0x0100               | ``ALLOC_CTRL``           | RW     | built   | allocator enable and mode               |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0104               | ``ALLOC_STATUS``         | RO     | planned | allocator running, result ready,        |
+| 0x0104               | ``ALLOC_STATUS``         | RO     | built   | allocator running, result ready,        |
 |                      |                          |        |         | infeasible                              |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0108               | ``ALLOC_APPLY``          | WO     | planned | apply the held result                   |
+| 0x0108               | ``ALLOC_APPLY``          | WO     | built   | apply the held result                   |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0110               | ``MASK_COMMIT``          | WO, RO | planned | commit the shadow masks                 |
+| 0x0110               | ``MASK_COMMIT``          | WO, RO | built   | commit the shadow masks                 |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x0400 + 4p          | ``ALLOC_RESULT(p)``      | RO     | planned | mask computed for partition p           |
+| 0x0400 + 4p          | ``ALLOC_RESULT(p)``      | RO     | built   | mask computed for partition p           |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x1000 + 0x20p       | ``PART_MASK(p)``         | RO     | planned | live way mask                           |
+| 0x1000 + 0x20p       | ``PART_MASK(p)``         | RO     | built   | live way mask                           |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x1004 + 0x20p       | ``PART_SHADOW(p)``       | RW     | planned | shadow way mask                         |
+| 0x1004 + 0x20p       | ``PART_SHADOW(p)``       | RW     | built   | shadow way mask                         |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x1008 + 0x20p       | ``PART_CTRL(p)``         | RW     | planned | latency class, strict isolation, weight |
+| 0x1008 + 0x20p       | ``PART_CTRL(p)``         | RW     | built   | latency class, strict isolation, weight |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x100C + 0x20p       | ``PART_MSHR(p)``         | RW     | planned | MSHR minimum and maximum per bank       |
+| 0x100C + 0x20p       | ``PART_MSHR(p)``         | RW     | built   | MSHR minimum and maximum per bank       |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x1010 + 0x20p       | ``PART_REQ_LIMIT(p)``    | RW     | planned | request table entries, REQ_LIMIT        |
+| 0x1010 + 0x20p       | ``PART_REQ_LIMIT(p)``    | RW     | built   | request table entries, REQ_LIMIT        |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x1014 + 0x20p       | ``PART_BW(p)``           | RW     | planned | memory bandwidth minimum and maximum    |
+| 0x1014 + 0x20p       | ``PART_BW(p)``           | RW     | built   | memory bandwidth minimum and maximum    |
 |                      |                          |        |         | share                                   |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x1018 + 0x20p       | ``PART_ALLOC(p)``        | RW     | planned | allocator floor and ceiling             |
+| 0x1018 + 0x20p       | ``PART_ALLOC(p)``        | RW     | built   | allocator floor and ceiling             |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
 | 0x2000 + 0x10p       | ``CNT_OCCUPANCY(p)``     | RO     | planned | valid lines owned                       |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
@@ -916,7 +921,7 @@ RTL. A planned register is specified here but is not yet implemented.
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
 | 0x200C + 0x10p       | ``CNT_MEM_BYTES(p)``     | RO     | planned | memory bytes charged                    |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x3000 + 0x100g      | ``MON_CTRL(g)``          | RW     | planned | partition binding and enable            |
+| 0x3000 + 0x100g      | ``MON_CTRL(g)``          | RW     | built   | partition binding and enable            |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
 | 0x3004 + 0x100g      | ``MON_ACCESSES(g)``      | RO     | planned | sampled accesses, live                  |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
@@ -1048,7 +1053,9 @@ applies to every line whose owner is ``MAINT_PART``. An operation that
 selects no line still completes and sets ``STATUS.MAINT_DONE``.
 
 A start while a sweep is running or waiting is accepted. ``BUSY`` is set at
-once and the operation runs when the sweep pass ends.
+once and the operation runs when the sweep pass ends. ``SWEEP_BUSY`` is set
+two cycles after the switch of a commit that asks for a pass, and it stays
+set until the last pass has completed.
 
 9.6 Error Logs
 --------------
@@ -1116,7 +1123,9 @@ the epoch timer.
 | ``EPOCH_COUNT``  | ``COUNT``   | 31:0 | RO     | 0                | epochs ended since reset, wrapping                  |
 +------------------+-------------+------+--------+------------------+-----------------------------------------------------+
 
-The first epoch ends ``EPOCH_LENGTH`` cycles after reset. A lower
+The first epoch ends ``EPOCH_LENGTH`` cycles after reset, and
+``EPOCH_COUNT`` counts each epoch from the second cycle after its last
+cycle. A lower
 ``REG_BURST`` clips every bucket to the new depth in the next cycle.
 
 9.8 Allocator and Mask Commit

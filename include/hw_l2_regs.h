@@ -155,6 +155,19 @@
 #define HW_L2_ADDR_TO_L(addr)           ((uint32_t)((uint64_t)(addr) & HW_L2_ADDR_L_MASK))
 #define HW_L2_ADDR_TO_H(addr)           ((uint32_t)((uint64_t)(addr) >> 32) & HW_L2_ADDR_H_MASK)
 
+#define HW_L2_MAINT_BASE_L_ADDR_SHIFT   6u
+#define HW_L2_MAINT_BASE_L_ADDR_MASK    0xFFFFFFC0u
+#define HW_L2_MAINT_BASE_L_RESET        0x00000000u
+#define HW_L2_MAINT_BASE_H_ADDR_SHIFT   0u
+#define HW_L2_MAINT_BASE_H_ADDR_MASK    0x0000FFFFu
+#define HW_L2_MAINT_BASE_H_RESET        0x00000000u
+#define HW_L2_MAINT_LIMIT_L_ADDR_SHIFT  6u
+#define HW_L2_MAINT_LIMIT_L_ADDR_MASK   0xFFFFFFC0u
+#define HW_L2_MAINT_LIMIT_L_RESET       0x00000000u
+#define HW_L2_MAINT_LIMIT_H_ADDR_SHIFT  0u
+#define HW_L2_MAINT_LIMIT_H_ADDR_MASK   0x0000FFFFu
+#define HW_L2_MAINT_LIMIT_H_RESET       0x00000000u
+
 #define HW_L2_MAINT_PART_PART_SHIFT     0u
 #define HW_L2_MAINT_PART_PART_MASK      0x0000003Fu
 #define HW_L2_MAINT_PART_RESET          0x00000000u
@@ -171,6 +184,20 @@
 #define HW_L2_MEM_WERR_ADDR_H       0x00A4u
 #define HW_L2_MEM_WERR_RESP         0x00A8u
 #define HW_L2_MEM_WERR_COUNT        0x00ACu
+
+// Every counter of the map is one 32-bit COUNT field
+#define HW_L2_COUNT_SHIFT               0u
+#define HW_L2_COUNT_MASK                0xFFFFFFFFu
+
+#define HW_L2_ECC_ERR_ADDR_L_RESET      0x00000000u
+#define HW_L2_ECC_ERR_ADDR_H_RESET      0x00000000u
+#define HW_L2_ECC_ERR_LOC_RESET         0x00000000u
+#define HW_L2_ECC_ERR_COUNT_RESET       0x00000000u
+#define HW_L2_ECC_CORR_COUNT_RESET      0x00000000u
+#define HW_L2_MEM_WERR_ADDR_L_RESET     0x00000000u
+#define HW_L2_MEM_WERR_ADDR_H_RESET     0x00000000u
+#define HW_L2_MEM_WERR_RESP_RESET       0x00000000u
+#define HW_L2_MEM_WERR_COUNT_RESET      0x00000000u
 
 #define HW_L2_ECC_ERR_LOC_SET_SHIFT     0u
 #define HW_L2_ECC_ERR_LOC_SET_MASK      0x0000FFFFu
@@ -198,8 +225,12 @@
 #define HW_L2_REG_BURST_LINES_MASK      0x000000FFu
 #define HW_L2_REG_BURST_RESET           0x00000008u
 
+#define HW_L2_EPOCH_LENGTH_CYCLES_SHIFT 0u
+#define HW_L2_EPOCH_LENGTH_CYCLES_MASK  0xFFFFFFFFu
 #define HW_L2_EPOCH_LENGTH_MIN          256u
 #define HW_L2_EPOCH_LENGTH_RESET        0x00100000u
+
+#define HW_L2_EPOCH_COUNT_RESET         0x00000000u
 
 // -----------------------------------------------------------------------------
 // Allocator and mask commit
@@ -228,6 +259,7 @@
 
 #define HW_L2_ALLOC_APPLY_APPLY_SHIFT   0u
 #define HW_L2_ALLOC_APPLY_APPLY_MASK    0x00000001u
+#define HW_L2_ALLOC_APPLY_RESET         0x00000000u
 
 #define HW_L2_MASK_COMMIT_COMMIT_SHIFT  0u
 #define HW_L2_MASK_COMMIT_COMMIT_MASK   0x00000001u
@@ -306,6 +338,11 @@
 #define HW_L2_CNT_MISSES(p)         (HW_L2_CNT_ROW(p) + 0x8u)
 #define HW_L2_CNT_MEM_BYTES(p)      (HW_L2_CNT_ROW(p) + 0xCu)
 
+#define HW_L2_CNT_OCCUPANCY_RESET   0x00000000u
+#define HW_L2_CNT_ACCESSES_RESET    0x00000000u
+#define HW_L2_CNT_MISSES_RESET      0x00000000u
+#define HW_L2_CNT_MEM_BYTES_RESET   0x00000000u
+
 // -----------------------------------------------------------------------------
 // Monitor groups
 // -----------------------------------------------------------------------------
@@ -324,5 +361,10 @@
 #define HW_L2_MON_CTRL_PART_SHIFT   8u
 #define HW_L2_MON_CTRL_PART_MASK    0x00003F00u
 #define HW_L2_MON_CTRL_RESET        0x00000000u
+
+#define HW_L2_MON_ACCESSES_RESET       0x00000000u
+#define HW_L2_MON_ACCESSES_SNAP_RESET  0x00000000u
+#define HW_L2_MON_HITS_RESET           0x00000000u
+#define HW_L2_MON_HITS_SNAP_RESET      0x00000000u
 
 #endif

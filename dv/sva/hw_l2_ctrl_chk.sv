@@ -9,6 +9,7 @@ module hw_l2_ctrl_chk #(
     parameter int NUM_WAYS       = 16,
     parameter int NUM_PARTITIONS = 64,
     parameter int MSHRS_PER_BANK = 16,
+    parameter int SET_W          = 10,
     parameter int COUNT_W        = `HW_L2_COUNT_W
 ) (
     input logic                               clk,
@@ -44,11 +45,23 @@ module hw_l2_ctrl_chk #(
     input logic                               uncorr_event,
     input logic                               status_maint_done,
     input logic                               status_uncorr_err,
-    input logic [                        1:0] irq_enable
+    input logic [                        1:0] irq_enable,
+    // Maintenance and allocator apply
+    input logic                               apply_now,
+    input logic                               s_apply_ready,
+    input logic                               maint_busy,
+    input logic [              NUM_BANKS-1:0] m_walk_valid,
+    input logic [              NUM_BANKS-1:0] m_walk_ready,
+    input logic [        NUM_BANKS*SET_W-1:0] m_walk_set,
+    input logic [              NUM_BANKS-1:0] m_walk_done_valid,
+    input logic                               m_mark_valid,
+    input logic                               cfg_init_done
 );
 
   localparam logic [15:0] STATUS = 16'h0020;
   localparam logic [15:0] MASK_COMMIT = 16'h0110;
+  localparam logic [15:0] MAINT_CTRL = 16'h0040;
+  localparam logic [15:0] MAINT_PART = 16'h0060;
   localparam logic [15:0] PART_BASE = 16'h1000;
   localparam int PART_STRIDE = 'h20;
 
@@ -67,8 +80,20 @@ module hw_l2_ctrl_chk #(
   // ===========================================================================
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !s_apb_pready && !s_apb_pslverr && !irq);
-  a_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> s_apb_pready);
+  // A write completes in its first access cycle and a read in its second
+  logic waiting;
+  always_ff @(posedge clk) waiting <= rst_n && access && !s_apb_pready;
+  wire first_access = access && !waiting;
+  // except a PART_MSHR write, which waits for its minima sum as a read does
+  wire slow_write = s_apb_pwrite && s_apb_paddr[15:11] == 5'b00010 &&
+      {1'b0, s_apb_paddr[10:5]} < 7'(NUM_PARTITIONS) && s_apb_paddr[4:2] == 3'd3;
+  a_write_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) live && first_access && s_apb_pwrite &&
+                   !slow_write |-> s_apb_pready);
+  a_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) live && first_access &&
+                   (!s_apb_pwrite || slow_write) |-> !s_apb_pready ##1 (!s_apb_psel ||
+                                                                         s_apb_pready));
   a_ready_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready |-> access);
   a_error_with_ready :
@@ -168,7 +193,7 @@ module hw_l2_ctrl_chk #(
   // Mask commit
   // ===========================================================================
   wire drained = &m_commit_drained;
-  wire commit_write = write_ok && addr == MASK_COMMIT && s_apb_pwdata[0];
+  wire commit_write = (write_ok && addr == MASK_COMMIT && s_apb_pwdata[0]) || apply_now;
 
   a_switch_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n) live && !$stable(
@@ -201,6 +226,40 @@ module hw_l2_ctrl_chk #(
   ) |-> commit_pending ##1 !commit_pending);
   a_shadow_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) commit_pending |=> $stable(shadow_mask));
+
+  // ===========================================================================
+  // Walker handshakes and apply
+  // ===========================================================================
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_walk
+    // One set op per bank: after a take, nothing until its done report
+    logic outstanding;
+    always_ff @(posedge clk) begin
+      if (!rst_n) outstanding <= 1'b0;
+      else if (m_walk_valid[b] && m_walk_ready[b]) outstanding <= 1'b1;
+      else if (m_walk_done_valid[b]) outstanding <= 1'b0;
+    end
+
+    a_walk_valid_held :
+    assert property (@(posedge clk) disable iff (!rst_n) m_walk_valid[b] && !m_walk_ready[b] |=>
+                     m_walk_valid[b] && $stable(
+        m_walk_set[b*SET_W+:SET_W]
+    ));
+    a_walk_one_op :
+    assert property (@(posedge clk) disable iff (!rst_n) outstanding |-> !m_walk_valid[b]);
+    a_walk_after_init :
+    assert property (@(posedge clk) disable iff (!rst_n) m_walk_valid[b] |-> cfg_init_done);
+  end
+
+  a_marks_single_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) m_mark_valid |=> !m_mark_valid);
+  a_apply_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apply_ready |-> apply_now &&
+                   !commit_pending);
+  wire maint_write = s_apb_pwrite && ({addr[15:2], 2'b00} >= MAINT_CTRL) &&
+      ({addr[15:2], 2'b00} <= MAINT_PART);
+  a_maint_write_refused_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) done && maint_write && maint_busy |->
+                   s_apb_pslverr);
 
   // ===========================================================================
   // Sticky status and interrupt
@@ -243,10 +302,13 @@ bind hw_l2_ctrl hw_l2_ctrl_chk #(
     .NUM_WAYS      (NUM_WAYS),
     .NUM_PARTITIONS(NUM_PARTITIONS),
     .MSHRS_PER_BANK(MSHRS_PER_BANK),
+    .SET_W         (SET_W),
     .COUNT_W       (COUNT_W)
 ) u_ctrl_chk (
     .status_maint_done(u_global.maint_done_reg),
     .status_uncorr_err(u_global.uncorr_reg),
     .irq_enable       (u_global.irq_enable_reg),
+    .apply_now        (apply_now),
+    .maint_busy       (maint_busy),
     .*
 );

@@ -16,10 +16,13 @@ module hw_l2_ctrl_decode #(
     input  wire [`HW_L2_APB_ADDR_W-1:0] req_addr,
     input  wire                         req_write,
     input  wire [`HW_L2_APB_DATA_W-1:0] req_wdata,
-    input  wire                         mshr_sum_over,
     output wire                         part_hit,
+    output wire                         counter_hit,
     output wire                         error,
-    output wire                         pending_check
+    output wire                         pending_check,
+    output wire                         busy_check,
+    output wire                         apply_check,
+    output wire                         sum_check
 );
 
   localparam integer ADDR_W = `HW_L2_APB_ADDR_W;
@@ -125,21 +128,20 @@ module hw_l2_ctrl_decode #(
   // ===========================================================================
   // Field ranges of the global registers
   // ===========================================================================
-  wire [ 1:0] maint_op = req_wdata[1:0];
-  wire [ 1:0] maint_scope = req_wdata[5:4];
-  wire        maint_start = req_wdata[31];
+  wire [1:0] maint_op = req_wdata[1:0];
+  wire [1:0] maint_scope = req_wdata[5:4];
+  wire maint_start = req_wdata[31];
   wire [15:0] maint_set = req_wdata[15:0];
-  wire [ 1:0] maint_bank = req_wdata[17:16];
-  wire [ 3:0] maint_way = req_wdata[3:0];
-  wire [ 5:0] maint_part = req_wdata[5:0];
-  wire [ 7:0] reserve_entries = req_wdata[7:0];
-  wire [ 7:0] burst_lines = req_wdata[7:0];
-  wire        apply = req_wdata[0];
+  wire [1:0] maint_bank = req_wdata[17:16];
+  wire [3:0] maint_way = req_wdata[3:0];
+  wire [5:0] maint_part = req_wdata[5:0];
+  wire [7:0] reserve_entries = req_wdata[7:0];
+  wire [7:0] burst_lines = req_wdata[7:0];
+  wire apply = req_wdata[0];
+  wire maint_block = (word_addr >= `HW_L2_CTRL_MAINT_CTRL) && (word_addr <= `HW_L2_CTRL_MAINT_PART);
 
-  reg         global_field_error;
+  reg global_field_error;
 
-  // The maintenance and allocator blocks are not built yet, so BUSY and
-  // RESULT_READY read as zero and every APPLY of 1 is refused.
   always @* begin
     global_field_error = 1'b0;
     case (word_addr)
@@ -153,7 +155,6 @@ module hw_l2_ctrl_decode #(
       `HW_L2_CTRL_REQ_RESERVE: global_field_error = (reserve_entries > RESERVE_MAX);
       `HW_L2_CTRL_REG_BURST: global_field_error = (burst_lines == 8'd0);
       `HW_L2_CTRL_EPOCH_LENGTH: global_field_error = (req_wdata < EPOCH_MIN);
-      `HW_L2_CTRL_ALLOC_APPLY: global_field_error = apply;
       default: global_field_error = 1'b0;
     endcase
   end
@@ -177,8 +178,7 @@ module hw_l2_ctrl_decode #(
     case (part_word)
       `HW_L2_CTRL_ROW_CTRL: part_field_error = (weight == 8'd0);
       `HW_L2_CTRL_ROW_MSHR:
-      part_field_error = (mshr_max == 8'd0) || (mshr_max > MSHRS) ||
-          (mshr_min > mshr_max) || mshr_sum_over;
+      part_field_error = (mshr_max == 8'd0) || (mshr_max > MSHRS) || (mshr_min > mshr_max);
       `HW_L2_CTRL_ROW_REQ_LIMIT: part_field_error = (req_limit < 8'd3) || (req_limit > ENTRIES);
       `HW_L2_CTRL_ROW_BW:
       part_field_error = (bw_max == 9'd0) || (bw_max > FULL_SHARE) || (bw_min > bw_max);
@@ -205,11 +205,18 @@ module hw_l2_ctrl_decode #(
   wire field_error = (in_global && global_field_error) || (in_part && part_field_error) ||
       (monitor_ctrl && monitor_field_error);
 
-  // A write to PART_SHADOW or MASK_COMMIT is refused while a commit is
-  // pending, which can change between the setup and access phases
-  assign pending_check = req_write && ((in_global && (word_addr == `HW_L2_CTRL_MASK_COMMIT)) ||
+  // Rules on state that can change between the setup and access phases are
+  // checked in the access phase: a pending commit refuses PART_SHADOW,
+  // MASK_COMMIT and ALLOC_APPLY writes, BUSY refuses maintenance writes, an
+  // apply needs a result, and the minima sum is formed from the held row.
+  assign pending_check = req_write && ((in_global && ((word_addr == `HW_L2_CTRL_MASK_COMMIT) ||
+      ((word_addr == `HW_L2_CTRL_ALLOC_APPLY) && apply))) ||
       (in_part && (part_word == `HW_L2_CTRL_ROW_SHADOW)));
+  assign busy_check = req_write && in_global && maint_block;
+  assign apply_check = req_write && in_global && (word_addr == `HW_L2_CTRL_ALLOC_APPLY) && apply;
+  assign sum_check = req_write && part_mapped && (part_word == `HW_L2_CTRL_ROW_MSHR);
   assign part_hit = part_mapped;
+  assign counter_hit = counter_mapped || (monitor_mapped && !monitor_ctrl);
   assign error = unaligned || !mapped || (req_write && (read_only || field_error));
 
 endmodule

@@ -123,41 +123,65 @@ module hw_l2_ctrl_errlog #(
   reg [ SET_W-1:0] ecc_set_reg;
   reg [BANK_W-1:0] ecc_bank_reg;
   reg [ WAY_W-1:0] ecc_way_reg;
-  reg [DATA_W-1:0] ecc_count_reg;
-  reg [DATA_W-1:0] corr_count_reg;
   reg [LINE_W-1:0] werr_line_reg;
   reg [       1:0] werr_resp_reg;
-  reg [DATA_W-1:0] werr_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ecc_line_reg   <= {LINE_W{1'b0}};
-      ecc_set_reg    <= {SET_W{1'b0}};
-      ecc_bank_reg   <= {BANK_W{1'b0}};
-      ecc_way_reg    <= {WAY_W{1'b0}};
-      ecc_count_reg  <= {DATA_W{1'b0}};
-      corr_count_reg <= {DATA_W{1'b0}};
-      werr_line_reg  <= {LINE_W{1'b0}};
-      werr_resp_reg  <= 2'd0;
-      werr_count_reg <= {DATA_W{1'b0}};
+      ecc_line_reg  <= {LINE_W{1'b0}};
+      ecc_set_reg   <= {SET_W{1'b0}};
+      ecc_bank_reg  <= {BANK_W{1'b0}};
+      ecc_way_reg   <= {WAY_W{1'b0}};
+      werr_line_reg <= {LINE_W{1'b0}};
+      werr_resp_reg <= 2'd0;
     end else begin
       if (ecc_any_reg) begin
-        ecc_line_reg  <= ecc_line_stage;
-        ecc_set_reg   <= ecc_set_stage;
-        ecc_bank_reg  <= ecc_bank_stage;
-        ecc_way_reg   <= ecc_way_stage;
-        ecc_count_reg <= ecc_count_reg + {{(DATA_W - NUM_W) {1'b0}}, ecc_reports_reg};
-      end
-      if (corr_any_reg) begin
-        corr_count_reg <= corr_count_reg + {{(DATA_W - NUM_W) {1'b0}}, corr_reports_reg};
+        ecc_line_reg <= ecc_line_stage;
+        ecc_set_reg  <= ecc_set_stage;
+        ecc_bank_reg <= ecc_bank_stage;
+        ecc_way_reg  <= ecc_way_stage;
       end
       if (werr_valid_reg) begin
-        werr_line_reg  <= werr_line_stage;
-        werr_resp_reg  <= werr_resp_stage;
-        werr_count_reg <= werr_count_reg + 1'b1;
+        werr_line_reg <= werr_line_stage;
+        werr_resp_reg <= werr_resp_stage;
       end
     end
   end
+
+  // Counts
+  wire [DATA_W-1:0] ecc_count;
+  wire [DATA_W-1:0] corr_count;
+  wire [DATA_W-1:0] werr_count;
+
+  hw_l2_ctrl_counter #(
+      .STEP_W(NUM_W)
+  ) u_ecc_count (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .add_valid (ecc_any_reg),
+      .add_amount(ecc_reports_reg),
+      .value     (ecc_count)
+  );
+
+  hw_l2_ctrl_counter #(
+      .STEP_W(NUM_W)
+  ) u_corr_count (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .add_valid (corr_any_reg),
+      .add_amount(corr_reports_reg),
+      .value     (corr_count)
+  );
+
+  hw_l2_ctrl_counter #(
+      .STEP_W(1)
+  ) u_werr_count (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .add_valid (werr_valid_reg),
+      .add_amount(1'b1),
+      .value     (werr_count)
+  );
 
   assign uncorr_event = ecc_any_reg || werr_valid_reg;
 
@@ -176,13 +200,13 @@ module hw_l2_ctrl_errlog #(
         rd_data[16+:BANK_W] = ecc_bank_reg;
         rd_data[24+:WAY_W]  = ecc_way_reg;
       end
-      `HW_L2_CTRL_ECC_ERR_COUNT: rd_data = ecc_count_reg;
-      `HW_L2_CTRL_ECC_CORR_COUNT: rd_data = corr_count_reg;
+      `HW_L2_CTRL_ECC_ERR_COUNT: rd_data = ecc_count;
+      `HW_L2_CTRL_ECC_CORR_COUNT: rd_data = corr_count;
       `HW_L2_CTRL_MEM_WERR_ADDR_L:
       rd_data[DATA_W-1:`HW_L2_OFFSET_W] = werr_line_reg[LOW_LINE_W-1:0];
       `HW_L2_CTRL_MEM_WERR_ADDR_H: rd_data[HIGH_LINE_W-1:0] = werr_line_reg[LINE_W-1:LOW_LINE_W];
       `HW_L2_CTRL_MEM_WERR_RESP: rd_data[1:0] = werr_resp_reg;
-      `HW_L2_CTRL_MEM_WERR_COUNT: rd_data = werr_count_reg;
+      `HW_L2_CTRL_MEM_WERR_COUNT: rd_data = werr_count;
       default: rd_data = {DATA_W{1'b0}};
     endcase
   end

@@ -25,6 +25,7 @@ module hw_l2_ctrl_global #(
     input  wire                                wr_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Byte lanes: alignment is checked by the decode
+    input  wire [       `HW_L2_APB_ADDR_W-1:0] wr_addr,
     input  wire [       `HW_L2_APB_ADDR_W-1:0] req_addr,
     // verilator lint_on UNUSEDSIGNAL
     input  wire [       `HW_L2_APB_DATA_W-1:0] req_wdata,
@@ -79,15 +80,19 @@ module hw_l2_ctrl_global #(
   // ===========================================================================
   // Write decode
   // ===========================================================================
-  wire [ADDR_W-1:0] word_addr = {req_addr[ADDR_W-1:2], 2'b00};
-  wire write_status = wr_valid && (word_addr == `HW_L2_CTRL_STATUS);
-  wire write_irq_enable = wr_valid && (word_addr == `HW_L2_CTRL_IRQ_ENABLE);
-  wire write_reserve = wr_valid && (word_addr == `HW_L2_CTRL_REQ_RESERVE);
-  wire write_burst = wr_valid && (word_addr == `HW_L2_CTRL_REG_BURST);
-  wire write_epoch = wr_valid && (word_addr == `HW_L2_CTRL_EPOCH_LENGTH);
-  wire write_alloc = wr_valid && (word_addr == `HW_L2_CTRL_ALLOC_CTRL);
-  wire write_commit = wr_valid && (word_addr == `HW_L2_CTRL_MASK_COMMIT);
+  wire [ADDR_W-1:0] write_word = {wr_addr[ADDR_W-1:2], 2'b00};
+  wire write_status = wr_valid && (write_word == `HW_L2_CTRL_STATUS);
+  wire write_irq_enable = wr_valid && (write_word == `HW_L2_CTRL_IRQ_ENABLE);
+  wire write_reserve = wr_valid && (write_word == `HW_L2_CTRL_REQ_RESERVE);
+  wire write_burst = wr_valid && (write_word == `HW_L2_CTRL_REG_BURST);
+  wire write_epoch = wr_valid && (write_word == `HW_L2_CTRL_EPOCH_LENGTH);
+  wire write_alloc = wr_valid && (write_word == `HW_L2_CTRL_ALLOC_CTRL);
+  wire write_commit = wr_valid && (write_word == `HW_L2_CTRL_MASK_COMMIT);
+  wire write_monitor = wr_valid && (wr_addr[ADDR_W-1:10] == `HW_L2_CTRL_MONITOR_TAG) &&
+      (wr_addr[7:2] == `HW_L2_CTRL_MON_CTRL);
+  wire [1:0] write_group_index = wr_addr[9:8];
 
+  wire [ADDR_W-1:0] word_addr = {req_addr[ADDR_W-1:2], 2'b00};
   wire in_monitor = (req_addr[ADDR_W-1:10] == `HW_L2_CTRL_MONITOR_TAG);
   wire monitor_ctrl = in_monitor && (req_addr[7:2] == `HW_L2_CTRL_MON_CTRL);
   wire [1:0] monitor_group = req_addr[9:8];
@@ -166,25 +171,36 @@ module hw_l2_ctrl_global #(
   // ===========================================================================
   // Epoch length and count
   // ===========================================================================
-  reg [DATA_W-1:0] epoch_length_reg;
-  reg              epoch_restart_reg;
-  reg [DATA_W-1:0] epoch_count_reg;
+  reg  [DATA_W-1:0] epoch_length_reg;
+  reg               epoch_restart_reg;
+  wire [DATA_W-1:0] epoch_count;
+  reg               epoch_end_reg;
 
+  // The epoch pulse arrives late from the allocator and is registered before
+  // the 32-bit count, which therefore moves two cycles after the pulse
   always @(posedge clk) begin
     if (!rst_n) begin
       epoch_length_reg  <= EPOCH_CYCLES;
       epoch_restart_reg <= 1'b0;
-      epoch_count_reg   <= {DATA_W{1'b0}};
+      epoch_end_reg     <= 1'b0;
     end else begin
       epoch_restart_reg <= write_epoch;
+      epoch_end_reg     <= s_epoch_valid;
       if (write_epoch) begin
         epoch_length_reg <= req_wdata;
       end
-      if (s_epoch_valid) begin
-        epoch_count_reg <= epoch_count_reg + 1'b1;
-      end
     end
   end
+
+  hw_l2_ctrl_counter #(
+      .STEP_W(1)
+  ) u_epoch_count (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .add_valid (epoch_end_reg),
+      .add_amount(1'b1),
+      .value     (epoch_count)
+  );
 
   assign cfg_epoch_length = epoch_length_reg;
   assign m_epoch_restart  = epoch_restart_reg;
@@ -199,7 +215,7 @@ module hw_l2_ctrl_global #(
       reg               enable_reg;
       reg               clear_reg;
 
-      wire              write_group = wr_valid && monitor_ctrl && (monitor_group == g);
+      wire              write_group = write_monitor && (write_group_index == g);
       wire              new_enable = req_wdata[0];
       wire [PART_W-1:0] new_partition = req_wdata[8+:PART_W];
 
@@ -251,7 +267,7 @@ module hw_l2_ctrl_global #(
       `HW_L2_CTRL_REQ_RESERVE: rd_data[7:0] = reserve_reg;
       `HW_L2_CTRL_REG_BURST: rd_data[7:0] = burst_reg;
       `HW_L2_CTRL_EPOCH_LENGTH: rd_data = epoch_length_reg;
-      `HW_L2_CTRL_EPOCH_COUNT: rd_data = epoch_count_reg;
+      `HW_L2_CTRL_EPOCH_COUNT: rd_data = epoch_count;
       `HW_L2_CTRL_ALLOC_CTRL: rd_data[1:0] = {alloc_mode_reg, alloc_enable_reg};
       `HW_L2_CTRL_MASK_COMMIT: rd_data[1] = commit_pending;
       default: ;

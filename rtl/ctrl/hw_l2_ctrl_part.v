@@ -15,23 +15,23 @@ module hw_l2_ctrl_part #(
 ) (
     input  wire                               clk,
     input  wire                               rst_n,
-    // Write in the access phase
+    // Row select in the setup phase
+    input  wire                               select_capture,
+    input  wire [                 PART_W-1:0] select_partition,
+    // Read and write in the access phase
     input  wire                               wr_valid,
-    input  wire [                 PART_W-1:0] wr_partition,
     input  wire [      `HW_L2_CTRL_ROW_W-1:0] wr_word,
     // verilator lint_off UNUSEDSIGNAL
     // The top bits of a row word are reserved
     input  wire [      `HW_L2_APB_DATA_W-1:0] wr_data,
     // verilator lint_on UNUSEDSIGNAL
-    // Read and sum check in the setup phase
-    input  wire                               chk_capture,
-    input  wire [                 PART_W-1:0] chk_partition,
-    input  wire [      `HW_L2_CTRL_ROW_W-1:0] chk_word,
-    input  wire [                        7:0] chk_min,
     output reg  [      `HW_L2_APB_DATA_W-1:0] rd_data,
     output wire                               mshr_sum_over,
-    // Mask commit
+    // Allocator apply and mask commit
+    input  wire                               load_shadow,
+    input  wire [NUM_PARTITIONS*NUM_WAYS-1:0] load_mask,
     input  wire                               commit_switch,
+    output wire                               removes_strict,
     output wire [NUM_PARTITIONS*NUM_WAYS-1:0] shadow_mask,
     // Configuration
     output wire [NUM_PARTITIONS*NUM_WAYS-1:0] cfg_part_mask,
@@ -63,32 +63,53 @@ module hw_l2_ctrl_part #(
   // ===========================================================================
   // Write fields
   // ===========================================================================
-  wire [      NW-1:0] field_mask = wr_data[NW-1:0];
-  wire                field_latency = wr_data[0];
-  wire                field_strict = wr_data[1];
-  wire [WEIGHT_W-1:0] field_weight = wr_data[11:8];
-  wire [ COUNT_W-1:0] field_mshr_min = wr_data[COUNT_W-1:0];
-  wire [ COUNT_W-1:0] field_mshr_max = wr_data[8+:COUNT_W];
-  wire [ LIMIT_W-1:0] field_limit = wr_data[7:0];
-  wire [ SHARE_W-1:0] field_bw_min = wr_data[8:0];
-  wire [ SHARE_W-1:0] field_bw_max = wr_data[24:16];
-  wire [ COUNT_W-1:0] field_floor = wr_data[COUNT_W-1:0];
-  wire [ COUNT_W-1:0] field_ceiling = wr_data[8+:COUNT_W];
+  wire    [            NW-1:0] field_mask = wr_data[NW-1:0];
+  wire                         field_latency = wr_data[0];
+  wire                         field_strict = wr_data[1];
+  wire    [      WEIGHT_W-1:0] field_weight = wr_data[11:8];
+  wire    [       COUNT_W-1:0] field_mshr_min = wr_data[COUNT_W-1:0];
+  wire    [       COUNT_W-1:0] field_mshr_max = wr_data[8+:COUNT_W];
+  wire    [       LIMIT_W-1:0] field_limit = wr_data[7:0];
+  wire    [       SHARE_W-1:0] field_bw_min = wr_data[8:0];
+  wire    [       SHARE_W-1:0] field_bw_max = wr_data[24:16];
+  wire    [       COUNT_W-1:0] field_floor = wr_data[COUNT_W-1:0];
+  wire    [       COUNT_W-1:0] field_ceiling = wr_data[8+:COUNT_W];
 
-  wire                write_shadow = wr_valid && (wr_word == `HW_L2_CTRL_ROW_SHADOW);
-  wire                write_ctrl = wr_valid && (wr_word == `HW_L2_CTRL_ROW_CTRL);
-  wire                write_mshr = wr_valid && (wr_word == `HW_L2_CTRL_ROW_MSHR);
-  wire                write_limit = wr_valid && (wr_word == `HW_L2_CTRL_ROW_REQ_LIMIT);
-  wire                write_bw = wr_valid && (wr_word == `HW_L2_CTRL_ROW_BW);
-  wire                write_alloc = wr_valid && (wr_word == `HW_L2_CTRL_ROW_ALLOC);
+  wire                         write_shadow = wr_valid && (wr_word == `HW_L2_CTRL_ROW_SHADOW);
+  wire                         write_ctrl = wr_valid && (wr_word == `HW_L2_CTRL_ROW_CTRL);
+  wire                         write_mshr = wr_valid && (wr_word == `HW_L2_CTRL_ROW_MSHR);
+  wire                         write_limit = wr_valid && (wr_word == `HW_L2_CTRL_ROW_REQ_LIMIT);
+  wire                         write_bw = wr_valid && (wr_word == `HW_L2_CTRL_ROW_BW);
+  wire                         write_alloc = wr_valid && (wr_word == `HW_L2_CTRL_ROW_ALLOC);
+
+  // ===========================================================================
+  // Row select
+  // ===========================================================================
+  // The row is decoded to one hot in the setup phase, so the access phase
+  // reads and writes it from flops and the APB input delay stays off the
+  // 64-row select.
+  reg     [NUM_PARTITIONS-1:0] select_reg;
+  integer                      s;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      select_reg <= {NUM_PARTITIONS{1'b0}};
+    end else if (select_capture) begin
+      for (s = 0; s < NUM_PARTITIONS; s = s + 1) begin
+        select_reg[s] <= (select_partition == s[PART_W-1:0]);
+      end
+    end
+  end
 
   // ===========================================================================
   // Rows
   // ===========================================================================
+  wire [NUM_PARTITIONS-1:0] removes;
+
   genvar p;
   generate
     for (p = 0; p < NUM_PARTITIONS; p = p + 1) begin : g_row
-      wire                row_select = (wr_partition == p[PART_W-1:0]);
+      wire                row_select = select_reg[p];
 
       reg  [      NW-1:0] mask_reg;
       reg  [      NW-1:0] shadow_reg;
@@ -112,10 +133,22 @@ module hw_l2_ctrl_part #(
         end
       end
 
+      // Shadow mask, loaded whole by an allocator apply
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          shadow_reg <= {NW{1'b1}};
+        end else begin
+          if (load_shadow) begin
+            shadow_reg <= load_mask[p*NW+:NW];
+          end else if (row_select && write_shadow) begin
+            shadow_reg <= field_mask;
+          end
+        end
+      end
+
       // Settings
       always @(posedge clk) begin
         if (!rst_n) begin
-          shadow_reg   <= {NW{1'b1}};
           latency_reg  <= 1'b0;
           strict_reg   <= 1'b0;
           weight_reg   <= WEIGHT_RESET;
@@ -127,9 +160,6 @@ module hw_l2_ctrl_part #(
           floor_reg    <= {COUNT_W{1'b0}};
           ceiling_reg  <= CEILING_RESET;
         end else if (row_select) begin
-          if (write_shadow) begin
-            shadow_reg <= field_mask;
-          end
           if (write_ctrl) begin
             latency_reg <= field_latency;
             strict_reg  <= field_strict;
@@ -153,6 +183,9 @@ module hw_l2_ctrl_part #(
         end
       end
 
+      // A commit of this shadow takes ways from a strict partition
+      assign removes[p]                        = strict_reg && |(mask_reg & ~shadow_reg);
+
       assign cfg_part_mask[p*NW+:NW]           = mask_reg;
       assign shadow_mask[p*NW+:NW]             = shadow_reg;
       assign cfg_latency_class[p]              = latency_reg;
@@ -167,6 +200,8 @@ module hw_l2_ctrl_part #(
       assign cfg_ceiling[p*COUNT_W+:COUNT_W]   = ceiling_reg;
     end
   endgenerate
+
+  assign removes_strict = |removes;
 
   // ===========================================================================
   // Row read
@@ -186,10 +221,7 @@ module hw_l2_ctrl_part #(
 
   integer                i;
 
-  // The row is read in the setup phase and held for the access phase. Only an
-  // APB write or a commit changes a row, and no write completes in between,
-  // so a switch on the closing edge of the setup phase is read through. The
-  // select is an AND-OR over the rows, so a partition at or above
+  // The select is an AND-OR over the rows, so a partition at or above
   // NUM_PARTITIONS reads zero instead of indexing past the table.
   always @* begin
     row_mask     = {NW{1'b0}};
@@ -205,7 +237,7 @@ module hw_l2_ctrl_part #(
     row_floor    = {COUNT_W{1'b0}};
     row_ceiling  = {COUNT_W{1'b0}};
     for (i = 0; i < NUM_PARTITIONS; i = i + 1) begin
-      if (chk_partition == i[PART_W-1:0]) begin
+      if (select_reg[i]) begin
         row_mask     = row_mask | cfg_part_mask[i*NW+:NW];
         row_shadow   = row_shadow | shadow_mask[i*NW+:NW];
         row_latency  = row_latency | cfg_latency_class[i];
@@ -224,8 +256,8 @@ module hw_l2_ctrl_part #(
 
   always @* begin
     rd_data = {`HW_L2_APB_DATA_W{1'b0}};
-    case (chk_word)
-      `HW_L2_CTRL_ROW_MASK: rd_data[NW-1:0] = commit_switch ? row_shadow : row_mask;
+    case (wr_word)
+      `HW_L2_CTRL_ROW_MASK: rd_data[NW-1:0] = row_mask;
       `HW_L2_CTRL_ROW_SHADOW: rd_data[NW-1:0] = row_shadow;
       `HW_L2_CTRL_ROW_CTRL: begin
         rd_data[0]    = row_latency;
@@ -254,25 +286,16 @@ module hw_l2_ctrl_part #(
   // ===========================================================================
   // A running sum avoids an adder tree over every row. A PART_MSHR write
   // replaces the row's minimum, so the candidate is the sum less the old
-  // value plus the full 8-bit field written. It is formed in the setup phase
-  // and kept for the write, since only that write can change the minima
-  // before the access phase ends.
+  // value plus the full 8-bit field written.
   reg [COUNT_W-1:0] min_sum_reg;
-  reg [COUNT_W-1:0] min_sum_next_reg;
-  wire [SUM_W-1:0] min_sum_candidate = {{(SUM_W - COUNT_W) {1'b0}}, min_sum_reg} -
-      {{(SUM_W - COUNT_W) {1'b0}}, row_mshr_min} + {{(SUM_W - 8) {1'b0}}, chk_min};
+  wire [  SUM_W-1:0] min_sum_candidate = {{(SUM_W - COUNT_W) {1'b0}}, min_sum_reg} -
+      {{(SUM_W - COUNT_W) {1'b0}}, row_mshr_min} + {{(SUM_W - 8) {1'b0}}, wr_data[7:0]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      min_sum_reg      <= {COUNT_W{1'b0}};
-      min_sum_next_reg <= {COUNT_W{1'b0}};
-    end else begin
-      if (chk_capture) begin
-        min_sum_next_reg <= min_sum_candidate[COUNT_W-1:0];
-      end
-      if (write_mshr) begin
-        min_sum_reg <= min_sum_next_reg;
-      end
+      min_sum_reg <= {COUNT_W{1'b0}};
+    end else if (write_mshr) begin
+      min_sum_reg <= min_sum_candidate[COUNT_W-1:0];
     end
   end
 

@@ -228,12 +228,6 @@ module hw_l2_top #(
   wire [                   PART_W-1:0] charge_rd_partition;
   wire                                 charge_wr_valid;
   wire [                   PART_W-1:0] charge_wr_partition;
-  // Walker done reports and completion marks go to the maintenance walker,
-  // which is not part of this build
-  wire [                NUM_BANKS-1:0] walk_ready;
-  wire [                NUM_BANKS-1:0] walk_done_valid;
-  wire [                NUM_BANKS-1:0] walk_done_again;
-  wire [                NUM_BANKS-1:0] mark_busy;
   // Settings of the regulator, the allocator and the monitors
   wire [         9*NUM_PARTITIONS-1:0] cfg_bw_min;
   wire [         9*NUM_PARTITIONS-1:0] cfg_bw_max;
@@ -314,22 +308,43 @@ module hw_l2_top #(
   wire [              NUM_BANKS-1:0] ecc_corr_valid;
   wire [              NUM_BANKS-1:0] bank_init_done;
 
+  // Walker set ops and completion marks
+  wire [              NUM_BANKS-1:0] walk_valid;
+  wire [              NUM_BANKS-1:0] walk_ready;
+  wire [        NUM_BANKS*SET_W-1:0] walk_set;
+  wire [      `HW_L2_MAINT_OP_W-1:0] walk_op;
+  wire [         `HW_L2_SCOPE_W-1:0] walk_rule;
+  wire [                  WAY_W-1:0] walk_way;
+  wire [                 LINE_W-1:0] walk_base;
+  wire [                 LINE_W-1:0] walk_limit;
+  wire [                 PART_W-1:0] walk_partition;
+  wire [              NUM_BANKS-1:0] walk_done_valid;
+  wire [              NUM_BANKS-1:0] walk_done_again;
+  wire                               mark_valid;
+  wire                               mark_clean;
+  wire [              NUM_BANKS-1:0] mark_busy;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Counter reads and the allocator's apply go to umon and the allocator,
+  // which are not part of this build
+  wire                               counter_rd_valid;
+  wire [                       10:0] counter_rd_addr;
+  wire                               apply_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
   // ===========================================================================
   // Tie-offs of units not built
   // ===========================================================================
-  // Maintenance walker idle
-  wire                               walk_valid = 1'b0;
-  wire [                  SET_W-1:0] walk_set = {SET_W{1'b0}};
-  wire [      `HW_L2_MAINT_OP_W-1:0] walk_op = {`HW_L2_MAINT_OP_W{1'b0}};
-  wire [         `HW_L2_SCOPE_W-1:0] walk_rule = {`HW_L2_SCOPE_W{1'b0}};
-  wire [                  WAY_W-1:0] walk_way = {WAY_W{1'b0}};
-  wire [                 LINE_W-1:0] walk_base = {LINE_W{1'b0}};
-  wire [                 LINE_W-1:0] walk_limit = {LINE_W{1'b0}};
-  wire [                 PART_W-1:0] walk_partition = {PART_W{1'b0}};
+  // Counters read as zero
+  wire [                       31:0] counter_rd_data = 32'd0;
 
-  // No walk end, no completion marks
-  wire                               mark_valid = 1'b0;
-  wire                               mark_clean = 1'b0;
+  // Allocator idle: no run, no result, no apply
+  wire                               run_start = 1'b0;
+  wire                               run_done = 1'b0;
+  wire                               run_infeasible = 1'b0;
+  wire                               running = 1'b0;
+  wire [NUM_WAYS*NUM_PARTITIONS-1:0] result_mask = {NUM_WAYS * NUM_PARTITIONS{1'b0}};
+  wire                               apply_valid = 1'b0;
 
   // Allocator idle, no epoch end
   wire                               epoch_valid = 1'b0;
@@ -758,9 +773,9 @@ module hw_l2_top #(
           .m_count_partition          (count_partition[bank*PART_W+:PART_W]),
           .m_count_miss               (count_miss[bank]),
           // Walker
-          .s_walk_valid               (walk_valid),
+          .s_walk_valid               (walk_valid[bank]),
           .s_walk_ready               (walk_ready[bank]),
-          .s_walk_set                 (walk_set),
+          .s_walk_set                 (walk_set[bank*SET_W+:SET_W]),
           .s_walk_op                  (walk_op),
           .s_walk_rule                (walk_rule),
           .s_walk_way                 (walk_way),
@@ -1090,7 +1105,31 @@ module hw_l2_top #(
       .m_group_clear      (group_clear),
       .m_commit_hold      (commit_hold),
       .m_commit_drained   (commit_drained),
+      .m_walk_valid       (walk_valid),
+      .m_walk_ready       (walk_ready),
+      .m_walk_set         (walk_set),
+      .m_walk_op          (walk_op),
+      .m_walk_rule        (walk_rule),
+      .m_walk_way         (walk_way),
+      .m_walk_base        (walk_base),
+      .m_walk_limit       (walk_limit),
+      .m_walk_partition   (walk_partition),
+      .m_walk_done_valid  (walk_done_valid),
+      .m_walk_done_again  (walk_done_again),
+      .m_mark_valid       (mark_valid),
+      .m_mark_clean       (mark_clean),
+      .m_mark_busy        (mark_busy),
+      .m_counter_rd_valid (counter_rd_valid),
+      .m_counter_rd_addr  (counter_rd_addr),
+      .m_counter_rd_data  (counter_rd_data),
       .s_epoch_valid      (epoch_valid),
+      .s_run_start        (run_start),
+      .s_run_done         (run_done),
+      .s_run_infeasible   (run_infeasible),
+      .s_running          (running),
+      .s_result_mask      (result_mask),
+      .s_apply_valid      (apply_valid),
+      .s_apply_ready      (apply_ready),
       .s_ecc_valid        (ecc_valid),
       .s_ecc_line         (ecc_line),
       .s_ecc_set          (ecc_set),

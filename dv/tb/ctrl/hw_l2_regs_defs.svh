@@ -104,6 +104,18 @@
 `define C_HW_L2_ADDR_L_MASK                        32'hFFFFFFC0
 `define C_HW_L2_ADDR_H_SHIFT                       32'h00000000
 `define C_HW_L2_ADDR_H_MASK                        32'h0000FFFF
+`define C_HW_L2_MAINT_BASE_L_ADDR_SHIFT            32'h00000006
+`define C_HW_L2_MAINT_BASE_L_ADDR_MASK             32'hFFFFFFC0
+`define C_HW_L2_MAINT_BASE_L_RESET                 32'h00000000
+`define C_HW_L2_MAINT_BASE_H_ADDR_SHIFT            32'h00000000
+`define C_HW_L2_MAINT_BASE_H_ADDR_MASK             32'h0000FFFF
+`define C_HW_L2_MAINT_BASE_H_RESET                 32'h00000000
+`define C_HW_L2_MAINT_LIMIT_L_ADDR_SHIFT           32'h00000006
+`define C_HW_L2_MAINT_LIMIT_L_ADDR_MASK            32'hFFFFFFC0
+`define C_HW_L2_MAINT_LIMIT_L_RESET                32'h00000000
+`define C_HW_L2_MAINT_LIMIT_H_ADDR_SHIFT           32'h00000000
+`define C_HW_L2_MAINT_LIMIT_H_ADDR_MASK            32'h0000FFFF
+`define C_HW_L2_MAINT_LIMIT_H_RESET                32'h00000000
 `define C_HW_L2_MAINT_PART_PART_SHIFT              32'h00000000
 `define C_HW_L2_MAINT_PART_PART_MASK               32'h0000003F
 `define C_HW_L2_MAINT_PART_RESET                   32'h00000000
@@ -116,6 +128,17 @@
 `define C_HW_L2_MEM_WERR_ADDR_H                    32'h000000A4
 `define C_HW_L2_MEM_WERR_RESP                      32'h000000A8
 `define C_HW_L2_MEM_WERR_COUNT                     32'h000000AC
+`define C_HW_L2_COUNT_SHIFT                        32'h00000000
+`define C_HW_L2_COUNT_MASK                         32'hFFFFFFFF
+`define C_HW_L2_ECC_ERR_ADDR_L_RESET               32'h00000000
+`define C_HW_L2_ECC_ERR_ADDR_H_RESET               32'h00000000
+`define C_HW_L2_ECC_ERR_LOC_RESET                  32'h00000000
+`define C_HW_L2_ECC_ERR_COUNT_RESET                32'h00000000
+`define C_HW_L2_ECC_CORR_COUNT_RESET               32'h00000000
+`define C_HW_L2_MEM_WERR_ADDR_L_RESET              32'h00000000
+`define C_HW_L2_MEM_WERR_ADDR_H_RESET              32'h00000000
+`define C_HW_L2_MEM_WERR_RESP_RESET                32'h00000000
+`define C_HW_L2_MEM_WERR_COUNT_RESET               32'h00000000
 `define C_HW_L2_ECC_ERR_LOC_SET_SHIFT              32'h00000000
 `define C_HW_L2_ECC_ERR_LOC_SET_MASK               32'h0000FFFF
 `define C_HW_L2_ECC_ERR_LOC_BANK_SHIFT             32'h00000010
@@ -134,8 +157,11 @@
 `define C_HW_L2_REG_BURST_LINES_SHIFT              32'h00000000
 `define C_HW_L2_REG_BURST_LINES_MASK               32'h000000FF
 `define C_HW_L2_REG_BURST_RESET                    32'h00000008
+`define C_HW_L2_EPOCH_LENGTH_CYCLES_SHIFT          32'h00000000
+`define C_HW_L2_EPOCH_LENGTH_CYCLES_MASK           32'hFFFFFFFF
 `define C_HW_L2_EPOCH_LENGTH_MIN                   32'h00000100
 `define C_HW_L2_EPOCH_LENGTH_RESET                 32'h00100000
+`define C_HW_L2_EPOCH_COUNT_RESET                  32'h00000000
 `define C_HW_L2_ALLOC_CTRL                         32'h00000100
 `define C_HW_L2_ALLOC_STATUS                       32'h00000104
 `define C_HW_L2_ALLOC_APPLY                        32'h00000108
@@ -156,6 +182,7 @@
 `define C_HW_L2_ALLOC_STATUS_RESET                 32'h00000000
 `define C_HW_L2_ALLOC_APPLY_APPLY_SHIFT            32'h00000000
 `define C_HW_L2_ALLOC_APPLY_APPLY_MASK             32'h00000001
+`define C_HW_L2_ALLOC_APPLY_RESET                  32'h00000000
 `define C_HW_L2_MASK_COMMIT_COMMIT_SHIFT           32'h00000000
 `define C_HW_L2_MASK_COMMIT_COMMIT_MASK            32'h00000001
 `define C_HW_L2_MASK_COMMIT_PENDING_SHIFT          32'h00000001
@@ -198,6 +225,10 @@
 `define C_HW_L2_PART_ALLOC_RESET                   32'h00001000
 `define C_HW_L2_CNT_BASE                           32'h00002000
 `define C_HW_L2_CNT_STRIDE                         32'h00000010
+`define C_HW_L2_CNT_OCCUPANCY_RESET                32'h00000000
+`define C_HW_L2_CNT_ACCESSES_RESET                 32'h00000000
+`define C_HW_L2_CNT_MISSES_RESET                   32'h00000000
+`define C_HW_L2_CNT_MEM_BYTES_RESET                32'h00000000
 `define C_HW_L2_MON_BASE                           32'h00003000
 `define C_HW_L2_MON_STRIDE                         32'h00000100
 `define C_HW_L2_MON_CTRL_ENABLE_SHIFT              32'h00000000
@@ -205,5 +236,9 @@
 `define C_HW_L2_MON_CTRL_PART_SHIFT                32'h00000008
 `define C_HW_L2_MON_CTRL_PART_MASK                 32'h00003F00
 `define C_HW_L2_MON_CTRL_RESET                     32'h00000000
+`define C_HW_L2_MON_ACCESSES_RESET                 32'h00000000
+`define C_HW_L2_MON_ACCESSES_SNAP_RESET            32'h00000000
+`define C_HW_L2_MON_HITS_RESET                     32'h00000000
+`define C_HW_L2_MON_HITS_SNAP_RESET                32'h00000000
 
 `endif
