@@ -83,9 +83,13 @@ The ingress tests are listed below.
 +------------------------------+------------------------------------------+------------------------------------------+
 
 The memory port tests are listed below. The tests of the token buckets
-(``memport_share``, ``memport_forced_drain``, ``memport_forced_own`` and
+(``memport_shares_*``, ``memport_forced_drain``, ``memport_forced_own`` and
 ``memport_late_start``) come with the regulator, and the others with the
-memory port.
+memory port. The regulator tests run in a testbench of their own
+(``tb_memport_share``), whose miss-side model keeps every MSHR and WBB entry
+of an active partition raised, and which tracks each partition's maximum
+bucket from the issues it sees. An unforced issue that this bucket cannot
+pay for, beyond three lines and eight cycles of refill, fails the test.
 
 +------------------------------+------------------------------------------+------------------------------------------+
 | Test                         | Stimulus                                 | Checks                                   |
@@ -95,20 +99,25 @@ memory port.
 | ``memport_ids``              | every MSHR and WBB entry busy, DDR out   | R beats and B routed by ID, no candidate |
 |                              | of order across IDs                      | issued twice                             |
 +------------------------------+------------------------------------------+------------------------------------------+
-| ``memport_share``            | every partition oversubscribing, shares  | issued bytes per partition against a     |
-|                              | set                                      | reference bucket model                   |
+| ``memport_shares_*``         | four or eight backlogged partitions,     | bytes per partition in every window      |
+|                              | reads and writes, memory taking a line   | after the first within 5% of the         |
+|                              | every 2, 3 or 5 cycles, ``MIN`` below    | expected-share rule and under the cap,   |
+|                              | and equal to ``MAX``                     | maximum buckets from the issues          |
 +------------------------------+------------------------------------------+------------------------------------------+
 | ``memport_forced_drain``     | full WBB of a partition without tokens,  | oldest entry issued and charged, bucket  |
 |                              | a waiting fill of another partition      | negative                                 |
 +------------------------------+------------------------------------------+------------------------------------------+
-| ``memport_forced_own``       | full WBB of partition a at zero tokens,  | no entry of a forced for a's own waits,  |
-|                              | waits by a's own fill, by another        | one forced entry at a time for a full    |
-|                              | partition's fill, by a walker op and by  | WBB, older entry of a line first, debt   |
-|                              | an MSHR waiting for a B                  | below -65,536 bytes kept and repaid      |
+| ``memport_forced_own``       | every write of partition a (``MAX`` 16)  | forced lines issued and charged, debt    |
+|                              | forced beside a backlogged partition,    | below -65,536 bytes kept, no unforced    |
+|                              | then forcing stopped                     | issue of a before it is repaid, a issues |
+|                              |                                          | again after it. The choice of entries    |
+|                              |                                          | (never for a's own waits) is the miss    |
+|                              |                                          | unit's and is checked at the top level   |
 +------------------------------+------------------------------------------+------------------------------------------+
-| ``memport_late_start``       | partition A (minimum 192) alone, then    | minimum bucket never below zero from     |
-|                              | partition B (minimum 64) joins           | excess issues, both shares within 5%     |
-|                              |                                          | from the first window after B starts     |
+| ``memport_late_start``       | partition A (minimum 192) alone for      | both shares within 5% of the rule from   |
+|                              | three windows, then partition B          | the first window after B starts, which   |
+|                              | (minimum 64) joins                       | fails if A's excess issues drained its   |
+|                              |                                          | minimum bucket                           |
 +------------------------------+------------------------------------------+------------------------------------------+
 | ``memport_read_error``       | SLVERR and DECERR on R beats             | code routed to the MSHR with the beat    |
 +------------------------------+------------------------------------------+------------------------------------------+
@@ -195,7 +204,8 @@ replacement confinement are checked by the bound checkers of section 3.2.
 | monitors         | exact LRU stack per group on the sampled sets in           | ``MON_*`` registers, exact     |
 |                  | acceptance order, epochs, rebinding                        |                                |
 +------------------+------------------------------------------------------------+--------------------------------+
-| monitor curve    | LRU stack over every set of the partition (full cache)     | ``top_umon_curve``, within 10% |
+| monitor curve    | LRU stack over every set of the partition (full cache)     | ``top_monitor_curve_*``,       |
+|                  |                                                            | within 10%                     |
 +------------------+------------------------------------------------------------+--------------------------------+
 | allocator        | steps of the allocation and the mask layout from the       | ``ALLOC_RESULT``,              |
 |                  | snapshot counters                                          | ``PART_MASK``                  |
@@ -205,7 +215,8 @@ replacement confinement are checked by the bound checkers of section 3.2.
 |                  | rule holds (disjoint masks and lines, every valid line in  |                                |
 |                  | its owner's mask, no maintenance running)                  |                                |
 +------------------+------------------------------------------------------------+--------------------------------+
-| regulator        | expected bytes per partition and window                    | ``top_share_*``                |
+| regulator        | expected bytes per partition and window                    | ``top_share_*``,               |
+|                  |                                                            | ``memport_shares_*``           |
 +------------------+------------------------------------------------------------+--------------------------------+
 | accesses         | one per accepted request without a protocol fault          | ``CNT_ACCESSES``, exact at     |
 |                  |                                                            | rest                           |
@@ -436,11 +447,20 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_latency_class``                |         | latency-class hits while the others saturate every bank       |
 +--------------------------------------+---------+---------------------------------------------------------------+
-| ``top_share_windows``                |         | every partition oversubscribing the memory port               |
+| ``top_latency_class_b2``             |         | the same at two banks                                         |
 +--------------------------------------+---------+---------------------------------------------------------------+
-| ``top_umon_curve``                   |         | loops and Zipf reuse per group over many epochs               |
+| ``top_share_*``                      |         | 2, 4 and 8 backlogged partitions, memory taking a line every  |
+|                                      |         | 2, 3 or 5 cycles with random latency and backpressure,        |
+|                                      |         | ``MIN`` below and equal to ``MAX``, reads and dirty victims   |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_monitor_curve_*``              |         | loops, Zipf reuse and streams, each group bound to its own    |
+|                                      |         | partition, at the default build and at both ends of           |
+|                                      |         | ``SAMPLED_SETS``                                              |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_min_entry``                    |         | misses within reserved minima under saturation                |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_min_entry_loaded``             |         | the same beside a latency-class partition hitting and a       |
+|                                      |         | streaming tenant holding every MSHR above the minima          |
 +--------------------------------------+---------+---------------------------------------------------------------+
 
 There is one clock and one reset, so the reset tests reset the whole block
@@ -538,19 +558,21 @@ listed below.
 | default      | none                                               | every top-level test                     |
 +--------------+----------------------------------------------------+------------------------------------------+
 | banks_1      | ``NUM_BANKS`` 1                                    | ``top_random``, ``top_isolation``,       |
-|              |                                                    | ``top_umon_curve``                       |
+|              |                                                    | ``top_monitor_curve_zipf_b1``            |
 +--------------+----------------------------------------------------+------------------------------------------+
 | banks_2      | ``NUM_BANKS`` 2                                    | ``top_random``, ``top_miss_stride``      |
 +--------------+----------------------------------------------------+------------------------------------------+
 | ways_8       | ``NUM_WAYS`` 8                                     | ``top_random``, ``top_isolation``,       |
 |              |                                                    | ``top_alloc_auto``                       |
 +--------------+----------------------------------------------------+------------------------------------------+
-| parts_8      | ``NUM_PARTITIONS`` 8                               | ``top_random``, ``top_share_windows``,   |
+| parts_8      | ``NUM_PARTITIONS`` 8                               | ``top_random``, ``top_share_*_mixed``,   |
 |              |                                                    | ``top_alloc_auto``                       |
 +--------------+----------------------------------------------------+------------------------------------------+
-| sampled_16   | ``SAMPLED_SETS`` 16                                | ``top_random``, ``top_umon_curve``       |
+| sampled_16   | ``SAMPLED_SETS`` 16                                | ``top_random``, ``top_monitor_curve_*``  |
+|              |                                                    | ``_s16``                                 |
 +--------------+----------------------------------------------------+------------------------------------------+
-| sampled_64   | ``SAMPLED_SETS`` 64                                | ``top_random``, ``top_umon_curve``       |
+| sampled_64   | ``SAMPLED_SETS`` 64                                | ``top_random``, ``top_monitor_curve_*``  |
+|              |                                                    | ``_s64``                                 |
 +--------------+----------------------------------------------------+------------------------------------------+
 | layout       | ``SETS_PER_BANK`` 64, ``SAMPLED_SETS`` 16          | ``top_random``, ``top_smoke``            |
 +--------------+----------------------------------------------------+------------------------------------------+
@@ -593,23 +615,27 @@ result.
 |                    |                        | 128 cycles without backpressure, clean and   |                        |
 |                    |                        | dirty victims                                |                        |
 +--------------------+------------------------+----------------------------------------------+------------------------+
-| bandwidth share    | ``top_share_windows``, | bytes of each partition's lines on the       | within 5% of the       |
-|                    | ``top_share_90_10``    | memory port per 8,192-cycle window over the  | configured share,      |
-|                    |                        | window's total, minimum equal to maximum     | relative, in every     |
-|                    |                        | share, shares summing to 256, DDR model      | window                 |
-|                    |                        | accepting a line every two cycles, after one |                        |
-|                    |                        | warm-up window                               |                        |
+| bandwidth share    | ``top_share_*``        | bytes of each partition's AR and AW lines on | within 5% of the       |
+|                    |                        | the memory port per 8,192-cycle window,      | expected bytes,        |
+|                    |                        | every partition backlogged, DDR model        | relative, in every     |
+|                    |                        | accepting a line every 2, 3 or 5 cycles,     | window, and none above |
+|                    |                        | after one warm-up window of 8,192 cycles.    | its maximum            |
+|                    |                        | The expected bytes follow the specification's|                        |
+|                    |                        | expected-share rule from the window's total. |                        |
+|                    |                        | The worst window is printed as ``share worst |                        |
+|                    |                        | window``                                     |                        |
 +--------------------+------------------------+----------------------------------------------+------------------------+
-| monitor accuracy   | ``top_umon_curve``     | scaled miss curve from the snapshot          | within 10% at every    |
+| monitor accuracy   | monitor curve tests    | scaled miss curve from the snapshot          | within 10% at every    |
 |                    |                        | registers against the model's full-cache LRU | way count where the    |
 |                    |                        | misses of the bound partition over the same  | model has 1,000 misses |
-|                    |                        | epoch, traffic spread evenly over the global | or more                |
-|                    |                        | sets                                         |                        |
+|                    |                        | epoch, traffic spread evenly over the global | or more, and the       |
+|                    |                        | sets (every set holds the same loop lines,   | snapshot equal to the  |
+|                    |                        | Zipf ranks or stream lines)                  | sampled-set stacks     |
 +--------------------+------------------------+----------------------------------------------+------------------------+
-| reserved minimum   | ``top_min_entry``, and | cycles from the AR handshake, or the later   | every sample 16 or     |
-|                    | the stress variant     | of the AW and W handshakes, to the MSHR      | less                   |
-|                    | of DR-24               | allocation of a miss that meets the          |                        |
-|                    |                        | conditions of the specification's            |                        |
+| reserved minimum   | ``top_min_entry``, the | cycles from the AR handshake, or the later   | every sample 16 or     |
+|                    | stress variant of      | of the AW and W handshakes, to the MSHR      | less                   |
+|                    | DR-24 and the loaded   | allocation of a miss that meets the          |                        |
+|                    | variant                | conditions of the specification's            |                        |
 |                    |                        | reserved-minimum bound                       |                        |
 +--------------------+------------------------+----------------------------------------------+------------------------+
 
@@ -717,7 +743,11 @@ registers, the reference model's self-test, and the top-level tests of
 the main path, including the target measurements. The mutant shares of
 ingress, admission, the bank, the miss unit, the memory port and the
 control unit run in ``make mutants``. Tests that fail are listed with their
-reason in ``dv/known_failures.txt`` and run without failing CI. The tests
-of the bandwidth regulator, the utility monitors, the allocation engine,
-the maintenance walker and the sweeper, the formal properties and the
-coverage run come with those features and are not written yet.
+reason in ``dv/known_failures.txt`` and run without failing CI. The share
+tests of the bandwidth regulator (``top_share_*``, ``memport_shares_*``,
+``memport_late_start`` and ``memport_forced_own``) and the monitor curve
+tests (``top_monitor_curve_*``) are written and fail until the regulator
+and the utility monitors are built, and ``top_min_entry_loaded`` passes.
+The other tests of the allocation engine, the maintenance walker and the
+sweeper, the formal properties and the coverage run come with those
+features and are not written yet.

@@ -107,6 +107,10 @@ module hw_l2_ddr_model #(
   int unsigned        arready_percent = 100;
   int unsigned        awready_percent = 100;
   int unsigned        wready_percent = 100;
+  // Memory accepts one line on AR or AW every line_interval cycles (0 for no
+  // limit). Credit builds up by one per cycle to a cap of one line, so the
+  // rate never exceeds the setting and idle time is not saved up.
+  int unsigned        line_interval = 0;
   // Percent of cycles in which a ready R or B is held back
   int unsigned        rgap_percent = 0;
   int unsigned        bgap_percent = 0;
@@ -170,6 +174,7 @@ module hw_l2_ddr_model #(
   longint unsigned                 cycle;
   longint unsigned                 sequence_counter;
   int                              current_read;
+  int                              line_credit;
 
   // Port activity
   longint unsigned                 busy_cycles;
@@ -225,6 +230,15 @@ module hw_l2_ddr_model #(
     arready_percent = ar;
     awready_percent = aw;
     wready_percent  = w;
+  endfunction
+
+  function automatic void set_line_interval(input int unsigned interval);
+    line_interval = interval;
+    line_credit   = int'(interval);
+  endfunction
+
+  function automatic bit line_open();
+    return line_interval == 0 || line_credit >= int'(line_interval);
   endfunction
 
   // Busy window: cycles with an R or W beat handshake
@@ -500,9 +514,17 @@ module hw_l2_ddr_model #(
       if (!s_axi_rvalid || s_axi_rready) select_read(cycle + 1);
       if (!s_axi_bvalid || s_axi_bready) select_bresp(cycle + 1);
 
+      // Line acceptance rate. A cycle with AR and AW both taken leaves the
+      // credit one line in debt, which the next lines wait out.
+      if (line_interval != 0) begin
+        if (s_axi_arvalid && s_axi_arready) line_credit -= int'(line_interval);
+        if (s_axi_awvalid && s_axi_awready) line_credit -= int'(line_interval);
+        if (line_credit < int'(line_interval)) line_credit++;
+      end
+
       // Random readies, W held off while too many beats wait for their AW
-      s_axi_arready <= chance(arready_percent);
-      s_axi_awready <= chance(awready_percent);
+      s_axi_arready <= chance(arready_percent) && line_open();
+      s_axi_awready <= chance(awready_percent) && line_open();
       s_axi_wready  <= chance(wready_percent) && wbeats.size() < 16;
     end
     cycle++;
@@ -512,6 +534,7 @@ module hw_l2_ddr_model #(
     cycle = 0;
     sequence_counter = 0;
     current_read = -1;
+    line_credit = 0;
     busy_cycles = 0;
     window_cycles = 0;
     window_open = 0;

@@ -573,6 +573,9 @@ package hw_l2_ref_pkg;
     // Per-partition request counts (occupancy and monitors are added here)
     longint unsigned        accepted_count    [REF_MAX_PARTITIONS];
 
+    // Full-cache LRU stacks of the monitor groups, set up by tests that use them
+    hw_l2_ref_lru_pkg::hw_l2_ref_lru lru;
+
     function new(input int unsigned partitions = 64, input int unsigned ways = 16);
       num_partitions = partitions;
       num_ways = ways;
@@ -652,6 +655,7 @@ package hw_l2_ref_pkg;
       handle = next_handle++;
       requests[handle] = request;
       if (!request.protocol_error) accepted_count[request.partition]++;
+      if (!request.protocol_error && lru != null) lru.observe(64'(addr), user);
       return handle;
     endfunction
 
@@ -777,6 +781,7 @@ package hw_l2_ref_pkg;
       burst_handle = -1;
       early_data.delete();
       early_strobes.delete();
+      if (lru != null) lru.block_reset();
     endfunction
 
     function automatic bit memory_error_allows(input int handle, input logic [1:0] resp,

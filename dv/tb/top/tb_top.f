@@ -20,6 +20,8 @@ dv/checkers/hw_l2_placement_chk.sv
 dv/checkers/hw_l2_occupancy_chk.sv
 dv/env/hw_l2_traffic_pkg.sv
 dv/env/hw_l2_ddr_model.sv
+dv/env/hw_l2_ref_lru.sv
+dv/env/hw_l2_ref_shares.sv
 dv/env/hw_l2_ref_model.sv
 dv/env/hw_l2_scoreboard.sv
 dv/env/hw_l2_cu_model.sv

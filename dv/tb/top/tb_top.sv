@@ -1297,6 +1297,7 @@ module tb_top
   // Test sequences
   // ===========================================================================
   `include "tb_top_tests.svh"
+  `include "tb_top_tests_perf.svh"
 
   // ===========================================================================
   // Main
@@ -1317,7 +1318,8 @@ module tb_top
     #1 rst_n = 1'b1;
     reset_end_cycle = cycle;
     init_seen = 0;
-    run_test(test_name);
+    if (is_perf_test(test_name)) run_perf_test(test_name);
+    else run_test(test_name);
     finish_test();
   end
 

@@ -1,0 +1,6 @@
+-f rtl/memport.f
++incdir+rtl/include
+dv/checkers/hw_l2_axi_chk.sv
+dv/env/hw_l2_ddr_model.sv
+dv/env/hw_l2_ref_shares.sv
+dv/tb/memport/tb_memport_share.sv

@@ -1,0 +1,743 @@
+// =============================================================================
+// tb_memport_share.sv : memory port regulator testbench
+// =============================================================================
+
+`include "hw_l2_defs.vh"
+
+module tb_memport_share #(
+    parameter int NUM_BANKS      = 4,
+    parameter int MSHRS_PER_BANK = 16,
+    parameter int WBB_ENTRIES    = 16,
+    parameter int NUM_PARTITIONS = 64,
+    parameter int ADDR_WIDTH     = 40
+);
+
+  import hw_l2_ddr_pkg::*;
+  import hw_l2_ref_shares_pkg::*;
+
+  localparam int LINE_W = ADDR_WIDTH - 6;
+  localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
+  localparam int PART_W = `HW_L2_PART_W;
+  localparam int MSHR_W = `HW_L2_M_INDEX_W;
+  localparam int WBB_W = `HW_L2_M_INDEX_W;
+  localparam int ID_W = `HW_L2_M_ID_W;
+  localparam int MSHRS = NUM_BANKS * MSHRS_PER_BANK;
+  localparam int ENTRIES = NUM_BANKS * WBB_ENTRIES;
+  localparam int DATA_W = `HW_L2_M_DATA_W;
+  localparam int STRB_W = `HW_L2_M_STRB_W;
+  localparam int ROW_W = `HW_L2_S_DATA_W;
+  localparam int ROW_STRB_W = `HW_L2_S_STRB_W;
+  localparam int WINDOW = 8192;
+  localparam longint LINE_EIGHTHS = 512;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic [               MSHRS-1:0] s_rd_pending;
+  logic [        MSHRS*PART_W-1:0] s_rd_partition;
+  logic [        MSHRS*LINE_W-1:0] s_rd_line;
+  wire                             m_rd_issue_valid;
+  wire  [              BANK_W-1:0] m_rd_issue_bank;
+  wire  [              MSHR_W-1:0] m_rd_issue_mshr;
+  logic [             ENTRIES-1:0] s_wr_pending;
+  logic [      ENTRIES*PART_W-1:0] s_wr_partition;
+  logic [           ENTRIES*2-1:0] s_wr_charge;
+  logic [      ENTRIES*LINE_W-1:0] s_wr_line;
+  logic [             ENTRIES-1:0] s_wr_forced;
+  logic [           NUM_BANKS-1:0] s_wr_force;
+  logic [     NUM_BANKS*WBB_W-1:0] s_wr_force_entry;
+  wire                             m_wr_issue_valid;
+  wire  [              BANK_W-1:0] m_wr_issue_bank;
+  wire  [               WBB_W-1:0] m_wr_issue_entry;
+  wire  [           NUM_BANKS-1:0] m_wdat_req_valid;
+  logic [           NUM_BANKS-1:0] m_wdat_req_ready;
+  wire  [               WBB_W-1:0] m_wdat_req_entry;
+  logic [           NUM_BANKS-1:0] s_wdat_valid;
+  logic [     NUM_BANKS*ROW_W-1:0] s_wdat_data;
+  logic [NUM_BANKS*ROW_STRB_W-1:0] s_wdat_strb;
+  wire  [           NUM_BANKS-1:0] m_fill_valid;
+  wire  [              MSHR_W-1:0] m_fill_mshr;
+  wire                             m_fill_beat;
+  wire  [              DATA_W-1:0] m_fill_data;
+  wire  [                     1:0] m_fill_resp;
+  wire  [           NUM_BANKS-1:0] m_wr_done_valid;
+  wire  [               WBB_W-1:0] m_wr_done_entry;
+  wire  [                     1:0] m_wr_done_resp;
+  wire                             m_werr_valid;
+  wire  [              LINE_W-1:0] m_werr_line;
+  wire  [                     1:0] m_werr_resp;
+  wire                             m_charge_rd_valid;
+  wire  [              PART_W-1:0] m_charge_rd_partition;
+  wire                             m_charge_wr_valid;
+  wire  [              PART_W-1:0] m_charge_wr_partition;
+
+  wire                             axi_awvalid;
+  wire                             axi_awready;
+  wire  [                ID_W-1:0] axi_awid;
+  wire  [          ADDR_WIDTH-1:0] axi_awaddr;
+  wire  [                     7:0] axi_awlen;
+  wire  [                     2:0] axi_awsize;
+  wire  [                     1:0] axi_awburst;
+  wire                             axi_awlock;
+  wire  [                     3:0] axi_awcache;
+  wire  [                     2:0] axi_awprot;
+  wire  [                     3:0] axi_awqos;
+  wire                             axi_wvalid;
+  wire                             axi_wready;
+  wire  [              DATA_W-1:0] axi_wdata;
+  wire  [              STRB_W-1:0] axi_wstrb;
+  wire                             axi_wlast;
+  wire                             axi_bvalid;
+  wire                             axi_bready;
+  wire  [                ID_W-1:0] axi_bid;
+  wire  [                     1:0] axi_bresp;
+  wire                             axi_arvalid;
+  wire                             axi_arready;
+  wire  [                ID_W-1:0] axi_arid;
+  wire  [          ADDR_WIDTH-1:0] axi_araddr;
+  wire  [                     7:0] axi_arlen;
+  wire  [                     2:0] axi_arsize;
+  wire  [                     1:0] axi_arburst;
+  wire                             axi_arlock;
+  wire  [                     3:0] axi_arcache;
+  wire  [                     2:0] axi_arprot;
+  wire  [                     3:0] axi_arqos;
+  wire                             axi_rvalid;
+  wire                             axi_rready;
+  wire  [                ID_W-1:0] axi_rid;
+  wire  [              DATA_W-1:0] axi_rdata;
+  wire  [                     1:0] axi_rresp;
+  wire                             axi_rlast;
+
+  logic [  NUM_PARTITIONS*9-1:0] cfg_bw_min;
+  logic [  NUM_PARTITIONS*9-1:0] cfg_bw_max;
+  logic [                   7:0] cfg_burst;
+
+  hw_l2_memport #(
+      .NUM_BANKS     (NUM_BANKS),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .WBB_ENTRIES   (WBB_ENTRIES),
+      .NUM_PARTITIONS(NUM_PARTITIONS),
+      .ADDR_WIDTH    (ADDR_WIDTH)
+  ) u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_rd_pending         (s_rd_pending),
+      .s_rd_partition       (s_rd_partition),
+      .s_rd_line            (s_rd_line),
+      .m_rd_issue_valid     (m_rd_issue_valid),
+      .m_rd_issue_bank      (m_rd_issue_bank),
+      .m_rd_issue_mshr      (m_rd_issue_mshr),
+      .s_wr_pending         (s_wr_pending),
+      .s_wr_partition       (s_wr_partition),
+      .s_wr_charge          (s_wr_charge),
+      .s_wr_line            (s_wr_line),
+      .s_wr_forced          (s_wr_forced),
+      .s_wr_force           (s_wr_force),
+      .s_wr_force_entry     (s_wr_force_entry),
+      .m_wr_issue_valid     (m_wr_issue_valid),
+      .m_wr_issue_bank      (m_wr_issue_bank),
+      .m_wr_issue_entry     (m_wr_issue_entry),
+      .m_wdat_req_valid     (m_wdat_req_valid),
+      .m_wdat_req_ready     (m_wdat_req_ready),
+      .m_wdat_req_entry     (m_wdat_req_entry),
+      .s_wdat_valid         (s_wdat_valid),
+      .s_wdat_data          (s_wdat_data),
+      .s_wdat_strb          (s_wdat_strb),
+      .m_fill_valid         (m_fill_valid),
+      .m_fill_mshr          (m_fill_mshr),
+      .m_fill_beat          (m_fill_beat),
+      .m_fill_data          (m_fill_data),
+      .m_fill_resp          (m_fill_resp),
+      .m_wr_done_valid      (m_wr_done_valid),
+      .m_wr_done_entry      (m_wr_done_entry),
+      .m_wr_done_resp       (m_wr_done_resp),
+      .m_werr_valid         (m_werr_valid),
+      .m_werr_line          (m_werr_line),
+      .m_werr_resp          (m_werr_resp),
+      .m_charge_rd_valid    (m_charge_rd_valid),
+      .m_charge_rd_partition(m_charge_rd_partition),
+      .m_charge_wr_valid    (m_charge_wr_valid),
+      .m_charge_wr_partition(m_charge_wr_partition),
+      .cfg_bw_min           (cfg_bw_min),
+      .cfg_bw_max           (cfg_bw_max),
+      .cfg_burst            (cfg_burst),
+      .m_axi_awvalid        (axi_awvalid),
+      .m_axi_awready        (axi_awready),
+      .m_axi_awid           (axi_awid),
+      .m_axi_awaddr         (axi_awaddr),
+      .m_axi_awlen          (axi_awlen),
+      .m_axi_awsize         (axi_awsize),
+      .m_axi_awburst        (axi_awburst),
+      .m_axi_awlock         (axi_awlock),
+      .m_axi_awcache        (axi_awcache),
+      .m_axi_awprot         (axi_awprot),
+      .m_axi_awqos          (axi_awqos),
+      .m_axi_wvalid         (axi_wvalid),
+      .m_axi_wready         (axi_wready),
+      .m_axi_wdata          (axi_wdata),
+      .m_axi_wstrb          (axi_wstrb),
+      .m_axi_wlast          (axi_wlast),
+      .m_axi_bvalid         (axi_bvalid),
+      .m_axi_bready         (axi_bready),
+      .m_axi_bid            (axi_bid),
+      .m_axi_bresp          (axi_bresp),
+      .m_axi_arvalid        (axi_arvalid),
+      .m_axi_arready        (axi_arready),
+      .m_axi_arid           (axi_arid),
+      .m_axi_araddr         (axi_araddr),
+      .m_axi_arlen          (axi_arlen),
+      .m_axi_arsize         (axi_arsize),
+      .m_axi_arburst        (axi_arburst),
+      .m_axi_arlock         (axi_arlock),
+      .m_axi_arcache        (axi_arcache),
+      .m_axi_arprot         (axi_arprot),
+      .m_axi_arqos          (axi_arqos),
+      .m_axi_rvalid         (axi_rvalid),
+      .m_axi_rready         (axi_rready),
+      .m_axi_rid            (axi_rid),
+      .m_axi_rlast          (axi_rlast),
+      .m_axi_rdata          (axi_rdata),
+      .m_axi_rresp          (axi_rresp)
+  );
+
+  hw_l2_ddr_model #(
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .ID_WIDTH  (ID_W),
+      .DATA_WIDTH(DATA_W)
+  ) u_ddr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_awvalid(axi_awvalid),
+      .s_axi_awready(axi_awready),
+      .s_axi_awid   (axi_awid),
+      .s_axi_awaddr (axi_awaddr),
+      .s_axi_awlen  (axi_awlen),
+      .s_axi_awsize (axi_awsize),
+      .s_axi_awburst(axi_awburst),
+      .s_axi_wvalid (axi_wvalid),
+      .s_axi_wready (axi_wready),
+      .s_axi_wdata  (axi_wdata),
+      .s_axi_wstrb  (axi_wstrb),
+      .s_axi_wlast  (axi_wlast),
+      .s_axi_bvalid (axi_bvalid),
+      .s_axi_bready (axi_bready),
+      .s_axi_bid    (axi_bid),
+      .s_axi_bresp  (axi_bresp),
+      .s_axi_arvalid(axi_arvalid),
+      .s_axi_arready(axi_arready),
+      .s_axi_arid   (axi_arid),
+      .s_axi_araddr (axi_araddr),
+      .s_axi_arlen  (axi_arlen),
+      .s_axi_arsize (axi_arsize),
+      .s_axi_arburst(axi_arburst),
+      .s_axi_rvalid (axi_rvalid),
+      .s_axi_rready (axi_rready),
+      .s_axi_rid    (axi_rid),
+      .s_axi_rdata  (axi_rdata),
+      .s_axi_rresp  (axi_rresp),
+      .s_axi_rlast  (axi_rlast)
+  );
+
+  hw_l2_axi_chk #(
+      .ADDR_W    (ADDR_WIDTH),
+      .DATA_W    (DATA_W),
+      .ID_W      (ID_W),
+      .USER_W    (1),
+      .ID_ORDERED(1'b1)
+  ) u_axi_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(axi_awvalid),
+      .awready(axi_awready),
+      .awid   (axi_awid),
+      .awaddr (axi_awaddr),
+      .awlen  (axi_awlen),
+      .awsize (axi_awsize),
+      .awburst(axi_awburst),
+      .awlock (axi_awlock),
+      .awuser (1'b0),
+      .wvalid (axi_wvalid),
+      .wready (axi_wready),
+      .wdata  (axi_wdata),
+      .wstrb  (axi_wstrb),
+      .wlast  (axi_wlast),
+      .bvalid (axi_bvalid),
+      .bready (axi_bready),
+      .bid    (axi_bid),
+      .bresp  (axi_bresp),
+      .arvalid(axi_arvalid),
+      .arready(axi_arready),
+      .arid   (axi_arid),
+      .araddr (axi_araddr),
+      .arlen  (axi_arlen),
+      .arsize (axi_arsize),
+      .arburst(axi_arburst),
+      .arlock (axi_arlock),
+      .aruser (1'b0),
+      .rvalid (axi_rvalid),
+      .rready (axi_rready),
+      .rid    (axi_rid),
+      .rdata  (axi_rdata),
+      .rresp  (axi_rresp),
+      .rlast  (axi_rlast)
+  );
+
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+  int unsigned checks_passed;
+  int unsigned checks_failed;
+  longint      cycle;
+
+  function automatic void fail(input string message);
+    checks_failed++;
+    $error("tb_memport_share: cycle %0d: %s", cycle, message);
+    if (checks_failed >= 100) $fatal(1, "tb_memport_share: too many failures");
+  endfunction
+
+  function automatic void check(input bit condition, input string message);
+    if (condition) checks_passed++;
+    else fail(message);
+  endfunction
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+  int unsigned bw_min      [NUM_PARTITIONS];
+  int unsigned bw_max      [NUM_PARTITIONS];
+  int unsigned burst;
+  bit          active      [NUM_PARTITIONS];
+  bit          force_all   [NUM_PARTITIONS];
+  int unsigned write_percent;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      cfg_bw_min[p*9+:9] = 9'(bw_min[p]);
+      cfg_bw_max[p*9+:9] = 9'(bw_max[p]);
+    end
+    cfg_burst = 8'(burst);
+  end
+
+  // ===========================================================================
+  // Miss-side model
+  // ===========================================================================
+  // Every MSHR and WBB entry belongs to one partition and raises a new line as
+  // soon as it is free while that partition is active, so an active partition
+  // always has candidates. Lines carry their partition in bits 31:26.
+  typedef enum int {
+    SLOT_IDLE,
+    SLOT_PENDING,
+    SLOT_ISSUED
+  } slot_e;
+
+  typedef struct {
+    int     entry;
+    longint due;
+  } wdat_t;
+
+  slot_e             rd_state   [MSHRS];
+  int                rd_part    [MSHRS];
+  logic [LINE_W-1:0] rd_line    [MSHRS];
+  longint            rd_ready_at[MSHRS];
+  slot_e             wr_state   [ENTRIES];
+  int                wr_part    [ENTRIES];
+  logic [LINE_W-1:0] wr_line    [ENTRIES];
+  longint            wr_ready_at[ENTRIES];
+  bit                wr_forced  [ENTRIES];
+  wdat_t             wdat_queue [NUM_BANKS][$];
+  longint unsigned   line_counter;
+
+  function automatic logic [LINE_W-1:0] new_line(input int partition);
+    line_counter++;
+    return LINE_W'((64'(partition) << 26) | (line_counter & 64'h3FF_FFFF));
+  endfunction
+
+  function automatic int partition_of(input logic [ADDR_WIDTH-1:0] addr);
+    return int'((64'(addr) >> 32) & 64'h3F);
+  endfunction
+
+  function automatic void assign_partitions(ref int parts[$]);
+    for (int i = 0; i < MSHRS; i++) rd_part[i] = parts[i%parts.size()];
+    for (int i = 0; i < ENTRIES; i++) wr_part[i] = parts[(i+1)%parts.size()];
+  endfunction
+
+  // ===========================================================================
+  // Reference maximum buckets
+  // ===========================================================================
+  // The maximum bucket refills by time alone, so it is tracked exactly from
+  // the issues. An unforced issue must find tokens in it. The slack covers
+  // the class taken from values one cycle old with a read and a write in one
+  // cycle (three lines) and a refill applied to groups of eight partitions.
+  longint          max_bucket  [NUM_PARTITIONS];
+  longint          lowest      [NUM_PARTITIONS];
+  longint unsigned forced_lines[NUM_PARTITIONS];
+  longint unsigned issued_lines[NUM_PARTITIONS];
+
+  function automatic void charge(input int partition, input bit forced, input string kind);
+    longint slack;
+    slack = 3 * LINE_EIGHTHS + 8 * longint'(bw_max[partition]);
+    if (forced) forced_lines[partition]++;
+    else if (max_bucket[partition] - LINE_EIGHTHS < -slack)
+      fail($sformatf("%s of partition %0d issued with %0d eighths in its maximum bucket", kind,
+                     partition, max_bucket[partition]));
+    max_bucket[partition] -= LINE_EIGHTHS;
+    if (max_bucket[partition] < lowest[partition]) lowest[partition] = max_bucket[partition];
+    issued_lines[partition]++;
+  endfunction
+
+  // ===========================================================================
+  // Windows at the DDR controller
+  // ===========================================================================
+  hw_l2_ref_shares share_model;
+
+  always @(posedge clk) begin
+    if (rst_n && share_model != null)
+      share_model.cycle_tick(axi_arvalid && axi_arready, partition_of(axi_araddr),
+                             axi_awvalid && axi_awready, partition_of(axi_awaddr));
+  end
+
+  // ===========================================================================
+  // Model step
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (rd_state[i]) rd_state[i] = SLOT_IDLE;
+      foreach (wr_state[i]) wr_state[i] = SLOT_IDLE;
+      foreach (wdat_queue[b]) wdat_queue[b].delete();
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        max_bucket[p] = 0;
+        lowest[p] = 0;
+      end
+      s_rd_pending <= '0;
+      s_wr_pending <= '0;
+      s_wr_forced <= '0;
+      s_wr_force <= '0;
+      s_wdat_valid <= '0;
+    end else begin
+      // Maximum refill of this cycle
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        max_bucket[p] += longint'(bw_max[p]);
+        if (max_bucket[p] > longint'(burst) * LINE_EIGHTHS)
+          max_bucket[p] = longint'(burst) * LINE_EIGHTHS;
+      end
+
+      // Issues
+      if (m_rd_issue_valid) begin
+        int index;
+        index = int'(m_rd_issue_bank) * MSHRS_PER_BANK + int'(m_rd_issue_mshr);
+        check(rd_state[index] == SLOT_PENDING, $sformatf("read of MSHR %0d issued while not pending",
+                                                         index));
+        rd_state[index] = SLOT_ISSUED;
+        charge(rd_part[index], 0, "read");
+      end
+      if (m_wr_issue_valid) begin
+        int index;
+        index = int'(m_wr_issue_bank) * WBB_ENTRIES + int'(m_wr_issue_entry);
+        check(wr_state[index] == SLOT_PENDING, $sformatf(
+              "write of entry %0d issued while not pending", index));
+        wr_state[index] = SLOT_ISSUED;
+        charge(wr_part[index], wr_forced[index], wr_forced[index] ? "forced write" : "write");
+      end
+
+      // Write data, fills and write responses
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (m_wdat_req_valid[b] && m_wdat_req_ready[b]) begin
+          wdat_t item;
+          item.entry = b * WBB_ENTRIES + int'(m_wdat_req_entry);
+          item.due   = cycle + 2;
+          wdat_queue[b].push_back(item);
+        end
+        if (m_fill_valid[b] && m_fill_beat) begin
+          int index;
+          index = b * MSHRS_PER_BANK + int'(m_fill_mshr);
+          rd_state[index] = SLOT_IDLE;
+          rd_ready_at[index] = cycle + 1 + $urandom % 4;
+        end
+        if (m_wr_done_valid[b]) begin
+          int index;
+          index = b * WBB_ENTRIES + int'(m_wr_done_entry);
+          wr_state[index] = SLOT_IDLE;
+          wr_ready_at[index] = cycle + 1 + $urandom % 4;
+        end
+      end
+
+      // New candidates of the active partitions
+      foreach (rd_state[i]) begin
+        if (rd_state[i] == SLOT_IDLE && active[rd_part[i]] && cycle >= rd_ready_at[i] &&
+            ($urandom % 100) >= write_percent) begin
+          rd_state[i] = SLOT_PENDING;
+          rd_line[i]  = new_line(rd_part[i]);
+        end
+      end
+      foreach (wr_state[i]) begin
+        if (wr_state[i] == SLOT_IDLE && active[wr_part[i]] && cycle >= wr_ready_at[i] &&
+            ($urandom % 100) < write_percent) begin
+          wr_state[i] = SLOT_PENDING;
+          wr_line[i]  = new_line(wr_part[i]);
+        end
+        wr_forced[i] = force_all[wr_part[i]];
+      end
+
+      // Registered outputs of the miss side
+      for (int i = 0; i < MSHRS; i++) begin
+        s_rd_pending[i] <= rd_state[i] == SLOT_PENDING;
+        s_rd_partition[i*PART_W+:PART_W] <= PART_W'(rd_part[i]);
+        s_rd_line[i*LINE_W+:LINE_W] <= rd_line[i];
+      end
+      for (int i = 0; i < ENTRIES; i++) begin
+        s_wr_pending[i] <= wr_state[i] == SLOT_PENDING;
+        s_wr_forced[i] <= wr_state[i] == SLOT_PENDING && wr_forced[i];
+        s_wr_partition[i*PART_W+:PART_W] <= PART_W'(wr_part[i]);
+        s_wr_charge[i*2+:2] <= 2'd0;
+        s_wr_line[i*LINE_W+:LINE_W] <= wr_line[i];
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        s_wr_force[b] <= 1'b0;
+        s_wr_force_entry[b*WBB_W+:WBB_W] <= '0;
+        m_wdat_req_ready[b] <= 1'b1;
+        if (wdat_queue[b].size() != 0 && wdat_queue[b][0].due <= cycle + 1) begin
+          void'(wdat_queue[b].pop_front());
+          s_wdat_valid[b] <= 1'b1;
+          s_wdat_data[b*ROW_W+:ROW_W] <= '0;
+          s_wdat_strb[b*ROW_STRB_W+:ROW_STRB_W] <= '1;
+        end else begin
+          s_wdat_valid[b] <= 1'b0;
+        end
+      end
+    end
+    cycle++;
+  end
+
+  // ===========================================================================
+  // Window checks
+  // ===========================================================================
+  real worst;
+  int  worst_partition;
+  int  worst_window;
+
+  // Every closed window from the first given, each backlogged partition
+  // within 5% of the expected bytes and under its cap
+  function automatic void check_windows(input int first, input int last, ref int parts[$]);
+    for (int w = first; w <= last; w++) begin
+      real guaranteed[SHARE_PARTITIONS];
+      real expected  [SHARE_PARTITIONS];
+      real cap       [SHARE_PARTITIONS];
+      real total;
+      total = real'(share_model.closed[w].total);
+      share_model.expected(total, WINDOW, guaranteed, expected, cap);
+      foreach (parts[i]) begin
+        int  p;
+        real got;
+        real error;
+        p = parts[i];
+        got = real'(share_model.closed[w].bytes[p]);
+        error = expected[p] > 0.0 ? (got - expected[p]) / expected[p] : 1.0;
+        if (error < 0.0) error = -error;
+        if (error > worst) begin
+          worst = error;
+          worst_partition = p;
+          worst_window = w;
+        end
+        check(error <= 0.05, $sformatf(
+              "window %0d partition %0d: %0d bytes, expected %0.0f of %0.0f (%0.1f%%)", w, p,
+              share_model.closed[w].bytes[p], expected[p], total, 100.0 * error));
+        check(got <= cap[p] + real'((burst + 4) * 64), $sformatf(
+              "window %0d partition %0d: %0d bytes, above its maximum of %0.0f", w, p,
+              share_model.closed[w].bytes[p], cap[p]));
+      end
+    end
+  endfunction
+
+  task automatic wait_windows(input int count);
+    while (share_model.closed.size() < count) @(posedge clk);
+  endtask
+
+  task automatic set_share(input int partition, input int unsigned minimum,
+                           input int unsigned maximum);
+    bw_min[partition] = minimum;
+    bw_max[partition] = maximum;
+    share_model.set_share(partition, minimum, maximum);
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  // Backlogged partitions with reads and writes, from the given shares
+  task automatic test_shares(input int unsigned interval, ref int parts[$],
+                             input int unsigned minimum[8], input int unsigned maximum[8]);
+    foreach (parts[i]) begin
+      set_share(parts[i], minimum[i], maximum[i]);
+      share_model.backlogged[parts[i]] = 1;
+      active[parts[i]] = 1;
+    end
+    assign_partitions(parts);
+    u_ddr.set_line_interval(interval);
+    wait_cycles(2000);
+    share_model.start();
+    wait_windows(5);
+    share_model.stop();
+    check_windows(1, 4, parts);
+  endtask
+
+  // Partition A alone, then B joins at a window boundary. A's excess issues
+  // must leave its minimum bucket alone, so both shares hold from the first
+  // window after B starts.
+  task automatic test_late_start();
+    int parts[$];
+    int both[$];
+    parts = '{3, 9};
+    both  = parts;
+    set_share(3, 192, 256);
+    set_share(9, 64, 256);
+    assign_partitions(parts);
+    u_ddr.set_line_interval(3);
+    active[3] = 1;
+    share_model.backlogged[3] = 1;
+    wait_cycles(3 * WINDOW);
+    active[9] = 1;
+    share_model.backlogged[9] = 1;
+    share_model.start();
+    wait_windows(3);
+    share_model.stop();
+    check_windows(0, 2, both);
+  endtask
+
+  // Partition a at a small maximum share has every write forced, beside a
+  // backlogged partition b. The forced lines are issued and charged, the
+  // debt goes below -65,536 bytes, and a issues nothing unforced until its
+  // maximum bucket has repaid it.
+  task automatic test_forced_debt();
+    int     parts[$];
+    longint released;
+    longint resumed;
+    longint repay;
+    parts = '{5, 9};
+    share_model.set_share(5, 16, 16);
+    bw_min[5] = 16;
+    bw_max[5] = 16;
+    bw_min[9] = 128;
+    bw_max[9] = 256;
+    assign_partitions(parts);
+    write_percent = 50;
+    u_ddr.set_line_interval(2);
+    active[5] = 1;
+    active[9] = 1;
+    force_all[5] = 1;
+    while (max_bucket[5] > -70000 * 8 && cycle < 200000) @(posedge clk);
+    force_all[5] = 0;
+    released = cycle;
+    check(lowest[5] < -65536 * 8, $sformatf("debt of partition 5 reached only %0d bytes",
+                                            lowest[5] / 8));
+
+    // The debt is repaid by the refill, then a issues again
+    repay = (-max_bucket[5] + LINE_EIGHTHS) / longint'(bw_max[5]);
+    resumed = -1;
+    begin
+      longint unsigned issued_before;
+      issued_before = issued_lines[5];
+      while (cycle < released + repay + 20000) begin
+        @(posedge clk);
+        if (issued_lines[5] != issued_before) begin
+          resumed = cycle;
+          break;
+        end
+      end
+    end
+    check(resumed >= 0, $sformatf("partition 5 issued nothing within %0d cycles of its repayment",
+                                  repay + 20000));
+    $display("tb_memport_share: debt %0d bytes, repaid in %0d cycles, first unforced issue after %0d",
+             lowest[5] / 8, repay, resumed - released);
+  endtask
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  string       test_name;
+  int unsigned watchdog_cycles;
+
+  initial begin
+    int parts[$];
+    int unsigned minimum[8];
+    int unsigned maximum[8];
+    checks_passed = 0;
+    checks_failed = 0;
+    cycle = 0;
+    line_counter = 0;
+    burst = 8;
+    write_percent = 40;
+    worst = 0.0;
+    worst_partition = -1;
+    worst_window = -1;
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      bw_min[p] = 0;
+      bw_max[p] = 256;
+      active[p] = 0;
+      force_all[p] = 0;
+      issued_lines[p] = 0;
+      forced_lines[p] = 0;
+    end
+    foreach (rd_ready_at[i]) rd_ready_at[i] = 0;
+    foreach (wr_ready_at[i]) wr_ready_at[i] = 0;
+    foreach (wr_forced[i]) wr_forced[i] = 0;
+    share_model = new(WINDOW);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "memport_shares_rate2";
+    u_ddr.set_read_latency(20, 120, 0);
+    u_ddr.set_ready_percent(90, 90, 90);
+    u_ddr.rgap_percent = 10;
+    u_ddr.bgap_percent = 10;
+    repeat (8) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    case (test_name)
+      "memport_shares_rate2": begin
+        parts = '{1, 2, 3, 4};
+        minimum = '{128, 64, 40, 24, 0, 0, 0, 0};
+        maximum = '{128, 64, 40, 24, 0, 0, 0, 0};
+        test_shares(2, parts, minimum, maximum);
+      end
+      "memport_shares_rate3": begin
+        parts = '{1, 2, 3, 4};
+        minimum = '{96, 64, 32, 16, 0, 0, 0, 0};
+        maximum = '{256, 128, 64, 48, 0, 0, 0, 0};
+        test_shares(3, parts, minimum, maximum);
+      end
+      "memport_shares_rate5": begin
+        parts = '{0, 1, 2, 3, 4, 5, 6, 7};
+        minimum = '{56, 48, 40, 32, 24, 20, 18, 18};
+        maximum = '{56, 48, 40, 32, 24, 20, 18, 18};
+        burst = 2;
+        share_model.burst_lines = 2;
+        test_shares(5, parts, minimum, maximum);
+      end
+      "memport_late_start": test_late_start();
+      "memport_forced_own": test_forced_debt();
+      default: $fatal(1, "tb_memport_share: unknown test %s", test_name);
+    endcase
+
+    foreach (active[p]) active[p] = 0;
+    wait_cycles(3000);
+    if (worst_partition >= 0)
+      $display("tb_memport_share: share worst window: %0.1f%% (partition %0d, window %0d)",
+               100.0 * worst, worst_partition, worst_window);
+    $display("%0d passed, %0d failed", checks_passed, checks_failed);
+    $finish;
+  end
+
+  initial begin
+    watchdog_cycles = 200000;
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    repeat (watchdog_cycles) @(posedge clk);
+    $fatal(1, "tb_memport_share: watchdog, test still running after %0d cycles", watchdog_cycles);
+  end
+
+endmodule
