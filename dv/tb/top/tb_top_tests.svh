@@ -1239,6 +1239,7 @@ task automatic iso_setup(input int a, input int b);
   commit_masks();
   set_mshr(a, 2, MSHRS_PER_BANK);
   set_mshr(b, 2, MSHRS_PER_BANK);
+  if (plusarg_int("iso_shares", 0) != 0) iso_shares(a, b);
 endtask
 
 task automatic test_isolation();

@@ -445,6 +445,20 @@ task automatic test_share(input string name);
 endtask
 
 // =============================================================================
+// Isolation with the regulator set to shares
+// =============================================================================
+// The measured partitions get small guaranteed shares below their caps and
+// the saturating ones the rest, so the regulator holds lines of every
+// partition back while the hit and miss sequences are compared.
+task automatic iso_shares(input int a, input int b);
+  for (int p = 0; p < 8 && p < NUM_PARTITIONS; p++) begin
+    if (p == a || p == b) apb_write(part_reg(p, PART_BW), (32'd64 << 16) | 32'd16);
+    else apb_write(part_reg(p, PART_BW), (32'd96 << 16) | 32'd32);
+  end
+  apb_write(REG_BURST, 32'd2);
+endtask
+
+// =============================================================================
 // Reserved-minimum bound under load
 // =============================================================================
 // Reads of one urgent partition by bank, with the cycle of their first R
