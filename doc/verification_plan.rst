@@ -342,6 +342,9 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_isolation``                    | DR-2    | disjoint masks and reserved slots, others idle and saturating |
 +--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_isolation_shares``             | DR-2    | the same with the regulator holding every partition to a      |
+|                                      |         | share and a burst depth of two lines                          |
++--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_retry_wake``                   | DR-3    | cap of 1, two retries, the first woken request merges         |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_quota_random``                 | DR-3    | random quotas and traffic, watchdog                           |

@@ -12,33 +12,33 @@ package hw_l2_ref_lru_pkg;
     // -------------------------------------------------------------------------
     // Build and binding
     // -------------------------------------------------------------------------
-    int unsigned     num_banks;
-    int unsigned     sets_per_bank;
-    int unsigned     num_ways;
-    int unsigned     sampled_sets;
-    int unsigned     addr_width;
-    int unsigned     bank_bits;
-    int unsigned     set_bits;
-    int unsigned     ratio;
+    int unsigned            num_banks;
+    int unsigned            sets_per_bank;
+    int unsigned            num_ways;
+    int unsigned            sampled_sets;
+    int unsigned            addr_width;
+    int unsigned            bank_bits;
+    int unsigned            set_bits;
+    int unsigned            ratio;
 
-    bit              enabled           [LRU_GROUPS];
-    int unsigned     bound             [LRU_GROUPS];
+    bit                     enabled         [LRU_GROUPS];
+    int unsigned            bound           [LRU_GROUPS];
 
     // -------------------------------------------------------------------------
     // Stacks and counts
     // -------------------------------------------------------------------------
     // One stack per group and global set, most recent tag first
-    logic     [63:0] stack             [LRU_GROUPS][int][$];
+    logic            [63:0] stack           [LRU_GROUPS][int]               [$];
 
     // Every set of the cache
-    longint unsigned accesses          [LRU_GROUPS];
-    longint unsigned hits              [LRU_GROUPS][LRU_MAX_WAYS];
+    longint unsigned        accesses        [LRU_GROUPS];
+    longint unsigned        hits            [LRU_GROUPS]     [LRU_MAX_WAYS];
 
     // Sampled sets only, the counts a monitor keeps exactly
-    longint unsigned sampled_accesses  [LRU_GROUPS];
-    longint unsigned sampled_hits      [LRU_GROUPS][LRU_MAX_WAYS];
+    longint unsigned        sampled_accesses[LRU_GROUPS];
+    longint unsigned        sampled_hits    [LRU_GROUPS]     [LRU_MAX_WAYS];
 
-    bit              counting;
+    bit                     counting;
 
     function new(input int unsigned banks, input int unsigned sets, input int unsigned ways,
                  input int unsigned sampled, input int unsigned address_width = 40);

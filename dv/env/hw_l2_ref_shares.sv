@@ -18,23 +18,23 @@ package hw_l2_ref_shares_pkg;
     // -------------------------------------------------------------------------
     // Settings of the test
     // -------------------------------------------------------------------------
-    int unsigned     window_cycles;
-    int unsigned     burst_lines;
-    int unsigned     share_min        [SHARE_PARTITIONS];
-    int unsigned     share_max        [SHARE_PARTITIONS];
-    bit              backlogged       [SHARE_PARTITIONS];
+    int unsigned   window_cycles;
+    int unsigned   burst_lines;
+    int unsigned   share_min        [SHARE_PARTITIONS];
+    int unsigned   share_max        [SHARE_PARTITIONS];
+    bit            backlogged       [SHARE_PARTITIONS];
 
     // -------------------------------------------------------------------------
     // Measurement
     // -------------------------------------------------------------------------
-    bit              running;
-    int unsigned     cycles_in_window;
-    share_window_t   current;
-    share_window_t   closed           [$];
+    bit            running;
+    int unsigned   cycles_in_window;
+    share_window_t current;
+    share_window_t closed           [               $];
 
     function new(input int unsigned window = 8192);
       window_cycles = window;
-      burst_lines = 8;
+      burst_lines   = 8;
       for (int p = 0; p < SHARE_PARTITIONS; p++) begin
         share_min[p]  = 0;
         share_max[p]  = 256;
@@ -95,9 +95,8 @@ package hw_l2_ref_shares_pkg;
     // Levels a water-filling: each amount is cut at a common level so that the
     // cut amounts sum to the total, or kept whole when they sum to less.
     function automatic void water_fill(ref real amount[SHARE_PARTITIONS],
-                                              ref bit member[SHARE_PARTITIONS],
-                                              input real total,
-                                              ref real result[SHARE_PARTITIONS]);
+                                       ref bit member[SHARE_PARTITIONS], input real total,
+                                       ref real result[SHARE_PARTITIONS]);
       real sum;
       real left;
       int  count;
@@ -117,7 +116,7 @@ package hw_l2_ref_shares_pkg;
       left = total;
       forever begin
         real level;
-        bit changed;
+        bit  changed;
         count = 0;
         for (int p = 0; p < SHARE_PARTITIONS; p++) if (!settled[p]) count++;
         if (count == 0) return;
@@ -125,8 +124,8 @@ package hw_l2_ref_shares_pkg;
         changed = 0;
         for (int p = 0; p < SHARE_PARTITIONS; p++) begin
           if (!settled[p] && amount[p] <= level) begin
-            result[p]  = amount[p];
-            left      -= amount[p];
+            result[p] = amount[p];
+            left -= amount[p];
             settled[p] = 1;
             changed    = 1;
           end
@@ -138,13 +137,12 @@ package hw_l2_ref_shares_pkg;
       end
     endfunction
 
-    function automatic void expected(input real total_bytes, input int unsigned cycles,
-                                     output real guaranteed[SHARE_PARTITIONS],
-                                     output real bytes[SHARE_PARTITIONS],
-                                     output real cap[SHARE_PARTITIONS]);
-      real owed     [SHARE_PARTITIONS];
-      real headroom [SHARE_PARTITIONS];
-      real excess   [SHARE_PARTITIONS];
+    function automatic void expected(
+        input real total_bytes, input int unsigned cycles, output real guaranteed[SHARE_PARTITIONS],
+        output real bytes[SHARE_PARTITIONS], output real cap[SHARE_PARTITIONS]);
+      real owed    [SHARE_PARTITIONS];
+      real headroom[SHARE_PARTITIONS];
+      real excess  [SHARE_PARTITIONS];
       real rest;
 
       // Guaranteed bytes, capped by the maximum refill over the window
@@ -165,7 +163,7 @@ package hw_l2_ref_shares_pkg;
       if (rest < 0.0) rest = 0.0;
       water_fill(headroom, backlogged, rest, excess);
       for (int p = 0; p < SHARE_PARTITIONS; p++)
-        bytes[p] = backlogged[p] ? guaranteed[p] + excess[p] : 0.0;
+      bytes[p] = backlogged[p] ? guaranteed[p] + excess[p] : 0.0;
     endfunction
 
   endclass

@@ -113,9 +113,9 @@ module tb_memport_share #(
   wire  [                     1:0] axi_rresp;
   wire                             axi_rlast;
 
-  logic [  NUM_PARTITIONS*9-1:0] cfg_bw_min;
-  logic [  NUM_PARTITIONS*9-1:0] cfg_bw_max;
-  logic [                   7:0] cfg_burst;
+  logic [    NUM_PARTITIONS*9-1:0] cfg_bw_min;
+  logic [    NUM_PARTITIONS*9-1:0] cfg_bw_max;
+  logic [                     7:0] cfg_burst;
 
   hw_l2_memport #(
       .NUM_BANKS     (NUM_BANKS),
@@ -309,11 +309,11 @@ module tb_memport_share #(
   // ===========================================================================
   // Settings
   // ===========================================================================
-  int unsigned bw_min      [NUM_PARTITIONS];
-  int unsigned bw_max      [NUM_PARTITIONS];
+  int unsigned bw_min        [NUM_PARTITIONS];
+  int unsigned bw_max        [NUM_PARTITIONS];
   int unsigned burst;
-  bit          active      [NUM_PARTITIONS];
-  bit          force_all   [NUM_PARTITIONS];
+  bit          active        [NUM_PARTITIONS];
+  bit          force_all     [NUM_PARTITIONS];
   int unsigned write_percent;
 
   always_comb begin
@@ -341,17 +341,17 @@ module tb_memport_share #(
     longint due;
   } wdat_t;
 
-  slot_e             rd_state   [MSHRS];
-  int                rd_part    [MSHRS];
-  logic [LINE_W-1:0] rd_line    [MSHRS];
-  longint            rd_ready_at[MSHRS];
-  slot_e             wr_state   [ENTRIES];
-  int                wr_part    [ENTRIES];
-  logic [LINE_W-1:0] wr_line    [ENTRIES];
-  longint            wr_ready_at[ENTRIES];
-  bit                wr_forced  [ENTRIES];
-  wdat_t             wdat_queue [NUM_BANKS][$];
-  longint unsigned   line_counter;
+  slot_e                        rd_state     [    MSHRS];
+  int                           rd_part      [    MSHRS];
+  logic            [LINE_W-1:0] rd_line      [    MSHRS];
+  longint                       rd_ready_at  [    MSHRS];
+  slot_e                        wr_state     [  ENTRIES];
+  int                           wr_part      [  ENTRIES];
+  logic            [LINE_W-1:0] wr_line      [  ENTRIES];
+  longint                       wr_ready_at  [  ENTRIES];
+  bit                           wr_forced    [  ENTRIES];
+  wdat_t                        wdat_queue   [NUM_BANKS] [$];
+  longint unsigned              line_counter;
 
   function automatic logic [LINE_W-1:0] new_line(input int partition);
     line_counter++;
@@ -384,8 +384,12 @@ module tb_memport_share #(
     slack = 3 * LINE_EIGHTHS + 8 * longint'(bw_max[partition]);
     if (forced) forced_lines[partition]++;
     else if (max_bucket[partition] - LINE_EIGHTHS < -slack)
-      fail($sformatf("%s of partition %0d issued with %0d eighths in its maximum bucket", kind,
-                     partition, max_bucket[partition]));
+      fail($sformatf(
+           "%s of partition %0d issued with %0d eighths in its maximum bucket",
+           kind,
+           partition,
+           max_bucket[partition]
+           ));
     max_bucket[partition] -= LINE_EIGHTHS;
     if (max_bucket[partition] < lowest[partition]) lowest[partition] = max_bucket[partition];
     issued_lines[partition]++;
@@ -416,8 +420,8 @@ module tb_memport_share #(
       end
       s_rd_pending <= '0;
       s_wr_pending <= '0;
-      s_wr_forced <= '0;
-      s_wr_force <= '0;
+      s_wr_forced  <= '0;
+      s_wr_force   <= '0;
       s_wdat_valid <= '0;
     end else begin
       // Maximum refill of this cycle
@@ -431,8 +435,8 @@ module tb_memport_share #(
       if (m_rd_issue_valid) begin
         int index;
         index = int'(m_rd_issue_bank) * MSHRS_PER_BANK + int'(m_rd_issue_mshr);
-        check(rd_state[index] == SLOT_PENDING, $sformatf("read of MSHR %0d issued while not pending",
-                                                         index));
+        check(rd_state[index] == SLOT_PENDING, $sformatf(
+              "read of MSHR %0d issued while not pending", index));
         rd_state[index] = SLOT_ISSUED;
         charge(rd_part[index], 0, "read");
       end
@@ -545,11 +549,21 @@ module tb_memport_share #(
           worst_window = w;
         end
         check(error <= 0.05, $sformatf(
-              "window %0d partition %0d: %0d bytes, expected %0.0f of %0.0f (%0.1f%%)", w, p,
-              share_model.closed[w].bytes[p], expected[p], total, 100.0 * error));
+              "window %0d partition %0d: %0d bytes, expected %0.0f of %0.0f (%0.1f%%)",
+              w,
+              p,
+              share_model.closed[w].bytes[p],
+              expected[p],
+              total,
+              100.0 * error
+              ));
         check(got <= cap[p] + real'((burst + 4) * 64), $sformatf(
-              "window %0d partition %0d: %0d bytes, above its maximum of %0.0f", w, p,
-              share_model.closed[w].bytes[p], cap[p]));
+              "window %0d partition %0d: %0d bytes, above its maximum of %0.0f",
+              w,
+              p,
+              share_model.closed[w].bytes[p],
+              cap[p]
+              ));
       end
     end
   endfunction
@@ -590,7 +604,7 @@ module tb_memport_share #(
   // window after B starts.
   task automatic test_late_start();
     int parts[$];
-    int both[$];
+    int both [$];
     parts = '{3, 9};
     both  = parts;
     set_share(3, 192, 256);
@@ -613,7 +627,7 @@ module tb_memport_share #(
   // debt goes below -65,536 bytes, and a issues nothing unforced until its
   // maximum bucket has repaid it.
   task automatic test_forced_debt();
-    int     parts[$];
+    int     parts    [$];
     longint released;
     longint resumed;
     longint repay;
@@ -632,11 +646,11 @@ module tb_memport_share #(
     while (max_bucket[5] > -70000 * 8 && cycle < 200000) @(posedge clk);
     force_all[5] = 0;
     released = cycle;
-    check(lowest[5] < -65536 * 8, $sformatf("debt of partition 5 reached only %0d bytes",
-                                            lowest[5] / 8));
+    check(lowest[5] < -65536 * 8, $sformatf(
+          "debt of partition 5 reached only %0d bytes", lowest[5] / 8));
 
     // The debt is repaid by the refill, then a issues again
-    repay = (-max_bucket[5] + LINE_EIGHTHS) / longint'(bw_max[5]);
+    repay   = (-max_bucket[5] + LINE_EIGHTHS) / longint'(bw_max[5]);
     resumed = -1;
     begin
       longint unsigned issued_before;
@@ -649,10 +663,11 @@ module tb_memport_share #(
         end
       end
     end
-    check(resumed >= 0, $sformatf("partition 5 issued nothing within %0d cycles of its repayment",
-                                  repay + 20000));
-    $display("tb_memport_share: debt %0d bytes, repaid in %0d cycles, first unforced issue after %0d",
-             lowest[5] / 8, repay, resumed - released);
+    check(resumed >= 0, $sformatf(
+          "partition 5 issued nothing within %0d cycles of its repayment", repay + 20000));
+    $display(
+        "tb_memport_share: debt %0d bytes, repaid in %0d cycles, first unforced issue after %0d",
+        lowest[5] / 8, repay, resumed - released);
   endtask
 
   task automatic wait_cycles(input int unsigned count);
@@ -700,13 +715,13 @@ module tb_memport_share #(
 
     case (test_name)
       "memport_shares_rate2": begin
-        parts = '{1, 2, 3, 4};
+        parts   = '{1, 2, 3, 4};
         minimum = '{128, 64, 40, 24, 0, 0, 0, 0};
         maximum = '{128, 64, 40, 24, 0, 0, 0, 0};
         test_shares(2, parts, minimum, maximum);
       end
       "memport_shares_rate3": begin
-        parts = '{1, 2, 3, 4};
+        parts   = '{1, 2, 3, 4};
         minimum = '{96, 64, 32, 16, 0, 0, 0, 0};
         maximum = '{256, 128, 64, 48, 0, 0, 0, 0};
         test_shares(3, parts, minimum, maximum);
@@ -727,8 +742,12 @@ module tb_memport_share #(
     foreach (active[p]) active[p] = 0;
     wait_cycles(3000);
     if (worst_partition >= 0)
-      $display("tb_memport_share: share worst window: %0.1f%% (partition %0d, window %0d)",
-               100.0 * worst, worst_partition, worst_window);
+      $display(
+          "tb_memport_share: share worst window: %0.1f%% (partition %0d, window %0d)",
+          100.0 * worst,
+          worst_partition,
+          worst_window
+      );
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     $finish;
   end

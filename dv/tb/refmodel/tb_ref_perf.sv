@@ -33,7 +33,7 @@ module tb_ref_perf;
 
   task automatic case_lru_positions();
     hw_l2_ref_lru model;
-    int           tags   [8];
+    int           tags  [8];
     model = new(1, 16, 4, 16);
     model.bind_group(1, 1, 5);
 
@@ -41,9 +41,13 @@ module tb_ref_perf;
     tags = '{0, 1, 2, 0, 1, 3, 4, 0};
     foreach (tags[i]) model.observe(one_bank_addr(3, tags[i]), {2'd1, 6'd5});
     expect_true(model.accesses[1] == 8, "LRU: eight accesses counted");
-    expect_true(model.hits[1][2] == 2 && model.hits[1][3] == 1 && model.hits[1][0] == 0,
-                $sformatf("LRU: hits at 0..3 are %0d %0d %0d %0d", model.hits[1][0],
-                          model.hits[1][1], model.hits[1][2], model.hits[1][3]));
+    expect_true(model.hits[1][2] == 2 && model.hits[1][3] == 1 && model.hits[1][0] == 0, $sformatf(
+                "LRU: hits at 0..3 are %0d %0d %0d %0d",
+                model.hits[1][0],
+                model.hits[1][1],
+                model.hits[1][2],
+                model.hits[1][3]
+                ));
     expect_true(model.misses(1, 0) == 8 && model.misses(1, 3) == 6 && model.misses(1, 4) == 5,
                 "LRU: misses at 0, 3 and 4 ways");
 
@@ -64,24 +68,28 @@ module tb_ref_perf;
     hw_l2_ref_lru full;
     hw_l2_ref_lru layout;
     int found[$];
-    full = new(4, 1024, 16, 32);
+    full   = new(4, 1024, 16, 32);
     layout = new(4, 64, 16, 16);
     for (int g = 0; g < 700; g++) if (full.sampled(g)) found.push_back(g);
-    expect_true(found.size() >= 5 && found[0] == 0 && found[1] == 157 && found[2] == 314 &&
-                found[3] == 471 && found[4] == 628, "sampling: default build sets 0, 157, 314, 471, 628");
+    expect_true(
+        found.size() >= 5 && found[0] == 0 && found[1] == 157 && found[2] == 314 &&
+                found[3] == 471 && found[4] == 628,
+        "sampling: default build sets 0, 157, 314, 471, 628");
     expect_true(full.sampled(3971), "sampling: default build set 3,971");
     found.delete();
     for (int g = 0; g < 256; g++) if (layout.sampled(g)) found.push_back(g);
-    expect_true(found.size() == 16 && found[1] == 29 && found[2] == 42 && found[3] == 55 &&
-                found[15] == 243, "sampling: layout build sets 0, 29, 42, 55 ... 243");
+    expect_true(
+        found.size() == 16 && found[1] == 29 && found[2] == 42 && found[3] == 55 &&
+                found[15] == 243,
+        "sampling: layout build sets 0, 29, 42, 55 ... 243");
   endtask
 
   // ===========================================================================
   // Expected shares, the examples of the regulator's expected-share rule
   // ===========================================================================
   task automatic shares_case(input int unsigned count, input int unsigned minimum[3],
-                             input int unsigned maximum[3], input real total,
-                             input real want[3], input string what);
+                             input int unsigned maximum[3], input real total, input real want[3],
+                             input string what);
     hw_l2_ref_shares model;
     real guaranteed[SHARE_PARTITIONS];
     real bytes[SHARE_PARTITIONS];
@@ -94,8 +102,8 @@ module tb_ref_perf;
     model.expected(total, 8192, guaranteed, bytes, cap);
     for (int i = 0; i < int'(count); i++)
       expect_true(near(bytes[i], want[i]), $sformatf(
-                  "%s: partition %0d gets %0.1f bytes, expected %0.1f", what, i, bytes[i],
-                  want[i]));
+                  "%s: partition %0d gets %0.1f bytes, expected %0.1f", what, i, bytes[i], want[i]
+                  ));
   endtask
 
   task automatic case_shares();
@@ -125,8 +133,10 @@ module tb_ref_perf;
     model.start();
     for (int c = 0; c < 3 * 8192; c++) model.cycle_tick(c % 2 == 0, 3, c % 3 == 0, 7);
     expect_true(model.closed.size() == 3, "windows: three closed");
-    expect_true(model.closed[1].bytes[3] == 4096 * 64 && model.closed[0].total ==
-                model.closed[0].bytes[3] + model.closed[0].bytes[7], "windows: bytes per partition");
+    expect_true(
+        model.closed[1].bytes[3] == 4096 * 64 && model.closed[0].total ==
+                model.closed[0].bytes[3] + model.closed[0].bytes[7],
+        "windows: bytes per partition");
   endtask
 
   initial begin

@@ -27,13 +27,17 @@ endfunction
 function automatic logic [63:0] spread_addr(input int partition, input longint unsigned index);
   int global_index;
   global_index = int'(index % longint'(GLOBAL_SETS));
-  return line_addr(global_index % NUM_BANKS, global_index / NUM_BANKS, part_tag(
-                   partition, int'(index / longint'(GLOBAL_SETS))));
+  return line_addr(
+      global_index % NUM_BANKS,
+      global_index / NUM_BANKS,
+      part_tag(
+          partition, int'(index / longint'(GLOBAL_SETS)))
+  );
 endfunction
 
 // One request of a core with a fixed monitor group
-task automatic group_req(input int core, input int id, input logic [63:0] addr,
-                         input int partition, input int group, input bit write);
+task automatic group_req(input int core, input int id, input logic [63:0] addr, input int partition,
+                         input int group, input bit write);
   hw_l2_axi_txn txn;
   txn = make_txn(write, id, addr, partition, random_line(), '1);
   txn.user[7:6] = 2'(group);
@@ -96,8 +100,8 @@ task automatic curve_stream(input int core, input int partition, input int group
   total = longint'(lines_per_set) * longint'(GLOBAL_SETS);
   for (longint unsigned j = 0; j < total; j++) begin
     wait_queue_below(core, 16);
-    group_req(core, core * 16 + int'(j % 16), spread_addr(partition, 64'(1024) * GLOBAL_SETS + j *
-                                                          longint'(stride)), partition, group,
+    group_req(core, core * 16 + int'(j % 16), spread_addr(
+              partition, 64'(1024) * GLOBAL_SETS + j * longint'(stride)), partition, group,
               j % 8 == 7);
   end
 endtask
@@ -134,13 +138,13 @@ task automatic read_snapshot(output longint unsigned accesses[NUM_GROUPS],
 endtask
 
 task automatic test_monitor_curve(input curve_pattern_e pattern);
-  int              partition          [NUM_GROUPS];
-  longint unsigned snap_accesses      [NUM_GROUPS];
-  longint unsigned snap_hits          [NUM_GROUPS]                     [16];
+  int              partition    [NUM_GROUPS];
+  longint unsigned snap_accesses[NUM_GROUPS];
+  longint unsigned snap_hits    [NUM_GROUPS] [16];
   real             worst;
   int              worst_group;
   int              worst_ways;
-  int unsigned     compared           [NUM_GROUPS];
+  int unsigned     compared     [NUM_GROUPS];
 
   wait_init_done();
   curve_model = new(NUM_BANKS, SETS_PER_BANK, NUM_WAYS, SAMPLED_SETS, ADDR_WIDTH);
@@ -200,7 +204,10 @@ task automatic test_monitor_curve(input curve_pattern_e pattern);
     for (int k = 0; k < NUM_WAYS; k++) exact &= snap_hits[g][k] == curve_model.sampled_hits[g][k];
     check(exact, $sformatf(
           "group %0d snapshot differs from the sampled-set stacks: accesses %0d, expected %0d",
-          g, snap_accesses[g], curve_model.sampled_accesses[g]));
+          g,
+          snap_accesses[g],
+          curve_model.sampled_accesses[g]
+          ));
     compared[g] = 0;
     for (int w = 1; w <= NUM_WAYS; w++) begin
       longint unsigned full;
@@ -221,15 +228,22 @@ task automatic test_monitor_curve(input curve_pattern_e pattern);
       end
       check(error <= 0.10, $sformatf(
             "group %0d at %0d ways: monitor curve %0d, full-cache misses %0d (%0.1f%%)",
-            g, w, scaled, full, 100.0 * error));
+            g,
+            w,
+            scaled,
+            full,
+            100.0 * error
+            ));
     end
     check(compared[g] != 0, $sformatf("group %0d had no way count with 1,000 misses", g));
-    $display("tb_top: group %0d partition %0d: %0d accesses, %0d sampled, misses at 1 way %0d, at %0d ways %0d",
-             g, partition[g], curve_model.accesses[g], curve_model.sampled_accesses[g],
-             curve_model.misses(g, 1), NUM_WAYS, curve_model.misses(g, NUM_WAYS));
+    $display(
+        "tb_top: group %0d partition %0d: %0d accesses, %0d sampled, misses at 1 way %0d, at %0d ways %0d",
+        g, partition[g], curve_model.accesses[g], curve_model.sampled_accesses[g],
+        curve_model.misses(g, 1), NUM_WAYS, curve_model.misses(g, NUM_WAYS));
   end
-  $display("tb_top: TARGET monitor worst curve error: %0.1f%% (group %0d, %0d ways, 1 in %0d sampling)",
-           100.0 * worst, worst_group, worst_ways, SAMPLE_RATIO);
+  $display(
+      "tb_top: TARGET monitor worst curve error: %0.1f%% (group %0d, %0d ways, 1 in %0d sampling)",
+      100.0 * worst, worst_group, worst_ways, SAMPLE_RATIO);
   u_sb.model.lru = null;
   quiet_ddr();
 endtask
@@ -276,14 +290,14 @@ task automatic run_shares(input int unsigned count, input int unsigned minimum[8
                           input int unsigned maximum[8], input int unsigned interval,
                           input int unsigned write_pct, input int unsigned burst,
                           input int unsigned windows, input bit check_busy);
-  int              partition            [8];
+  int              partition       [8];
   int unsigned     ways_each;
   real             worst;
   int              worst_partition;
   int              worst_window;
   longint unsigned start_beats;
   longint unsigned start_cycle;
-  real             share_sum            [8];
+  real             share_sum       [8];
 
   wait_init_done();
   share_model = null;
@@ -347,7 +361,7 @@ task automatic run_shares(input int unsigned count, input int unsigned minimum[8
       int  p;
       real got;
       real error;
-      p = partition[i];
+      p   = partition[i];
       got = real'(share_model.closed[w].bytes[p]);
       share_sum[i] += got / total;
       error = expected[p] > 0.0 ? (got - expected[p]) / expected[p] : 1.0;
@@ -359,15 +373,30 @@ task automatic run_shares(input int unsigned count, input int unsigned minimum[8
       end
       check(error <= 0.05, $sformatf(
             "window %0d partition %0d: %0d bytes, expected %0.0f of %0.0f (%0.1f%%)",
-            w, p, share_model.closed[w].bytes[p], expected[p], total, 100.0 * error));
+            w,
+            p,
+            share_model.closed[w].bytes[p],
+            expected[p],
+            total,
+            100.0 * error
+            ));
       check(got <= cap[p] + real'((burst + 4) * 64), $sformatf(
-            "window %0d partition %0d: %0d bytes, above its maximum of %0.0f", w, p,
-            share_model.closed[w].bytes[p], cap[p]));
+            "window %0d partition %0d: %0d bytes, above its maximum of %0.0f",
+            w,
+            p,
+            share_model.closed[w].bytes[p],
+            cap[p]
+            ));
     end
   end
   for (int i = 0; i < int'(count); i++)
-    $display("tb_top: partition %0d share MIN %0d MAX %0d: %0.1f%% of the port bytes",
-             partition[i], minimum[i], maximum[i], 100.0 * share_sum[i] / real'(windows));
+    $display(
+        "tb_top: partition %0d share MIN %0d MAX %0d: %0.1f%% of the port bytes",
+        partition[i],
+        minimum[i],
+        maximum[i],
+        100.0 * share_sum[i] / real'(windows)
+    );
   $display("tb_top: TARGET share worst window: %0.1f%% (partition %0d, window %0d)", 100.0 * worst,
            worst_partition, worst_window);
   if (check_busy) begin
@@ -388,8 +417,8 @@ task automatic run_shares(input int unsigned count, input int unsigned minimum[8
 endtask
 
 task automatic test_share(input string name);
-  int unsigned minimum[8];
-  int unsigned maximum[8];
+  int unsigned minimum [8];
+  int unsigned maximum [8];
   int unsigned windows;
   windows = plusarg_int("windows", 4);
   case (name)
@@ -466,12 +495,12 @@ endtask
 // may still have been ahead of at the bank input. That moment is not seen at
 // the ports, so a request counts as possibly ahead until its first R beat,
 // which holds more samples out than the rule does and never fewer.
-int          urgent_partition = -1;
-longint      urgent_accept    [$];
-int          urgent_bank      [$];
-longint      urgent_first     [$];
-int          urgent_by_id     [256] [$];
-bit          urgent_in_burst  [256];
+int     urgent_partition = -1;
+longint urgent_accept         [  $];
+int     urgent_bank           [  $];
+longint urgent_first          [  $];
+int     urgent_by_id          [256] [$];
+bit     urgent_in_burst       [256];
 
 always @(posedge clk) begin
   if (rst_n && urgent_partition >= 0) begin
@@ -528,14 +557,14 @@ task automatic feed_tenant(input int core, input int partition);
 endtask
 
 task automatic test_min_entry_loaded();
-  int          p;
-  int          fast;
-  int          tenant;
-  int          worst;
-  int unsigned measured;
-  int unsigned excluded;
-  int unsigned samples;
-  logic [63:0] fast_lines[$];
+  int                 p;
+  int                 fast;
+  int                 tenant;
+  int                 worst;
+  int unsigned        measured;
+  int unsigned        excluded;
+  int unsigned        samples;
+  logic        [63:0] fast_lines[$];
 
   p      = 7 % NUM_PARTITIONS;
   fast   = 3;
@@ -581,14 +610,14 @@ task automatic test_min_entry_loaded();
   excluded = 0;
   samples  = plusarg_int("samples", 300);
   for (int n = 0; n < int'(samples); n++) begin
-    logic [63:0] addr;
-    int unsigned count;
-    longint      handshake;
-    longint      handshake_cycle;
-    int          bank;
-    int          entry;
-    bank = n % NUM_BANKS;
-    addr = line_addr(bank, (2 * (n / NUM_BANKS)) % SETS_PER_BANK, part_tag(p, 2000 + n));
+    logic        [63:0] addr;
+    int unsigned        count;
+    longint             handshake;
+    longint             handshake_cycle;
+    int                 bank;
+    int                 entry;
+    bank  = n % NUM_BANKS;
+    addr  = line_addr(bank, (2 * (n / NUM_BANKS)) % SETS_PER_BANK, part_tag(p, 2000 + n));
     count = handshakes_of(addr);
     read_req(0, n % 16, addr, p);
     wait_read_handshake(addr, count, handshake);
@@ -603,7 +632,9 @@ task automatic test_min_entry_loaded();
     if (entry > worst || entry < 0) worst = entry < 0 ? 9999 : entry;
     check(entry >= 0 && entry <= 16, $sformatf(
           "miss within the reserved minimum under load entered an MSHR after %0d cycles (bank %0d)",
-          entry, bank));
+          entry,
+          bank
+          ));
   end
   feeding = 0;
   urgent_partition = -1;
@@ -631,14 +662,14 @@ endfunction
 
 task automatic run_perf_test(input string name);
   case (name)
-    "top_monitor_curve_loop":   test_monitor_curve(CURVE_LOOP);
-    "top_monitor_curve_zipf":   test_monitor_curve(CURVE_ZIPF);
+    "top_monitor_curve_loop": test_monitor_curve(CURVE_LOOP);
+    "top_monitor_curve_zipf": test_monitor_curve(CURVE_ZIPF);
     "top_monitor_curve_stream": test_monitor_curve(CURVE_STREAM);
-    "top_min_entry_loaded":     test_min_entry_loaded();
+    "top_min_entry_loaded": test_min_entry_loaded();
     "top_share_90_10", "top_share_2p_rate3", "top_share_2p_rate5_write", "top_share_4p_rate2_write",
     "top_share_4p_rate3_minmax", "top_share_4p_rate5_mixed", "top_share_8p_rate2",
     "top_share_8p_rate3_write", "top_share_8p_rate5_mixed":
     test_share(name);
-    default:                    $fatal(1, "tb_top: unknown test %s", name);
+    default: $fatal(1, "tb_top: unknown test %s", name);
   endcase
 endtask
