@@ -122,6 +122,9 @@ task automatic read_snapshot(output longint unsigned accesses[NUM_GROUPS],
     polls++;
   end while (data == count_before && polls < 400);
   apb_write(REG_EPOCH_LENGTH, 32'h7FFF_FFFF);
+
+  // The snapshot is copied up to 8 cycles after the epoch ends
+  wait_cycles(10);
   check(data == count_before + 1, $sformatf(
         "EPOCH_COUNT went from %0d to %0d after an epoch length of 256", count_before, data));
   for (int g = 0; g < NUM_GROUPS; g++) begin
