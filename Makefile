@@ -122,17 +122,18 @@ mutants:
 	$(PYTHON) scripts/mutants.py run $(MUTANT_UNITS)
 
 # -----------------------------------------------------------------------------
-# Synthesis at 425 MHz, ASAP7 slow corner, unit by unit (outside CI)
+# Synthesis at 425 MHz, ASAP7 slow corner, each unit and the full top (outside CI)
 # -----------------------------------------------------------------------------
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(BUILD)/synth
 	@set -eo pipefail; : > $(BUILD)/synth/summary.txt; for unit in $(SYNTH_UNITS); do \
 	  IFS=: read -r top list <<< "$$unit"; \
-	  $(call synth_cmd,$$top,$$list,$(BUILD)/synth) | tee -a $(BUILD)/synth/summary.txt; \
+	  keep=""; if [ "$$top" = hw_l2_top ]; then keep="$(SYNTH_TOP_KEEP)"; fi; \
+	  $(call synth_cmd,$$top,$$list,$(BUILD)/synth,$$keep) | tee -a $(BUILD)/synth/summary.txt; \
 	done
 	@if grep -q 'slack_ps=-' $(BUILD)/synth/summary.txt; then echo "synth: negative slack"; exit 1; fi
-	@echo "synth: every unit meets the clock"
+	@echo "synth: every unit and the full top meet the clock"
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,3 @@
++define+HW_RAM_MACROS
+rtl/common/hw_ram_1p_macro.v
+rtl/common/hw_ram_1r1w_macro.v
