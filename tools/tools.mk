@@ -34,6 +34,6 @@ tool-check:
 	@$(SYNTH_VERSION_CMD)
 
 # -----------------------------------------------------------------------------
-# Synthesis of one unit: $(call synth_cmd,TOP,FILELIST,OUTDIR)
+# Synthesis of one top: $(call synth_cmd,TOP,FILELIST,OUTDIR,KEPT_MODULES)
 # -----------------------------------------------------------------------------
-synth_cmd = tools/synth.sh $(1) $(2) $(3) "$(ASAP7_SS_LIBS)" "$(SYNTH_BLACKBOXES)" syn/constraints.sdc
+synth_cmd = tools/synth.sh $(1) $(2) $(3) "$(SYNTH_LIBS)" syn/constraints.sdc "$(SYNTH_MACRO_LIST)" "$(4)"
