@@ -9,7 +9,8 @@ module hw_l2_axi_chk #(
     parameter int USER_W     = 8,
     parameter int STRB_W     = DATA_W / 8,
     parameter bit ID_ORDERED = 1'b1,
-    parameter int RESET_LAG  = 1
+    parameter int RESET_LAG  = 1,
+    parameter bit QUIET      = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -69,12 +70,17 @@ module hw_l2_axi_chk #(
   end
   wire in_reset_settled = started && !rst_n && (int'(reset_cycles) >= RESET_LAG);
 
-  // Handshake rules restart after a reset. The rules are also off in the
-  // cycle after a reset, because a one-cycle pulse released by a nonblocking
-  // write at the same edge is not seen by disable iff.
-  logic rst_n_q;
-  always_ff @(posedge clk) rst_n_q <= rst_n;
-  wire rules_off = !rst_n || !rst_n_q;
+  // Every rule takes reset from its sampled value in the antecedent and
+  // accepts a reset in the next cycle, instead of using disable iff. A reset
+  // released at a clock edge is then never seen late, and the first cycle
+  // after a reset is checked like any other.
+  string fired_rules[$];
+
+  function automatic void report(input string rule);
+    fired_rules.push_back(rule);
+    if (QUIET) $display("%m: rule %s fired", rule);
+    else $error("%m: %s violated", rule);
+  endfunction
 
   wire [DATA_W-1:0] wdata_mask;
   genvar byte_index;
@@ -98,58 +104,75 @@ module hw_l2_axi_chk #(
   // Valid held until ready
   // ---------------------------------------------------------------------------
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (rules_off) awvalid && !awready |=> awvalid);
+  assert property (@(posedge clk) rst_n && awvalid && !awready |=> !rst_n || awvalid)
+  else report("a_aw_hold");
   a_w_hold :
-  assert property (@(posedge clk) disable iff (rules_off) wvalid && !wready |=> wvalid);
+  assert property (@(posedge clk) rst_n && wvalid && !wready |=> !rst_n || wvalid)
+  else report("a_w_hold");
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (rules_off) arvalid && !arready |=> arvalid);
+  assert property (@(posedge clk) rst_n && arvalid && !arready |=> !rst_n || arvalid)
+  else report("a_ar_hold");
   a_r_hold :
-  assert property (@(posedge clk) disable iff (rules_off) rvalid && !rready |=> rvalid);
+  assert property (@(posedge clk) rst_n && rvalid && !rready |=> !rst_n || rvalid)
+  else report("a_r_hold");
   a_b_hold :
-  assert property (@(posedge clk) disable iff (rules_off) bvalid && !bready |=> bvalid);
+  assert property (@(posedge clk) rst_n && bvalid && !bready |=> !rst_n || bvalid)
+  else report("a_b_hold");
 
   // ---------------------------------------------------------------------------
   // Payload stable while stalled
   // ---------------------------------------------------------------------------
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (rules_off) awvalid && !awready |=> $stable(aw_payload));
+  assert property (@(posedge clk) rst_n && awvalid && !awready |=> !rst_n || $stable(aw_payload))
+  else report("a_aw_stable");
   a_w_stable :
-  assert property (@(posedge clk) disable iff (rules_off) wvalid && !wready |=> $stable(w_payload));
+  assert property (@(posedge clk) rst_n && wvalid && !wready |=> !rst_n || $stable(w_payload))
+  else report("a_w_stable");
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (rules_off) arvalid && !arready |=> $stable(ar_payload));
+  assert property (@(posedge clk) rst_n && arvalid && !arready |=> !rst_n || $stable(ar_payload))
+  else report("a_ar_stable");
   a_r_stable :
-  assert property (@(posedge clk) disable iff (rules_off) rvalid && !rready |=> $stable(r_payload));
+  assert property (@(posedge clk) rst_n && rvalid && !rready |=> !rst_n || $stable(r_payload))
+  else report("a_r_stable");
   a_b_stable :
-  assert property (@(posedge clk) disable iff (rules_off) bvalid && !bready |=> $stable(b_payload));
+  assert property (@(posedge clk) rst_n && bvalid && !bready |=> !rst_n || $stable(b_payload))
+  else report("a_b_stable");
 
   // ---------------------------------------------------------------------------
   // No valid during reset
   // ---------------------------------------------------------------------------
   a_reset_valid :
   assert property (@(posedge clk)
-      in_reset_settled |-> !(awvalid || wvalid || arvalid || rvalid || bvalid));
+      in_reset_settled |-> !(awvalid || wvalid || arvalid || rvalid || bvalid))
+  else report("a_reset_valid");
 
   // ---------------------------------------------------------------------------
   // Known control and payload
   // ---------------------------------------------------------------------------
   a_known_control :
-  assert property (@(posedge clk) disable iff (rules_off) !$isunknown(
+  assert property (@(posedge clk) rst_n |-> !$isunknown(
       {awvalid, awready, wvalid, wready, arvalid, arready, rvalid, rready, bvalid, bready}
-  ));
+  ))
+  else report("a_known_control");
   a_known_aw :
-  assert property (@(posedge clk) disable iff (rules_off) awvalid |-> !$isunknown(aw_payload));
+  assert property (@(posedge clk) rst_n && awvalid |-> !$isunknown(aw_payload))
+  else report("a_known_aw");
   a_known_ar :
-  assert property (@(posedge clk) disable iff (rules_off) arvalid |-> !$isunknown(ar_payload));
+  assert property (@(posedge clk) rst_n && arvalid |-> !$isunknown(ar_payload))
+  else report("a_known_ar");
   a_known_w :
-  assert property (@(posedge clk) disable iff (rules_off) wvalid |-> !$isunknown(
+  assert property (@(posedge clk) rst_n && wvalid |-> !$isunknown(
       {wstrb, wlast}
   ) && !$isunknown(
       wdata & wdata_mask
-  ));
+  ))
+  else report("a_known_w");
   a_known_r :
-  assert property (@(posedge clk) disable iff (rules_off) rvalid |-> !$isunknown(r_payload));
+  assert property (@(posedge clk) rst_n && rvalid |-> !$isunknown(r_payload))
+  else report("a_known_r");
   a_known_b :
-  assert property (@(posedge clk) disable iff (rules_off) bvalid |-> !$isunknown(b_payload));
+  assert property (@(posedge clk) rst_n && bvalid |-> !$isunknown(b_payload))
+  else report("a_known_b");
 
   // ---------------------------------------------------------------------------
   // Burst bookkeeping
@@ -190,16 +213,28 @@ module hw_l2_axi_chk #(
   end
 
   a_r_orphan :
-  assert property (@(posedge clk) disable iff (rules_off) rvalid |-> !r_orphan);
+  assert property (@(posedge clk) rst_n && rvalid |-> !r_orphan)
+  else report("a_r_orphan");
   a_r_last :
-  assert property (@(posedge clk) disable iff (rules_off)
-      rvalid && !r_orphan |-> rlast == r_last_expected);
+  assert property (@(posedge clk) rst_n && rvalid && !r_orphan |-> rlast == r_last_expected)
+  else report("a_r_last");
   a_b_orphan :
-  assert property (@(posedge clk) disable iff (rules_off) bvalid |-> !b_orphan);
+  assert property (@(posedge clk) rst_n && bvalid |-> !b_orphan)
+  else report("a_b_orphan");
   a_b_after_w :
-  assert property (@(posedge clk) disable iff (rules_off) bvalid && !b_orphan |-> !b_early);
+  assert property (@(posedge clk) rst_n && bvalid && !b_orphan |-> !b_early)
+  else report("a_b_after_w");
+
+  // WLAST is judged as W beats and AW bursts pair up, and the verdict of a
+  // cycle is checked at the next edge
+  bit w_last_wrong;
+
+  a_w_last :
+  assert property (@(posedge clk) !w_last_wrong)
+  else report("a_w_last");
 
   always_ff @(posedge clk) begin
+    w_last_wrong = 1'b0;
     if (!rst_n) begin
       for (int id = 0; id < NUM_IDS; id++) begin
         ar_len_queue[id].delete();
@@ -246,8 +281,7 @@ module hw_l2_axi_chk #(
       while (aw_len_queue.size() != 0 && w_last_queue.size() != 0) begin
         if (w_last_queue[0] != (w_beat_index == aw_len_queue[0])) begin
           protocol_errors = protocol_errors + 1;
-          $error("%m: WLAST %0d on beat %0d of a burst of %0d beats", w_last_queue[0],
-                 w_beat_index, aw_len_queue[0] + 1);
+          w_last_wrong = 1'b1;
         end
         void'(w_last_queue.pop_front());
         if (w_beat_index == aw_len_queue[0]) begin
