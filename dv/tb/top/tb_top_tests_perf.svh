@@ -499,6 +499,8 @@ endtask
 // the ports, so a request counts as possibly ahead until its first R beat,
 // which holds more samples out than the rule does and never fewer.
 int     urgent_partition = -1;
+int     tenant_partition = -1;
+int     tenant_peak;
 longint urgent_accept         [  $];
 int     urgent_bank           [  $];
 longint urgent_first          [  $];
@@ -506,6 +508,10 @@ int     urgent_by_id          [256] [$];
 bit     urgent_in_burst       [256];
 
 always @(posedge clk) begin
+  if (rst_n && tenant_partition >= 0)
+    for (int b = 0; b < NUM_BANKS; b++)
+    if (int'(reads_out[b][tenant_partition]) > tenant_peak)
+      tenant_peak = int'(reads_out[b][tenant_partition]);
   if (rst_n && urgent_partition >= 0) begin
     if (s_axi_arvalid && s_axi_arready && int'(s_axi_aruser[5:0]) == urgent_partition) begin
       urgent_by_id[s_axi_arid].push_back(urgent_accept.size());
@@ -588,17 +594,23 @@ task automatic test_min_entry_loaded();
   foreach (fast_lines[i]) read_req(7, 112 + i % 16, fast_lines[i], fast);
   drain();
 
-  // Saturating partitions on cores 2 to 6, the streaming tenant on core 1
+  // Partitions on cores 2 to 6 saturate the banks with hits, and the
+  // streaming tenant on core 1 takes the MSHRs above the minima
   u_ddr.set_read_latency(40, 100, 0);
   for (int c = 2; c < 7; c++) begin
     cores[c].partitions.delete();
     cores[c].partitions.push_back((c + 8) % NUM_PARTITIONS);
     cores[c].rate_pct = 90;
     cores[c].read_pct = 60;
-    cores[c].stream_weight = 4;
+    cores[c].stream_weight = 0;
+    cores[c].loop_lines = 64;
+    cores[c].zipf_lines = 64;
     cores[c].enabled = 1;
   end
   urgent_partition = fast;
+  tenant_partition = tenant;
+  tenant_peak = 0;
+  cores[1].max_outstanding = 64;
   cores[7].latency_class = 1;
   feeding = 1;
   fork
@@ -641,14 +653,18 @@ task automatic test_min_entry_loaded();
   end
   feeding = 0;
   urgent_partition = -1;
+  tenant_partition = -1;
+  cores[1].max_outstanding = 16;
   cores[7].latency_class = 0;
   stop_traffic();
   drain(100000);
+  check(tenant_peak >= MSHRS_PER_BANK - 6, $sformatf(
+        "the streaming tenant held at most %0d memory reads in one bank", tenant_peak));
   check(measured >= samples / 2, $sformatf(
         "only %0d of %0d misses met the conditions of the bound", measured, samples));
   $display(
-      "tb_top: TARGET reserved minimum under load: %0d samples (%0d held out), slowest MSHR entry %0d cycles (target 16)",
-      measured, excluded, worst);
+      "tb_top: TARGET reserved minimum under load: %0d samples (%0d held out), slowest MSHR entry %0d cycles (target 16), tenant up to %0d reads in a bank",
+      measured, excluded, worst, tenant_peak);
   quiet_ddr();
 endtask
 
