@@ -206,11 +206,7 @@ module hw_l2_top #(
   wire [                NUM_BANKS-1:0] release_wbb_valid;
   wire [        NUM_BANKS*INDEX_W-1:0] release_wbb;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Monitor feed, activity, occupancy, lookup counts and charges go to the
-  // utility monitors and the allocator, which are not part of this build
-  wire                                 act_valid;
-  wire [                   PART_W-1:0] act_partition;
+  // Monitor feed, occupancy, lookup counts and charges to the utility monitors
   wire                                 mon_valid;
   wire [                  GROUP_W-1:0] mon_group;
   wire [                   BANK_W-1:0] mon_bank;
@@ -228,6 +224,12 @@ module hw_l2_top #(
   wire [                   PART_W-1:0] charge_rd_partition;
   wire                                 charge_wr_valid;
   wire [                   PART_W-1:0] charge_wr_partition;
+  wire [               NUM_GROUPS-1:0] group_clear;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Activity goes to the allocator, which is not part of this build
+  wire                                 act_valid;
+  wire [                   PART_W-1:0] act_partition;
   // Settings of the regulator, the allocator and the monitors
   wire [         9*NUM_PARTITIONS-1:0] cfg_bw_min;
   wire [         9*NUM_PARTITIONS-1:0] cfg_bw_max;
@@ -238,7 +240,6 @@ module hw_l2_top #(
   wire                                 cfg_alloc_mode;
   wire [                         31:0] cfg_epoch_length;
   wire                                 epoch_restart;
-  wire [               NUM_GROUPS-1:0] group_clear;
   // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
@@ -324,20 +325,20 @@ module hw_l2_top #(
   wire                               mark_clean;
   wire [              NUM_BANKS-1:0] mark_busy;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Counter reads and the allocator's apply go to umon and the allocator,
-  // which are not part of this build
+  // Counter reads
   wire                               counter_rd_valid;
   wire [                       10:0] counter_rd_addr;
+  wire [                       31:0] counter_rd_data;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The allocator's apply goes to the allocator, which is not part of this
+  // build
   wire                               apply_ready;
   // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
   // Tie-offs of units not built
   // ===========================================================================
-  // Counters read as zero
-  wire [                       31:0] counter_rd_data = 32'd0;
-
   // Allocator idle: no run, no result, no apply
   wire                               run_start = 1'b0;
   wire                               run_done = 1'b0;
@@ -348,9 +349,6 @@ module hw_l2_top #(
 
   // Allocator idle, no epoch end
   wire                               epoch_valid = 1'b0;
-
-  // Monitor shadow tags taken as cleared
-  wire                               umon_init_done = 1'b1;
 
   // ===========================================================================
   // Ingress
@@ -1053,6 +1051,60 @@ module hw_l2_top #(
       .m_axi_rlast          (m_axi_rlast),
       .m_axi_rdata          (m_axi_rdata),
       .m_axi_rresp          (m_axi_rresp)
+  );
+
+  // ===========================================================================
+  // Utility monitors
+  // ===========================================================================
+  wire                              umon_init_done;
+  // verilator lint_off UNUSEDSIGNAL
+  // Snapshots go to the allocator, which is not part of this build
+  wire                              snap_valid;
+  wire [NUM_GROUPS*NUM_WAYS*32-1:0] snap_hits;
+  wire [            NUM_GROUPS-1:0] snap_enable;
+  wire [     NUM_GROUPS*PART_W-1:0] snap_partition;
+  // verilator lint_on UNUSEDSIGNAL
+
+  hw_l2_umon #(
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_WAYS      (NUM_WAYS),
+      .SETS_PER_BANK (SETS_PER_BANK),
+      .NUM_PARTITIONS(NUM_PARTITIONS),
+      .SAMPLED_SETS  (SAMPLED_SETS),
+      .ADDR_WIDTH    (ADDR_WIDTH)
+  ) u_umon (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_mon_valid          (mon_valid),
+      .s_mon_group          (mon_group),
+      .s_mon_bank           (mon_bank),
+      .s_mon_set            (mon_set),
+      .s_mon_tag            (mon_tag),
+      .s_occ_valid          (occ_valid),
+      .s_occ_old_valid      (occ_old_valid),
+      .s_occ_old_owner      (occ_old_owner),
+      .s_occ_new_valid      (occ_new_valid),
+      .s_occ_new_owner      (occ_new_owner),
+      .s_count_valid        (count_valid),
+      .s_count_partition    (count_partition),
+      .s_count_miss         (count_miss),
+      .s_charge_rd_valid    (charge_rd_valid),
+      .s_charge_rd_partition(charge_rd_partition),
+      .s_charge_wr_valid    (charge_wr_valid),
+      .s_charge_wr_partition(charge_wr_partition),
+      .cfg_group_partition  (cfg_group_partition),
+      .cfg_group_enable     (cfg_group_enable),
+      .s_group_clear        (group_clear),
+      .cfg_init_done        (cfg_init_done),
+      .s_epoch_valid        (epoch_valid),
+      .m_snap_valid         (snap_valid),
+      .m_snap_hits          (snap_hits),
+      .m_snap_enable        (snap_enable),
+      .m_snap_partition     (snap_partition),
+      .s_counter_rd_valid   (counter_rd_valid),
+      .s_counter_rd_addr    (counter_rd_addr),
+      .s_counter_rd_data    (counter_rd_data),
+      .m_umon_init_done     (umon_init_done)
   );
 
   // ===========================================================================
