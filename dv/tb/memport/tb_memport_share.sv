@@ -670,6 +670,36 @@ module tb_memport_share #(
         lowest[5] / 8, repay, resumed - released);
   endtask
 
+  // An idle partition saves exactly the burst depth. It spends that at once
+  // when it starts alone, then issues at its maximum share.
+  task automatic test_burst_cap();
+    int              parts       [$];
+    longint unsigned start_lines;
+    longint unsigned burst_lines;
+    longint unsigned run_lines;
+    longint unsigned expected;
+    parts = '{7};
+    burst = 4;
+    bw_min[7] = 0;
+    bw_max[7] = 32;
+    assign_partitions(parts);
+    wait_cycles(2000);
+    start_lines = issued_lines[7];
+    active[7]   = 1;
+    wait_cycles(40);
+    burst_lines = issued_lines[7] - start_lines;
+    check(burst_lines >= longint'(burst) && burst_lines <= longint'(burst) + 6, $sformatf(
+          "partition 7 issued %0d lines in the first 40 cycles, burst depth %0d", burst_lines, burst
+          ));
+    wait_cycles(20000 - 40);
+    run_lines = issued_lines[7] - start_lines;
+    expected  = longint'(burst) + 20000 * 32 / 512;
+    check(run_lines + 4 >= expected && run_lines <= expected + 4, $sformatf(
+          "partition 7 issued %0d lines in 20,000 cycles, expected %0d", run_lines, expected));
+    $display("tb_memport_share: burst of %0d lines, %0d lines in 20,000 cycles", burst_lines,
+             run_lines);
+  endtask
+
   task automatic wait_cycles(input int unsigned count);
     repeat (count) @(posedge clk);
   endtask
@@ -736,6 +766,7 @@ module tb_memport_share #(
       end
       "memport_late_start": test_late_start();
       "memport_forced_own": test_forced_debt();
+      "memport_burst_cap": test_burst_cap();
       default: $fatal(1, "tb_memport_share: unknown test %s", test_name);
     endcase
 
