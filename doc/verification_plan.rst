@@ -119,6 +119,10 @@ pay for, beyond three lines and eight cycles of refill, fails the test.
 |                              | (minimum 64) joins                       | fails if A's excess issues drained its   |
 |                              |                                          | minimum bucket                           |
 +------------------------------+------------------------------------------+------------------------------------------+
+| ``memport_burst_cap``        | partition at ``MAX`` 32 and a burst      | the burst spent at once and no more,     |
+|                              | depth of 4 lines, idle, then alone       | then exactly the maximum share over      |
+|                              |                                          | 20,000 cycles                            |
++------------------------------+------------------------------------------+------------------------------------------+
 | ``memport_read_error``       | SLVERR and DECERR on R beats             | code routed to the MSHR with the beat    |
 +------------------------------+------------------------------------------+------------------------------------------+
 | ``memport_write_error``      | error on B                               | error event with the line address        |
