@@ -59,7 +59,7 @@ BUILDS := \
   hw_l2_top:rtl/top.f:NUM_BANKS=1,NUM_WAYS=8,NUM_PARTITIONS=8,SETS_PER_BANK=16
 
 # Units whose own tests pass and whose share of the faults runs in CI
-MUTANT_UNITS := ingress memport ctrl admit bank miss alloc
+MUTANT_UNITS := ingress memport ctrl admit bank miss alloc umon
 
 MODELS := model/hw_l2_msgs.m model/hw_l2_pipe.m
 
