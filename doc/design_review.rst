@@ -120,10 +120,10 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 | DR-12 | Partitions A (90% share) and B     | share and    | Above its reserved minimum, a      | ``top_share_90_10``: both      |
 |       | (10%) both stream misses with caps | busy targets | partition is granted only while    | shares within 5% and the port  |
 |       | of 16. B's misses take MSHRs as    |              | fewer than two of its MSHRs in the | busy. Comes with admit.        |
-|       | fast as A's but issue at 3.25      |              | bank wait for the memory port.     | ``memport_share`` (memport     |
-|       | bytes per cycle, so B holds about  |              |                                    | testbench, built) checks the   |
-|       | 56 of 64 MSHRs and the port is 20% |              |                                    | buckets alone.                 |
-|       | busy.                              |              |                                    |                                |
+|       | fast as A's but issue at 3.25      |              | bank wait for the memory port.     | ``memport_shares_rate2``,      |
+|       | bytes per cycle, so B holds about  |              |                                    | ``_rate3`` and ``_rate5``      |
+|       | 56 of 64 MSHRs and the port is 20% |              |                                    | (memport testbench) check the  |
+|       | busy.                              |              |                                    | buckets alone.                 |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-13 | A write merged into an MSHR that   | data         | Such an MSHR sends its line to the | ``top_nonfill_write``: each of |
 |       | then installs nothing (superseded, | corruption   | WBB before the write's B: the full | the four cases with a read of  |
