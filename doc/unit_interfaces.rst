@@ -1627,7 +1627,7 @@ moves the epoch end, so the pulse is a register gated by
 ending epoch. Umon finishes the accesses of the ending epoch still in its
 pipeline, copies every group's live counters to the snapshot registers,
 clears the live counters, and pulses ``m_snap_valid`` within 8 cycles of
-the epoch pulse (four cycles after it in this design). With the counters it
+the epoch pulse (five cycles after it in this design). With the counters it
 copies the binding they were counted under, so a rebinding in the epoch's
 last cycle cannot pair old counts with a new partition. The activity
 record for the allocator is kept in the allocator itself from
@@ -1667,7 +1667,7 @@ partition counter table and the monitor group rows (APB address bits 12:2
 of 0x2000 to 0x3FFF), and the value returns in the next cycle. Words of
 that range that hold no counter read as zero, and ``MON_CTRL`` is held by the
 control unit. A read in cycle r returns counts that include every access
-reported on ``m_mon_valid`` up to cycle r - 4, every lookup count and charge
+reported on ``m_mon_valid`` up to cycle r - 5, every lookup count and charge
 up to cycle r - 2 and every occupancy event up to cycle r - 1.
 
 .. list-table:: Counter read (control unit to umon)

@@ -170,22 +170,31 @@ module hw_l2_umon #(
   reg  [ROW_ADDR_W-1:0] s1_row_reg;
   reg  [   GROUP_W-1:0] s1_group_reg;
   reg  [     TAG_W-1:0] s1_tag_reg;
-  reg  [           2:0] s1_forward_reg;
+  reg  [           3:0] s1_forward_reg;
   reg                   s2_valid_reg;
   reg  [ROW_ADDR_W-1:0] s2_row_reg;
   reg  [   GROUP_W-1:0] s2_group_reg;
   reg  [     TAG_W-1:0] s2_tag_reg;
-  reg                   s2_near_reg;
+  reg  [           1:0] s2_forward_reg;
   reg  [     ROW_W-1:0] s2_read_reg;
   reg                   s3_valid_reg;
   reg  [ROW_ADDR_W-1:0] s3_row_reg;
   reg  [   GROUP_W-1:0] s3_group_reg;
-  reg                   s3_hit_reg;
-  reg  [     POS_W-1:0] s3_position_reg;
+  reg  [     TAG_W-1:0] s3_tag_reg;
+  reg                   s3_near_reg;
+  reg                   s3_same_tag_reg;
+  reg  [  NUM_WAYS-1:0] s3_match_reg;
   reg  [     ROW_W-1:0] s3_data_reg;
+  reg                   s4_valid_reg;
+  reg  [ROW_ADDR_W-1:0] s4_row_reg;
+  reg  [   GROUP_W-1:0] s4_group_reg;
+  reg                   s4_hit_reg;
+  reg  [     POS_W-1:0] s4_position_reg;
+  reg  [  NUM_WAYS-1:0] s4_target_reg;
   reg  [     ROW_W-1:0] s4_data_reg;
+  reg  [     ROW_W-1:0] s5_data_reg;
 
-  wire [           2:0] forward;
+  wire [           3:0] forward;
   wire                  ram_rd_en;
   wire [     ROW_W-1:0] ram_rd_data;
 
@@ -193,16 +202,19 @@ module hw_l2_umon #(
   assign take       = s_mon_valid && cfg_init_done && init_done_reg && sampled && !dropped;
   assign row_addr   = {s_mon_group, shadow_set};
 
-  // A row is written three cycles after its read, so the read misses the
-  // updates of the three accesses ahead of it. Their rows are taken from the
-  // stage registers instead (bit 0 the nearest), the two older ones in stage 1
-  // and the nearest in stage 2. The read is then skipped, because it could
-  // meet the write of the access three ahead, for which the RAM returns
-  // undefined data.
+  // A row is written four cycles after its read, so the read misses the
+  // updates of the four accesses ahead of it (bit 0 the nearest). The two
+  // oldest rows are taken at the read register and the next at the compare.
+  // The nearest is updated while this access compares, so the compare runs
+  // on that access's input row and its result is corrected in the update
+  // stage. A read that one of the three older rows replaces is skipped,
+  // because it could meet the write of the access four ahead, for which the
+  // RAM returns undefined data.
   assign forward[0] = s1_valid_reg && (s1_row_reg == row_addr);
   assign forward[1] = s2_valid_reg && (s2_row_reg == row_addr);
   assign forward[2] = s3_valid_reg && (s3_row_reg == row_addr);
-  assign ram_rd_en  = take && !(|forward);
+  assign forward[3] = s4_valid_reg && (s4_row_reg == row_addr);
+  assign ram_rd_en  = take && !(|forward[3:1]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -210,7 +222,7 @@ module hw_l2_umon #(
       s1_row_reg     <= {ROW_ADDR_W{1'b0}};
       s1_group_reg   <= {GROUP_W{1'b0}};
       s1_tag_reg     <= {TAG_W{1'b0}};
-      s1_forward_reg <= 3'b000;
+      s1_forward_reg <= 4'b0000;
     end else begin
       s1_valid_reg <= take;
       if (take) begin
@@ -227,18 +239,18 @@ module hw_l2_umon #(
   // ===========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
-      s2_valid_reg <= 1'b0;
-      s2_row_reg   <= {ROW_ADDR_W{1'b0}};
-      s2_group_reg <= {GROUP_W{1'b0}};
-      s2_tag_reg   <= {TAG_W{1'b0}};
-      s2_near_reg  <= 1'b0;
+      s2_valid_reg   <= 1'b0;
+      s2_row_reg     <= {ROW_ADDR_W{1'b0}};
+      s2_group_reg   <= {GROUP_W{1'b0}};
+      s2_tag_reg     <= {TAG_W{1'b0}};
+      s2_forward_reg <= 2'b00;
     end else begin
       s2_valid_reg <= s1_valid_reg;
       if (s1_valid_reg) begin
-        s2_row_reg   <= s1_row_reg;
-        s2_group_reg <= s1_group_reg;
-        s2_tag_reg   <= s1_tag_reg;
-        s2_near_reg  <= s1_forward_reg[0];
+        s2_row_reg     <= s1_row_reg;
+        s2_group_reg   <= s1_group_reg;
+        s2_tag_reg     <= s1_tag_reg;
+        s2_forward_reg <= s1_forward_reg[1:0];
       end
     end
   end
@@ -246,29 +258,25 @@ module hw_l2_umon #(
   // Row data is used only behind the valid bits of its stage
   always @(posedge clk) begin
     if (s1_valid_reg) begin
-      s2_read_reg <= s1_forward_reg[1] ? s3_data_reg : s1_forward_reg[2] ? s4_data_reg : ram_rd_data;
+      s2_read_reg <= s1_forward_reg[2] ? s4_data_reg : s1_forward_reg[3] ? s5_data_reg : ram_rd_data;
     end
   end
 
   // ===========================================================================
-  // Stage 2: LRU update
+  // Stage 2: tag compare
   // ===========================================================================
-  wire [ROW_W-1:0] current_row;
-  wire [ROW_W-1:0] updated_row;
-  wire             lookup_hit;
-  wire [POS_W-1:0] lookup_position;
+  wire [   ROW_W-1:0] compare_row;
+  wire [NUM_WAYS-1:0] compare_match;
 
-  assign current_row = s2_near_reg ? s3_data_reg : s2_read_reg;
+  assign compare_row = s2_forward_reg[1] ? s4_data_reg : s2_read_reg;
 
-  hw_l2_umon_lru #(
+  hw_l2_umon_match #(
       .NUM_WAYS(NUM_WAYS),
       .TAG_W   (TAG_W)
-  ) u_lru (
-      .row         (current_row),
-      .tag         (s2_tag_reg),
-      .new_row     (updated_row),
-      .hit         (lookup_hit),
-      .hit_position(lookup_position)
+  ) u_match (
+      .row  (compare_row),
+      .tag  (s2_tag_reg),
+      .match(compare_match)
   );
 
   always @(posedge clk) begin
@@ -276,38 +284,99 @@ module hw_l2_umon #(
       s3_valid_reg    <= 1'b0;
       s3_row_reg      <= {ROW_ADDR_W{1'b0}};
       s3_group_reg    <= {GROUP_W{1'b0}};
-      s3_hit_reg      <= 1'b0;
-      s3_position_reg <= {POS_W{1'b0}};
+      s3_tag_reg      <= {TAG_W{1'b0}};
+      s3_near_reg     <= 1'b0;
+      s3_same_tag_reg <= 1'b0;
+      s3_match_reg    <= {NUM_WAYS{1'b0}};
     end else begin
       s3_valid_reg <= s2_valid_reg;
       if (s2_valid_reg) begin
         s3_row_reg      <= s2_row_reg;
         s3_group_reg    <= s2_group_reg;
-        s3_hit_reg      <= lookup_hit;
-        s3_position_reg <= lookup_position;
+        s3_tag_reg      <= s2_tag_reg;
+        s3_near_reg     <= s2_forward_reg[0];
+        s3_same_tag_reg <= (s2_tag_reg == s3_tag_reg);
+        s3_match_reg    <= compare_match;
       end
     end
   end
 
   always @(posedge clk) begin
     if (s2_valid_reg) begin
-      s3_data_reg <= updated_row;
-    end
-    if (s3_valid_reg) begin
-      s4_data_reg <= s3_data_reg;
+      s3_data_reg <= compare_row;
     end
   end
 
   // ===========================================================================
-  // Stage 3: shadow write-back
+  // Stage 3: LRU update
+  // ===========================================================================
+  // With the nearest access ahead on the same row, the compare saw that
+  // access's input row. Only its target way changed tag, so the match there
+  // is the equality of the two tags and the other ways keep their result.
+  wire [   ROW_W-1:0] update_row;
+  wire [NUM_WAYS-1:0] update_match;
+  wire [   ROW_W-1:0] updated_row;
+  wire [NUM_WAYS-1:0] lookup_target;
+  wire                lookup_hit;
+  wire [   POS_W-1:0] lookup_position;
+
+  assign update_row = s3_near_reg ? s4_data_reg : s3_data_reg;
+  assign update_match = s3_near_reg ?
+      ((s4_target_reg & {NUM_WAYS{s3_same_tag_reg}}) | (~s4_target_reg & s3_match_reg)) :
+      s3_match_reg;
+
+  hw_l2_umon_lru #(
+      .NUM_WAYS(NUM_WAYS),
+      .TAG_W   (TAG_W)
+  ) u_lru (
+      .row         (update_row),
+      .tag         (s3_tag_reg),
+      .match       (update_match),
+      .new_row     (updated_row),
+      .target      (lookup_target),
+      .hit         (lookup_hit),
+      .hit_position(lookup_position)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s4_valid_reg    <= 1'b0;
+      s4_row_reg      <= {ROW_ADDR_W{1'b0}};
+      s4_group_reg    <= {GROUP_W{1'b0}};
+      s4_hit_reg      <= 1'b0;
+      s4_position_reg <= {POS_W{1'b0}};
+      s4_target_reg   <= {NUM_WAYS{1'b0}};
+    end else begin
+      s4_valid_reg <= s3_valid_reg;
+      if (s3_valid_reg) begin
+        s4_row_reg      <= s3_row_reg;
+        s4_group_reg    <= s3_group_reg;
+        s4_hit_reg      <= lookup_hit;
+        s4_position_reg <= lookup_position;
+        s4_target_reg   <= lookup_target;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s3_valid_reg) begin
+      s4_data_reg <= updated_row;
+    end
+    if (s4_valid_reg) begin
+      s5_data_reg <= s4_data_reg;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 4: shadow write-back
   // ===========================================================================
   wire                  ram_wr_en;
   wire [ROW_ADDR_W-1:0] ram_wr_addr;
   wire [     ROW_W-1:0] ram_wr_data;
 
-  assign ram_wr_en   = init_active_reg || s3_valid_reg;
-  assign ram_wr_addr = init_active_reg ? init_row_reg : s3_row_reg;
-  assign ram_wr_data = init_active_reg ? init_row_data : s3_data_reg;
+  assign ram_wr_en   = init_active_reg || s4_valid_reg;
+  assign ram_wr_addr = init_active_reg ? init_row_reg : s4_row_reg;
+  assign ram_wr_data = init_active_reg ? init_row_data : s4_data_reg;
 
   hw_ram_1r1w #(
       .WIDTH(ROW_W),
@@ -326,58 +395,70 @@ module hw_l2_umon #(
   // Epoch, clear and binding delays
   // ===========================================================================
   // The epoch pulse and the clears are delayed to meet the access of their
-  // own cycle in stage 3. The binding is taken one cycle before the epoch
+  // own cycle in stage 4. The binding is taken one cycle before the epoch
   // pulse, which is the one the snapshot counts were gathered under.
   reg                         epoch_d1_reg;
   reg                         epoch_d2_reg;
   reg                         epoch_d3_reg;
+  reg                         epoch_d4_reg;
   reg [       NUM_GROUPS-1:0] clear_d2_reg;
   reg [       NUM_GROUPS-1:0] clear_d3_reg;
+  reg [       NUM_GROUPS-1:0] clear_d4_reg;
   reg [NUM_GROUPS*PART_W-1:0] partition_d1_reg;
   reg [NUM_GROUPS*PART_W-1:0] partition_d2_reg;
   reg [NUM_GROUPS*PART_W-1:0] partition_d3_reg;
   reg [NUM_GROUPS*PART_W-1:0] partition_d4_reg;
+  reg [NUM_GROUPS*PART_W-1:0] partition_d5_reg;
   reg [       NUM_GROUPS-1:0] enable_d1_reg;
   reg [       NUM_GROUPS-1:0] enable_d2_reg;
   reg [       NUM_GROUPS-1:0] enable_d3_reg;
   reg [       NUM_GROUPS-1:0] enable_d4_reg;
+  reg [       NUM_GROUPS-1:0] enable_d5_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       epoch_d1_reg     <= 1'b0;
       epoch_d2_reg     <= 1'b0;
       epoch_d3_reg     <= 1'b0;
+      epoch_d4_reg     <= 1'b0;
       clear_d1_reg     <= {NUM_GROUPS{1'b0}};
       clear_d2_reg     <= {NUM_GROUPS{1'b0}};
       clear_d3_reg     <= {NUM_GROUPS{1'b0}};
+      clear_d4_reg     <= {NUM_GROUPS{1'b0}};
       partition_d1_reg <= {(NUM_GROUPS * PART_W) {1'b0}};
       partition_d2_reg <= {(NUM_GROUPS * PART_W) {1'b0}};
       partition_d3_reg <= {(NUM_GROUPS * PART_W) {1'b0}};
       partition_d4_reg <= {(NUM_GROUPS * PART_W) {1'b0}};
+      partition_d5_reg <= {(NUM_GROUPS * PART_W) {1'b0}};
       enable_d1_reg    <= {NUM_GROUPS{1'b0}};
       enable_d2_reg    <= {NUM_GROUPS{1'b0}};
       enable_d3_reg    <= {NUM_GROUPS{1'b0}};
       enable_d4_reg    <= {NUM_GROUPS{1'b0}};
+      enable_d5_reg    <= {NUM_GROUPS{1'b0}};
     end else begin
       epoch_d1_reg     <= s_epoch_valid;
       epoch_d2_reg     <= epoch_d1_reg;
       epoch_d3_reg     <= epoch_d2_reg;
+      epoch_d4_reg     <= epoch_d3_reg;
       clear_d1_reg     <= s_group_clear;
       clear_d2_reg     <= clear_d1_reg;
       clear_d3_reg     <= clear_d2_reg;
+      clear_d4_reg     <= clear_d3_reg;
       partition_d1_reg <= cfg_group_partition;
       partition_d2_reg <= partition_d1_reg;
       partition_d3_reg <= partition_d2_reg;
       partition_d4_reg <= partition_d3_reg;
+      partition_d5_reg <= partition_d4_reg;
       enable_d1_reg    <= cfg_group_enable;
       enable_d2_reg    <= enable_d1_reg;
       enable_d3_reg    <= enable_d2_reg;
       enable_d4_reg    <= enable_d3_reg;
+      enable_d5_reg    <= enable_d4_reg;
     end
   end
 
   // ===========================================================================
-  // Stage 3: group counters and snapshot
+  // Stage 4: group counters and snapshot
   // ===========================================================================
   localparam integer GROUP_HITS_W = NUM_WAYS * COUNT_W;
 
@@ -401,11 +482,11 @@ module hw_l2_umon #(
       ) u_group (
           .clk         (clk),
           .rst_n       (rst_n),
-          .access      (s3_valid_reg && (s3_group_reg == GROUP)),
-          .hit         (s3_hit_reg),
-          .hit_position(s3_position_reg),
-          .snapshot    (epoch_d3_reg),
-          .clear       (clear_d3_reg[g]),
+          .access      (s4_valid_reg && (s4_group_reg == GROUP)),
+          .hit         (s4_hit_reg),
+          .hit_position(s4_position_reg),
+          .snapshot    (epoch_d4_reg),
+          .clear       (clear_d4_reg[g]),
           .snap_hits   (m_snap_hits[g*GROUP_HITS_W+:GROUP_HITS_W]),
           .rd_word     (group_word),
           .rd_value    (group_values[g*COUNT_W+:COUNT_W])
@@ -419,10 +500,10 @@ module hw_l2_umon #(
       snap_partition_reg <= {(NUM_GROUPS * PART_W) {1'b0}};
       snap_enable_reg    <= {NUM_GROUPS{1'b0}};
     end else begin
-      snap_valid_reg <= epoch_d3_reg;
-      if (epoch_d3_reg) begin
-        snap_partition_reg <= partition_d4_reg;
-        snap_enable_reg    <= enable_d4_reg;
+      snap_valid_reg <= epoch_d4_reg;
+      if (epoch_d4_reg) begin
+        snap_partition_reg <= partition_d5_reg;
+        snap_enable_reg    <= enable_d5_reg;
       end
     end
   end

@@ -1,5 +1,5 @@
 // =============================================================================
-// hw_l2_umon_lru.v : shadow set lookup and true LRU update
+// hw_l2_umon_lru.v : true LRU update of one shadow set
 // =============================================================================
 
 module hw_l2_umon_lru #(
@@ -10,11 +10,13 @@ module hw_l2_umon_lru #(
     parameter integer ENTRY_W  = 1 + TAG_W + POS_W,
     parameter integer ROW_W    = NUM_WAYS * ENTRY_W
 ) (
-    input  wire [ROW_W-1:0] row,
-    input  wire [TAG_W-1:0] tag,
-    output wire [ROW_W-1:0] new_row,
-    output wire             hit,
-    output wire [POS_W-1:0] hit_position
+    input  wire [   ROW_W-1:0] row,
+    input  wire [   TAG_W-1:0] tag,
+    input  wire [NUM_WAYS-1:0] match,
+    output wire [   ROW_W-1:0] new_row,
+    output wire [NUM_WAYS-1:0] target,
+    output wire                hit,
+    output wire [   POS_W-1:0] hit_position
 );
 
   // Each way holds {valid, tag, position} with the position in the low bits.
@@ -24,26 +26,19 @@ module hw_l2_umon_lru #(
   localparam integer LAST_INDEX = NUM_WAYS - 1;
   localparam [POS_W-1:0] LAST = LAST_INDEX[POS_W-1:0];
 
-  wire    [NUM_WAYS-1:0] match;
   wire    [NUM_WAYS-1:0] at_last;
-  wire    [NUM_WAYS-1:0] target;
   wire    [   POS_W-1:0] target_position;
 
   // ===========================================================================
-  // Tag compare
+  // Hit position and target way
   // ===========================================================================
   reg     [   POS_W-1:0] found_position;
   integer                i;
 
   genvar w;
   generate
-    for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_compare
-      wire             way_valid = row[w*ENTRY_W+ENTRY_W-1];
-      wire [TAG_W-1:0] way_tag = row[w*ENTRY_W+POS_W+:TAG_W];
-      wire [POS_W-1:0] way_position = row[w*ENTRY_W+:POS_W];
-
-      assign match[w]   = way_valid && (way_tag == tag);
-      assign at_last[w] = (way_position == LAST);
+    for (w = 0; w < NUM_WAYS; w = w + 1) begin : g_last
+      assign at_last[w] = (row[w*ENTRY_W+:POS_W] == LAST);
     end
   endgenerate
 

@@ -30,7 +30,7 @@ module tb_umon #(
   localparam longint MAX_COUNT = 64'hFFFF_FFFF;
 
   // Latency from an event to a read that includes it, by event kind
-  localparam int MONITOR_LAG = 4;
+  localparam int MONITOR_LAG = 5;
   localparam int COUNT_LAG = 2;
   localparam int SNAP_LIMIT = 8;
   // Ways per bank driven by the occupancy stimulus, never more than a bank has
