@@ -52,6 +52,7 @@ rtl/ctrl/hw_l2_ctrl_walk.v
 rtl/ctrl/hw_l2_ctrl_maint.v
 rtl/ctrl/hw_l2_ctrl_global.v
 rtl/ctrl/hw_l2_ctrl.v
+rtl/umon/hw_l2_umon_match.v
 rtl/umon/hw_l2_umon_lru.v
 rtl/umon/hw_l2_umon_counter.v
 rtl/umon/hw_l2_umon_group.v
