@@ -148,40 +148,56 @@ module hw_l2_ctrl_errlog #(
     end
   end
 
+  // ===========================================================================
   // Counts
-  wire [DATA_W-1:0] ecc_count;
-  wire [DATA_W-1:0] corr_count;
-  wire [DATA_W-1:0] werr_count;
+  // ===========================================================================
+  // Each count is split in two halves with a registered carry, as in
+  // hw_l2_ctrl_counter, so no 32-bit carry chain follows a report. The
+  // halves are written out here so that this file elaborates on its own.
+  localparam integer COUNTS = 3;
+  localparam integer HALF_W = 16;
+  localparam [NUM_W-1:0] ONE = 1;
 
-  hw_l2_ctrl_counter #(
-      .STEP_W(NUM_W)
-  ) u_ecc_count (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .add_valid (ecc_any_reg),
-      .add_amount(ecc_reports_reg),
-      .value     (ecc_count)
-  );
+  wire [      COUNTS-1:0] count_add = {werr_valid_reg, corr_any_reg, ecc_any_reg};
+  wire [COUNTS*NUM_W-1:0] count_amount = {ONE, corr_reports_reg, ecc_reports_reg};
+  wire [      DATA_W-1:0] count_value                                             [0:COUNTS-1];
 
-  hw_l2_ctrl_counter #(
-      .STEP_W(NUM_W)
-  ) u_corr_count (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .add_valid (corr_any_reg),
-      .add_amount(corr_reports_reg),
-      .value     (corr_count)
-  );
+  genvar c;
+  generate
+    for (c = 0; c < COUNTS; c = c + 1) begin : g_count
+      reg [HALF_W-1:0] low_reg;
+      reg [HALF_W-1:0] high_reg;
+      reg [HALF_W-1:0] high_next_reg;
+      reg carry_reg;
 
-  hw_l2_ctrl_counter #(
-      .STEP_W(1)
-  ) u_werr_count (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .add_valid (werr_valid_reg),
-      .add_amount(1'b1),
-      .value     (werr_count)
-  );
+      wire [  HALF_W:0] low_sum = {1'b0, low_reg} +
+          {{(HALF_W + 1 - NUM_W) {1'b0}}, count_amount[c*NUM_W+:NUM_W]};
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          low_reg       <= {HALF_W{1'b0}};
+          high_reg      <= {HALF_W{1'b0}};
+          high_next_reg <= {{(HALF_W - 1) {1'b0}}, 1'b1};
+          carry_reg     <= 1'b0;
+        end else begin
+          carry_reg <= count_add[c] && low_sum[HALF_W];
+          if (count_add[c]) begin
+            low_reg <= low_sum[HALF_W-1:0];
+          end
+          if (carry_reg) begin
+            high_reg      <= high_next_reg;
+            high_next_reg <= high_next_reg + 1'b1;
+          end
+        end
+      end
+
+      assign count_value[c] = {carry_reg ? high_next_reg : high_reg, low_reg};
+    end
+  endgenerate
+
+  wire [DATA_W-1:0] ecc_count = count_value[0];
+  wire [DATA_W-1:0] corr_count = count_value[1];
+  wire [DATA_W-1:0] werr_count = count_value[2];
 
   assign uncorr_event = ecc_any_reg || werr_valid_reg;
 
