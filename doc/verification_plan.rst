@@ -107,12 +107,13 @@ pay for, beyond three lines and eight cycles of refill, fails the test.
 | ``memport_forced_drain``     | full WBB of a partition without tokens,  | oldest entry issued and charged, bucket  |
 |                              | a waiting fill of another partition      | negative                                 |
 +------------------------------+------------------------------------------+------------------------------------------+
-| ``memport_forced_own``       | every write of partition a (``MAX`` 16)  | forced lines issued and charged, debt    |
-|                              | forced beside a backlogged partition,    | below -65,536 bytes kept, no unforced    |
-|                              | then forcing stopped                     | issue of a before it is repaid, a issues |
-|                              |                                          | again after it. The choice of entries    |
-|                              |                                          | (never for a's own waits) is the miss    |
-|                              |                                          | unit's and is checked at the top level   |
+| ``memport_forced_own``       | every write of partition a (``MAX`` 16)  | forced lines issued and charged, the     |
+|                              | forced for 4,000 cycles beside a         | debt stopped at the bucket bottom, no    |
+|                              | backlogged partition, then forcing       | unforced issue of a before it is repaid, |
+|                              | stopped                                  | and a issuing again within the repay     |
+|                              |                                          | bound. The choice of entries (never for  |
+|                              |                                          | a's own waits) is the miss unit's and is |
+|                              |                                          | checked at the top level                 |
 +------------------------------+------------------------------------------+------------------------------------------+
 | ``memport_late_start``       | partition A (minimum 192) alone for      | both shares within 5% of the rule from   |
 |                              | three windows, then partition B          | the first window after B starts, which   |

@@ -137,9 +137,12 @@ package hw_l2_ref_shares_pkg;
       end
     endfunction
 
+    // D is the bytes of the window, of which other_bytes were issued by
+    // partitions that are not backlogged
     function automatic void expected(
-        input real total_bytes, input int unsigned cycles, output real guaranteed[SHARE_PARTITIONS],
-        output real bytes[SHARE_PARTITIONS], output real cap[SHARE_PARTITIONS]);
+        input real total_bytes, input real other_bytes, input int unsigned cycles,
+        output real guaranteed[SHARE_PARTITIONS], output real bytes[SHARE_PARTITIONS],
+        output real cap[SHARE_PARTITIONS]);
       real owed    [SHARE_PARTITIONS];
       real headroom[SHARE_PARTITIONS];
       real excess  [SHARE_PARTITIONS];
@@ -153,8 +156,9 @@ package hw_l2_ref_shares_pkg;
       end
       water_fill(owed, backlogged, total_bytes, guaranteed);
 
-      // The rest is excess, split equally up to each cap
-      rest = total_bytes;
+      // The rest, less the bytes of the others, is excess, split equally up
+      // to each cap
+      rest = total_bytes - other_bytes;
       for (int p = 0; p < SHARE_PARTITIONS; p++) begin
         if (backlogged[p]) rest -= guaranteed[p];
         headroom[p] = cap[p] - guaranteed[p];
@@ -164,6 +168,18 @@ package hw_l2_ref_shares_pkg;
       water_fill(headroom, backlogged, rest, excess);
       for (int p = 0; p < SHARE_PARTITIONS; p++)
       bytes[p] = backlogged[p] ? guaranteed[p] + excess[p] : 0.0;
+    endfunction
+
+    // Expected bytes of a closed window
+    function automatic void expected_window(input share_window_t window, input int unsigned cycles,
+                                            output real guaranteed[SHARE_PARTITIONS],
+                                            output real bytes[SHARE_PARTITIONS],
+                                            output real cap[SHARE_PARTITIONS]);
+      real others;
+      others = 0.0;
+      for (int p = 0; p < SHARE_PARTITIONS; p++)
+      if (!backlogged[p]) others += real'(window.bytes[p]);
+      expected(real'(window.total), others, cycles, guaranteed, bytes, cap);
     endfunction
 
   endclass

@@ -341,16 +341,17 @@ module tb_memport_share #(
     longint due;
   } wdat_t;
 
-  slot_e                        rd_state     [    MSHRS];
-  int                           rd_part      [    MSHRS];
-  logic            [LINE_W-1:0] rd_line      [    MSHRS];
-  longint                       rd_ready_at  [    MSHRS];
-  slot_e                        wr_state     [  ENTRIES];
-  int                           wr_part      [  ENTRIES];
-  logic            [LINE_W-1:0] wr_line      [  ENTRIES];
-  longint                       wr_ready_at  [  ENTRIES];
-  bit                           wr_forced    [  ENTRIES];
-  wdat_t                        wdat_queue   [NUM_BANKS] [$];
+  slot_e                        rd_state       [    MSHRS];
+  int                           rd_part        [    MSHRS];
+  logic            [LINE_W-1:0] rd_line        [    MSHRS];
+  longint                       rd_ready_at    [    MSHRS];
+  slot_e                        wr_state       [  ENTRIES];
+  int                           wr_part        [  ENTRIES];
+  logic            [LINE_W-1:0] wr_line        [  ENTRIES];
+  longint                       wr_ready_at    [  ENTRIES];
+  bit                           wr_forced      [  ENTRIES];
+  longint                       wr_forced_until[  ENTRIES];
+  wdat_t                        wdat_queue     [NUM_BANKS] [$];
   longint unsigned              line_counter;
 
   function automatic logic [LINE_W-1:0] new_line(input int partition);
@@ -373,15 +374,20 @@ module tb_memport_share #(
   // The maximum bucket refills by time alone, so it is tracked exactly from
   // the issues. An unforced issue must find tokens in it. The slack covers
   // the class taken from values one cycle old with a read and a write in one
-  // cycle (three lines) and a refill applied to groups of eight partitions.
+  // cycle (three lines). A forced charge below the bottom is forgiven.
   longint          max_bucket  [NUM_PARTITIONS];
   longint          lowest      [NUM_PARTITIONS];
   longint unsigned forced_lines[NUM_PARTITIONS];
   longint unsigned issued_lines[NUM_PARTITIONS];
 
+  // Depth B of the minimum bucket and of both bottoms, in eighths
+  function automatic longint depth();
+    return longint'(burst > 4 ? burst : 4) * LINE_EIGHTHS;
+  endfunction
+
   function automatic void charge(input int partition, input bit forced, input string kind);
     longint slack;
-    slack = 3 * LINE_EIGHTHS + 8 * longint'(bw_max[partition]);
+    slack = 3 * LINE_EIGHTHS + longint'(bw_max[partition]);
     if (forced) forced_lines[partition]++;
     else if (max_bucket[partition] - LINE_EIGHTHS < -slack)
       fail($sformatf(
@@ -391,6 +397,7 @@ module tb_memport_share #(
            max_bucket[partition]
            ));
     max_bucket[partition] -= LINE_EIGHTHS;
+    if (max_bucket[partition] < -depth()) max_bucket[partition] = -depth();
     if (max_bucket[partition] < lowest[partition]) lowest[partition] = max_bucket[partition];
     issued_lines[partition]++;
   endfunction
@@ -446,7 +453,9 @@ module tb_memport_share #(
         check(wr_state[index] == SLOT_PENDING, $sformatf(
               "write of entry %0d issued while not pending", index));
         wr_state[index] = SLOT_ISSUED;
-        charge(wr_part[index], wr_forced[index], wr_forced[index] ? "forced write" : "write");
+        // A force seen by the pick pipeline may still issue a few cycles after
+        // it is taken away
+        charge(wr_part[index], cycle <= wr_forced_until[index], "write");
       end
 
       // Write data, fills and write responses
@@ -486,6 +495,7 @@ module tb_memport_share #(
           wr_line[i]  = new_line(wr_part[i]);
         end
         wr_forced[i] = force_all[wr_part[i]];
+        if (wr_forced[i]) wr_forced_until[i] = cycle + 4;
       end
 
       // Registered outputs of the miss side
@@ -534,7 +544,7 @@ module tb_memport_share #(
       real cap       [SHARE_PARTITIONS];
       real total;
       total = real'(share_model.closed[w].total);
-      share_model.expected(total, WINDOW, guaranteed, expected, cap);
+      share_model.expected_window(share_model.closed[w], WINDOW, guaranteed, expected, cap);
       foreach (parts[i]) begin
         int  p;
         real got;
@@ -557,7 +567,7 @@ module tb_memport_share #(
               total,
               100.0 * error
               ));
-        check(got <= cap[p] + real'((burst + 4) * 64), $sformatf(
+        check(got <= cap[p] + real'(((burst > 4 ? burst : 4) + 4) * 64), $sformatf(
               "window %0d partition %0d: %0d bytes, above its maximum of %0.0f",
               w,
               p,
@@ -622,15 +632,17 @@ module tb_memport_share #(
     check_windows(0, 2, both);
   endtask
 
-  // Partition a at a small maximum share has every write forced, beside a
-  // backlogged partition b. The forced lines are issued and charged, the
-  // debt goes below -65,536 bytes, and a issues nothing unforced until its
-  // maximum bucket has repaid it.
+  // Partition a at a small maximum share has every write forced for a while,
+  // beside a backlogged partition b. The forced lines are issued and
+  // charged, the debt stops at B, and a issues nothing unforced until its
+  // maximum bucket has repaid it, which takes at most 512 x (B + 1) / MAX
+  // cycles.
   task automatic test_forced_debt();
-    int     parts    [$];
-    longint released;
-    longint resumed;
-    longint repay;
+    int              parts         [$];
+    longint          released;
+    longint          resumed;
+    longint          repay;
+    longint unsigned forced_before;
     parts = '{5, 9};
     share_model.set_share(5, 16, 16);
     bw_min[5] = 16;
@@ -642,20 +654,23 @@ module tb_memport_share #(
     u_ddr.set_line_interval(2);
     active[5] = 1;
     active[9] = 1;
-    force_all[5] = 1;
-    while (max_bucket[5] > -70000 * 8 && cycle < 200000) @(posedge clk);
+    wait_cycles(2000);
+    forced_before = forced_lines[5];
+    force_all[5]  = 1;
+    wait_cycles(4000);
     force_all[5] = 0;
     released = cycle;
-    check(lowest[5] < -65536 * 8, $sformatf(
-          "debt of partition 5 reached only %0d bytes", lowest[5] / 8));
+    check(forced_lines[5] - forced_before > 64, $sformatf(
+          "only %0d forced lines of partition 5 were issued", forced_lines[5] - forced_before));
 
     // The debt is repaid by the refill, then a issues again
-    repay   = (-max_bucket[5] + LINE_EIGHTHS) / longint'(bw_max[5]);
+    repay   = (depth() + LINE_EIGHTHS) / longint'(bw_max[5]);
     resumed = -1;
     begin
       longint unsigned issued_before;
+      wait_cycles(4);
       issued_before = issued_lines[5];
-      while (cycle < released + repay + 20000) begin
+      while (cycle < released + repay + 200) begin
         @(posedge clk);
         if (issued_lines[5] != issued_before) begin
           resumed = cycle;
@@ -664,10 +679,10 @@ module tb_memport_share #(
       end
     end
     check(resumed >= 0, $sformatf(
-          "partition 5 issued nothing within %0d cycles of its repayment", repay + 20000));
+          "partition 5 issued nothing within %0d cycles of the end of forcing", repay + 200));
     $display(
-        "tb_memport_share: debt %0d bytes, repaid in %0d cycles, first unforced issue after %0d",
-        lowest[5] / 8, repay, resumed - released);
+        "tb_memport_share: %0d forced lines, debt %0d bytes, first unforced issue %0d cycles after forcing, bound %0d",
+        forced_lines[5] - forced_before, lowest[5] / 8, resumed - released, repay);
   endtask
 
   // An idle partition saves exactly the burst depth. It spends that at once
@@ -733,7 +748,10 @@ module tb_memport_share #(
     end
     foreach (rd_ready_at[i]) rd_ready_at[i] = 0;
     foreach (wr_ready_at[i]) wr_ready_at[i] = 0;
-    foreach (wr_forced[i]) wr_forced[i] = 0;
+    foreach (wr_forced[i]) begin
+      wr_forced[i] = 0;
+      wr_forced_until[i] = -1;
+    end
     share_model = new(WINDOW);
     if (!$value$plusargs("test=%s", test_name)) test_name = "memport_shares_rate2";
     u_ddr.set_read_latency(20, 120, 0);

@@ -99,7 +99,7 @@ module tb_ref_perf;
       model.set_share(i, minimum[i], maximum[i]);
       model.backlogged[i] = 1;
     end
-    model.expected(total, 8192, guaranteed, bytes, cap);
+    model.expected(total, 0.0, 8192, guaranteed, bytes, cap);
     for (int i = 0; i < int'(count); i++)
       expect_true(near(bytes[i], want[i]), $sformatf(
                   "%s: partition %0d gets %0.1f bytes, expected %0.1f", what, i, bytes[i], want[i]

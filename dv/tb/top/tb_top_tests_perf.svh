@@ -359,7 +359,7 @@ task automatic run_shares(input int unsigned count, input int unsigned minimum[8
     real cap       [hw_l2_ref_shares_pkg::SHARE_PARTITIONS];
     real total;
     total = real'(share_model.closed[w].total);
-    share_model.expected(total, 8192, guaranteed, expected, cap);
+    share_model.expected_window(share_model.closed[w], 8192, guaranteed, expected, cap);
     for (int i = 0; i < int'(count); i++) begin
       int  p;
       real got;
@@ -383,7 +383,7 @@ task automatic run_shares(input int unsigned count, input int unsigned minimum[8
             total,
             100.0 * error
             ));
-      check(got <= cap[p] + real'((burst + 4) * 64), $sformatf(
+      check(got <= cap[p] + real'(((burst > 4 ? burst : 4) + 4) * 64), $sformatf(
             "window %0d partition %0d: %0d bytes, above its maximum of %0.0f",
             w,
             p,
