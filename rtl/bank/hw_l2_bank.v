@@ -221,7 +221,7 @@ module hw_l2_bank #(
   // Front end to back end
   // ===========================================================================
   wire [ROW_W-1:0] install_row;
-  wire s2_read;
+  wire s2_valid;
   wire [WAY_W-1:0] s2_read_way;
   wire [SET_W-1:0] s2_set;
   wire s3_choice_found;
@@ -281,6 +281,7 @@ module hw_l2_bank #(
   // ===========================================================================
   // Back end to front end
   // ===========================================================================
+  wire s3_tag_we;
   wire s4_tag_we;
   wire [SET_W-1:0] s4_tag_set;
   wire [TAG_ROW_W-1:0] s4_tag_row;
@@ -401,7 +402,7 @@ module hw_l2_bank #(
       .s_walk_partition(s_walk_partition),
       .m_bank_init_done(m_bank_init_done),
       .fill_row_reg(install_row),
-      .s2_read(s2_read),
+      .s2_valid_reg(s2_valid),
       .s2_read_way(s2_read_way),
       .s2_set_reg(s2_set),
       .s3_choice_found(s3_choice_found),
@@ -435,7 +436,7 @@ module hw_l2_bank #(
       .s3_noinstall_valid_reg(s3_noinstall_valid),
       .s3_part_reg(s3_part),
       .s3_read_reg(s3_read),
-      .s3_read_tag_reg(s3_read_tag),
+      .s3_read_tag(s3_read_tag),
       .s3_read_way_reg(s3_read_way),
       .s3_row_reg(s3_row),
       .s3_set_reg(s3_set),
@@ -457,6 +458,7 @@ module hw_l2_bank #(
       .s3_write_full_reg(s3_write_full),
       .s3_wstrb_reg(s3_wstrb),
       .take_op(take_op),
+      .s3_tag_we(s3_tag_we),
       .s4_tag_we(s4_tag_we),
       .s4_tag_set(s4_tag_set),
       .s4_tag_row(s4_tag_row),
@@ -589,6 +591,7 @@ module hw_l2_bank #(
       .m_ecc_set(m_ecc_set),
       .m_ecc_way(m_ecc_way),
       .m_ecc_corr_valid(m_ecc_corr_valid),
+      .s3_tag_we(s3_tag_we),
       .s4_tag_we_reg(s4_tag_we),
       .s4_tag_set_reg(s4_tag_set),
       .s4_tag_row_reg(s4_tag_row),
@@ -603,7 +606,7 @@ module hw_l2_bank #(
       .slot_free(slot_free),
       .slot_spare(slot_spare),
       .install_row(install_row),
-      .s2_read(s2_read),
+      .s2_valid(s2_valid),
       .s2_read_way(s2_read_way),
       .s2_set(s2_set),
       .s3_choice_found(s3_choice_found),

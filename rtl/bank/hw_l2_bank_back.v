@@ -131,6 +131,7 @@ module hw_l2_bank_back #(
     output wire [          WAY_W-1:0] m_ecc_way,
     output wire                       m_ecc_corr_valid,
     // Array writes and window to the front end
+    output wire                       s3_tag_we,
     output reg                        s4_tag_we_reg,
     output reg  [          SET_W-1:0] s4_tag_set_reg,
     output reg  [      TAG_ROW_W-1:0] s4_tag_row_reg,
@@ -146,7 +147,7 @@ module hw_l2_bank_back #(
     output wire                       slot_spare,
     // Stage 2 and 3 state of the front end
     input  wire [          ROW_W-1:0] install_row,
-    input  wire                       s2_read,
+    input  wire                       s2_valid,
     input  wire [          WAY_W-1:0] s2_read_way,
     input  wire [          SET_W-1:0] s2_set,
     input  wire                       s3_choice_found,
@@ -367,22 +368,26 @@ module hw_l2_bank_back #(
   );
 
   // New tag entry of the written way
-  wire [ENT_W-1:0] s3_old_entry = s3_row[d_tag_way*ENT_W+:ENT_W];
-  wire [STATE_W-1:0] s3_old_state = s3_old_entry[TAG_W+:STATE_W];
+  wire [STATE_W-1:0] s3_old_state = s3_row[d_tag_way*ENT_W+TAG_W+:STATE_W];
+  wire [OWNER_W-1:0] s3_old_owner = s3_row[d_tag_way*ENT_W+TAG_W+STATE_W+:OWNER_W];
   wire [OWNER_W-1:0] s3_new_owner = s3_part[OWNER_W-1:0];
-  reg [ENT_W-1:0] s3_new_entry;
   reg [TAG_ROW_W-1:0] s3_new_row;
   reg [RRPV_ROW_W-1:0] s3_new_rrpv;
+  integer new_way;
 
+  // Each way's entry is updated in place, so the late way choice only steers
+  // a two-way select per way rather than a read of the old entry.
   always @* begin
-    s3_new_entry = s3_old_entry;
-    s3_new_entry[TAG_W+:STATE_W] = d_tag_state;
-    if (d_tag_new_line) begin
-      s3_new_entry[TAG_W-1:0] = s3_tag;
-      s3_new_entry[TAG_W+STATE_W+:OWNER_W] = s3_new_owner;
-    end
     s3_new_row = s3_row;
-    s3_new_row[d_tag_way*ENT_W+:ENT_W] = s3_new_entry;
+    for (new_way = 0; new_way < NUM_WAYS; new_way = new_way + 1) begin
+      if (d_tag_way == new_way[WAY_W-1:0]) begin
+        s3_new_row[new_way*ENT_W+TAG_W+:STATE_W] = d_tag_state;
+        if (d_tag_new_line) begin
+          s3_new_row[new_way*ENT_W+:TAG_W] = s3_tag;
+          s3_new_row[new_way*ENT_W+TAG_W+STATE_W+:OWNER_W] = s3_new_owner;
+        end
+      end
+    end
 
     s3_new_rrpv = d_rrpv_alloc ? s3_choice_rrpv : s3_current_rrpv;
     if (d_rrpv_hit) begin
@@ -511,9 +516,9 @@ module hw_l2_bank_back #(
     s4_tag_row_reg <= s3_new_row;
     s4_rrpv_row_reg <= s3_new_rrpv;
     s4_occ_old_valid_reg <= s3_old_valid;
-    s4_occ_old_owner_reg <= widen_owner(s3_old_entry[TAG_W+STATE_W+:OWNER_W]);
+    s4_occ_old_owner_reg <= widen_owner(s3_old_owner);
     s4_occ_new_valid_reg <= s3_new_valid;
-    s4_occ_new_owner_reg <= widen_owner(s3_new_entry[TAG_W+STATE_W+:OWNER_W]);
+    s4_occ_new_owner_reg <= widen_owner(d_tag_new_line ? s3_new_owner : s3_old_owner);
 
     s4_rsp_forward_reg <= d_rsp_forward;
     s4_rsp_read_reg <= d_rsp_read;
@@ -599,6 +604,7 @@ module hw_l2_bank_back #(
   assign m_count_valid         = s4_count_valid_reg;
   assign m_count_partition     = s4_part_reg;
   assign m_count_miss          = s4_count_miss_reg;
+  assign s3_tag_we             = d_tag_write;
   assign m_occ_valid           = s4_tag_we_reg;
   assign m_occ_old_valid       = s4_occ_old_valid_reg;
   assign m_occ_old_owner       = s4_occ_old_owner_reg;
@@ -757,7 +763,10 @@ module hw_l2_bank_back #(
   // Data array
   // ===========================================================================
   // Reads at stage 2, fill writes at stage 3 and merge writes at stage 5 use
-  // the one port in the cycles the input booked for them.
+  // the one port in the cycles the input booked for them. Every op reads at
+  // stage 2, needed or not, to keep the hit and walker decisions off the macro
+  // enables. The row is used only in the next cycle, so the extra reads are
+  // harmless.
   wire s3_fill_write = s3_fill && s3_fill_install;
 
   always @* begin
@@ -774,7 +783,7 @@ module hw_l2_bank_back #(
       data_we    = 1'b1;
       data_addr  = data_row(s3_set, s3_fill_way);
       data_wdata = install_row;
-    end else if (s2_read) begin
+    end else if (s2_valid) begin
       data_en = 1'b1;
     end
   end

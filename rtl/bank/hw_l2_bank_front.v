@@ -110,7 +110,7 @@ module hw_l2_bank_front #(
     output wire                               m_bank_init_done,
     // Stage 2 and 3 state to the back end
     output reg  [                  ROW_W-1:0] fill_row_reg,
-    output reg                                s2_read,
+    output reg                                s2_valid_reg,
     output reg  [                  WAY_W-1:0] s2_read_way,
     output reg  [                  SET_W-1:0] s2_set_reg,
     output wire                               s3_choice_found,
@@ -144,7 +144,7 @@ module hw_l2_bank_front #(
     output reg                                s3_noinstall_valid_reg,
     output reg  [                 PART_W-1:0] s3_part_reg,
     output reg                                s3_read_reg,
-    output reg  [                  TAG_W-1:0] s3_read_tag_reg,
+    output wire [                  TAG_W-1:0] s3_read_tag,
     output reg  [                  WAY_W-1:0] s3_read_way_reg,
     output reg  [              TAG_ROW_W-1:0] s3_row_reg,
     output reg  [                  SET_W-1:0] s3_set_reg,
@@ -167,6 +167,7 @@ module hw_l2_bank_front #(
     output reg  [                 STRB_W-1:0] s3_wstrb_reg,
     output wire                               take_op,
     // Array writes and window of the back end
+    input  wire                               s3_tag_we,
     input  wire                               s4_tag_we,
     input  wire [                  SET_W-1:0] s4_tag_set,
     input  wire [              TAG_ROW_W-1:0] s4_tag_row,
@@ -238,6 +239,18 @@ module hw_l2_bank_front #(
 
   assign m_bank_init_done = init_done_reg;
 
+  // The input is held while the arrays are cleared or written back. It has a
+  // flop of its own because init_busy_reg also selects every array write bit.
+  reg array_busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      array_busy_reg <= 1'b1;
+    end else begin
+      array_busy_reg <= (init_busy_reg && (init_set_reg != LAST_SET)) || s3_tag_we;
+    end
+  end
+
   // ===========================================================================
   // Pipeline registers
   // ===========================================================================
@@ -255,7 +268,6 @@ module hw_l2_bank_front #(
   reg  [         NUM_WAYS-1:0] s1_mask_reg;
   reg                          s1_long_reg;
 
-  reg                          s2_valid_reg;
   reg  [                  1:0] s2_kind_reg;
   reg  [            TAG_W-1:0] s2_tag_reg;
   reg  [           PART_W-1:0] s2_part_reg;
@@ -324,8 +336,7 @@ module hw_l2_bank_front #(
   ) u_input (
       .clk             (clk),
       .rst_n           (rst_n),
-      .init_busy       (init_busy_reg),
-      .tag_write_busy  (s4_tag_we),
+      .array_busy      (array_busy_reg),
       .slot_free       (slot_free),
       .slot_spare      (slot_spare),
       .pipe_busy       (s1_valid_reg || s2_valid_reg || s3_valid_reg),
@@ -617,6 +628,7 @@ module hw_l2_bank_front #(
   );
 
   // Data read of the first stage: hit, victim slot, fill victim or walked line
+  reg             s2_read;
   reg [TAG_W-1:0] s2_read_tag;
 
   always @* begin
@@ -637,7 +649,6 @@ module hw_l2_bank_front #(
     end else if (s2_walk) begin
       s2_read     = s2_walk_push;
       s2_read_way = s2_walk_way;
-      s2_read_tag = s2_tags[s2_walk_way*TAG_W+:TAG_W];
     end
   end
 
@@ -646,6 +657,7 @@ module hw_l2_bank_front #(
 
   // Stage 3 registers of lookups, fills and walker ops
   reg s3_forward_reg;
+  reg [TAG_W-1:0] s3_read_tag_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -718,6 +730,11 @@ module hw_l2_bank_front #(
       s3_wstrb_reg <= s_op_wstrb;
     end
   end
+
+  // A walked line's tag is taken from the stored row at stage 3, off the path
+  // through the walker's way choice.
+  assign s3_read_tag = (s3_kind_reg == KIND_WALK) ? s3_row_reg[s3_read_way_reg*ENT_W+:TAG_W] :
+      s3_read_tag_reg;
 
   assign m_forward_valid = s3_forward_reg;
   assign m_forward_entry = s3_wbb_entry_reg;

@@ -14,8 +14,7 @@ module hw_l2_bank_input #(
     input  wire                        clk,
     input  wire                        rst_n,
     // Holds
-    input  wire                        init_busy,
-    input  wire                        tag_write_busy,
+    input  wire                        array_busy,
     input  wire                        slot_free,
     input  wire                        slot_spare,
     input  wire                        pipe_busy,
@@ -118,7 +117,7 @@ module hw_l2_bank_input #(
   // ===========================================================================
   // Readiness of each source
   // ===========================================================================
-  wire common_free = !init_busy && !tag_write_busy;
+  wire common_free = !array_busy;
 
   // The last response slot is kept for urgent lookups, so a latency-class
   // lookup never waits for ingress to drain the other classes' responses.
