@@ -48,8 +48,10 @@ module hw_l2_miss_ram #(
     end
   end
 
+  // Loaded on every read that meets any write, which keeps the address
+  // compare off the enable of the wide register.
   always @(posedge clk) begin
-    if (collision) begin
+    if (rd_en && wr_en) begin
       forward_data_reg <= wr_data;
     end
   end

@@ -1,5 +1,5 @@
 // =============================================================================
-// hw_l2_miss_wbb.v : write-back buffer, reservations and forced drain
+// hw_l2_miss_wbb.v : write-back buffer entries, reservations and drain
 // =============================================================================
 `include "hw_l2_defs.vh"
 
@@ -65,19 +65,19 @@ module hw_l2_miss_wbb #(
     input  wire                               wdat_req_valid,
     output wire                               wdat_req_ready,
     input  wire [             ENTRY_BITS-1:0] wdat_req_entry,
-    output reg                                wdat_valid_reg,
+    output wire                               wdat_valid_reg,
     output wire [        `HW_L2_S_DATA_W-1:0] wdat_data,
-    output reg  [        `HW_L2_S_STRB_W-1:0] wdat_strb_reg,
+    output wire [        `HW_L2_S_STRB_W-1:0] wdat_strb_reg,
     // Forwarding and copies
     input  wire                               forward_valid,
     input  wire [             ENTRY_BITS-1:0] forward_entry,
     output wire [        `HW_L2_S_DATA_W-1:0] forward_data,
-    output reg  [        `HW_L2_POISON_W-1:0] forward_poison_reg,
+    output wire [        `HW_L2_POISON_W-1:0] forward_poison_reg,
     input  wire                               copy_req_valid,
     input  wire [             ENTRY_BITS-1:0] copy_req_entry,
     output wire                               copy_req_ready,
     output wire [        `HW_L2_S_DATA_W-1:0] copy_data,
-    output reg  [        `HW_L2_POISON_W-1:0] copy_poison_reg,
+    output wire [        `HW_L2_POISON_W-1:0] copy_poison_reg,
     input  wire [                ENTRIES-1:0] copy_block,
     // Waits and forcing
     input  wire                               wait_valid,
@@ -114,9 +114,6 @@ module hw_l2_miss_wbb #(
   localparam [1:0] WAITER_WALK = 2'd1;
   localparam [1:0] WAITER_AROUND = 2'd2;
 
-  localparam integer DATA_W = `HW_L2_S_DATA_W;
-  localparam integer STRB_W = `HW_L2_S_STRB_W;
-  localparam integer POISON_W = `HW_L2_POISON_W;
   localparam integer CHARGE_W = `HW_L2_CHARGE_W;
 
   integer                i;
@@ -126,15 +123,12 @@ module hw_l2_miss_wbb #(
   reg     [   KEY_W-1:0] key_reg        [0:ENTRIES-1];
   reg     [  PART_W-1:0] part_reg       [0:ENTRIES-1];
   reg     [CHARGE_W-1:0] charge_reg     [0:ENTRIES-1];
-  reg     [  STRB_W-1:0] strb_reg       [0:ENTRIES-1];
-  reg     [POISON_W-1:0] poison_reg     [0:ENTRIES-1];
   reg     [ MSHR_BITS:0] owner_reg      [0:ENTRIES-1];
   reg     [ ENTRIES-1:0] block_reg      [0:ENTRIES-1];
   reg     [ ENTRIES-1:0] older_reg      [0:ENTRIES-1];
   reg     [ ENTRIES-1:0] mark_reg;
   reg     [ ENTRIES-1:0] full_reg;
   reg     [ ENTRIES-1:0] wait_force_reg;
-  reg     [  PART_W-1:0] wait_part_reg  [0:ENTRIES-1];
 
   // ===========================================================================
   // Entry views
@@ -284,10 +278,10 @@ module hw_l2_miss_wbb #(
   reg  [ENTRY_BITS-1:0] drain_entry_reg;
   reg  [    PART_W-1:0] drain_part_reg;
   reg  [ MSHR_BITS-1:0] drain_mshr_reg;
-  reg                   pick_valid_reg;
-  reg  [           1:0] pick_kind_reg;
-  reg  [    PART_W-1:0] pick_part_reg;
-  reg  [ MSHR_BITS-1:0] pick_mshr_reg;
+  wire                  pick_valid_reg;
+  wire [           1:0] pick_kind_reg;
+  wire [    PART_W-1:0] pick_part_reg;
+  wire [ MSHR_BITS-1:0] pick_mshr_reg;
   reg  [           1:0] drain_turn_reg;
   reg                   walk_wait_reg;
   reg                   around_wait_reg;
@@ -462,29 +456,6 @@ module hw_l2_miss_wbb #(
     end
   end
 
-  reg                  push_data_valid_reg;
-  reg                  push_line_reg;
-  reg [ENTRY_BITS-1:0] push_entry_reg;
-  reg [    DATA_W-1:0] push_data_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      push_data_valid_reg <= 1'b0;
-      push_line_reg       <= 1'b0;
-      push_entry_reg      <= {ENTRY_BITS{1'b0}};
-    end else begin
-      push_data_valid_reg <= push_valid;
-      push_line_reg       <= push_valid && (push_kind == `HW_L2_PUSH_LINE);
-      push_entry_reg      <= push_entry;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (push_valid) begin
-      push_data_reg <= push_data;
-    end
-  end
-
   // ===========================================================================
   // Release pipe, three cycles after B
   // ===========================================================================
@@ -514,21 +485,12 @@ module hw_l2_miss_wbb #(
   // ===========================================================================
   // Drain choice
   // ===========================================================================
-  // The waiter is chosen one cycle ahead of the entry it forces, so the oldest
-  // entry search starts from flops
-  reg                  fill_waiting;
-  reg  [    MSHRS-1:0] fill_short;
-  reg  [   PART_W-1:0] fill_wait_part;
-  reg  [MSHR_BITS-1:0] fill_wait_mshr;
-  reg  [  ENTRIES-1:0] drain_candidates;
-  reg  [          1:0] drain_pick_kind;
-  reg                  drain_pick_valid;
-  reg  [   PART_W-1:0] drain_pick_part;
-  wire [  ENTRIES-1:0] drain_oldest;
-  wire                 raw_free_one;
-  wire                 raw_free_two;
-  wire                 drain_own_rule;
-  wire [   PART_W-1:0] drain_own_part;
+  reg  [ENTRIES-1:0] drain_candidates;
+  wire [ENTRIES-1:0] drain_oldest;
+  wire               raw_free_one;
+  wire               raw_free_two;
+  wire               drain_own_rule;
+  wire [ PART_W-1:0] drain_own_part;
 
   assign raw_free_one = |free_vec;
   assign raw_free_two = |(free_vec & ~lowest(free_vec));
@@ -537,66 +499,8 @@ module hw_l2_miss_wbb #(
   assign drain_own_part = (drain_state_reg == DRAIN_HOLD) ? drain_part_reg : pick_part_reg;
 
   always @* begin
-    for (i = 0; i < MSHRS; i = i + 1) begin
-      fill_short[i] = fill_eligible[i] && (fill_two[i] ? !raw_free_two : !raw_free_one);
-    end
-    fill_waiting   = |fill_short;
-    fill_wait_part = {PART_W{1'b0}};
-    fill_wait_mshr = {MSHR_BITS{1'b0}};
-    for (i = MSHRS - 1; i >= 0; i = i - 1) begin
-      if (fill_short[i]) begin
-        fill_wait_part = mshr_partition[i*PART_W+:PART_W];
-        fill_wait_mshr = i[MSHR_BITS-1:0];
-      end
-    end
-
-    // Rotating choice among the three kinds of waiter
-    drain_pick_valid = 1'b0;
-    drain_pick_kind  = WAITER_FILL;
-    drain_pick_part  = {PART_W{1'b0}};
-    for (i = 0; i < 3; i = i + 1) begin
-      if (!drain_pick_valid) begin
-        case ((drain_turn_reg + i[1:0]) % 3)
-          0: begin
-            if (fill_waiting) begin
-              drain_pick_valid = 1'b1;
-              drain_pick_kind  = WAITER_FILL;
-              drain_pick_part  = fill_wait_part;
-            end
-          end
-          1: begin
-            if (walk_wait_reg) begin
-              drain_pick_valid = 1'b1;
-              drain_pick_kind  = WAITER_WALK;
-            end
-          end
-          default: begin
-            if (around_wait_reg) begin
-              drain_pick_valid = 1'b1;
-              drain_pick_kind  = WAITER_AROUND;
-              drain_pick_part  = around_part_reg;
-            end
-          end
-        endcase
-      end
-    end
-
     for (i = 0; i < ENTRIES; i = i + 1) begin
       drain_candidates[i] = pending_vec[i] && (!drain_own_rule || (part_reg[i] != drain_own_part));
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pick_valid_reg <= 1'b0;
-      pick_kind_reg  <= WAITER_FILL;
-      pick_part_reg  <= {PART_W{1'b0}};
-      pick_mshr_reg  <= {MSHR_BITS{1'b0}};
-    end else begin
-      pick_valid_reg <= drain_pick_valid;
-      pick_kind_reg  <= drain_pick_kind;
-      pick_part_reg  <= drain_pick_part;
-      pick_mshr_reg  <= fill_wait_mshr;
     end
   end
 
@@ -624,103 +528,89 @@ module hw_l2_miss_wbb #(
       (drain_kind_reg == WAITER_WALK) ? walk_wait_reg : around_wait_reg;
 
   // ===========================================================================
-  // Forcing
+  // Waiter choice and forcing
   // ===========================================================================
-  reg [ENTRIES-1:0] force_raw;
+  reg [ENTRIES*PART_W-1:0] part_flat;
 
   always @* begin
-    force_raw = mark_reg;
-    if (drain_state_reg == DRAIN_FORCE) begin
-      force_raw[drain_entry_reg] = 1'b1;
-    end
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      for (j = 0; j < ENTRIES; j = j + 1) begin
-        if (mem_wait[i] && ((i == j) || block_reg[i][j]) &&
-            (part_reg[j] != mem_wait_partition[i*PART_W+:PART_W])) begin
-          force_raw[j] = 1'b1;
-        end
-        if (wait_force_reg[i] && ((i == j) || block_reg[i][j]) &&
-            (part_reg[j] != wait_part_reg[i])) begin
-          force_raw[j] = 1'b1;
-        end
-      end
+      part_flat[i*PART_W+:PART_W] = part_reg[i];
     end
   end
 
-  reg  [ENTRIES-1:0] forced_reg;
-  wire [ENTRIES-1:0] forced_now;
-  wire [ENTRIES-1:0] forced_oldest;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      forced_reg <= {ENTRIES{1'b0}};
-    end else begin
-      forced_reg <= force_raw & pending_vec;
-    end
-  end
-
-  assign forced_now     = forced_reg & pending_vec;
-  assign forced_oldest  = oldest(forced_now, older_flat);
-  assign wr_forced      = forced_now;
-  assign wr_force       = |forced_now;
-  assign wr_force_entry = encode(forced_oldest);
-
-  // ===========================================================================
-  // Data RAM and its read port
-  // ===========================================================================
-  wire                  read_forward;
-  wire                  read_copy;
-  wire                  read_wdat;
-  wire                  ram_rd_en;
-  wire [ENTRY_BITS-1:0] ram_rd_addr;
-
-  assign read_forward = forward_valid;
-  assign read_copy = copy_req_valid && !read_forward;
-  assign read_wdat = wdat_req_valid && !read_forward && !read_copy;
-  assign copy_req_ready = read_copy;
-  assign wdat_req_ready = read_wdat;
-  assign ram_rd_en = read_forward || read_copy || read_wdat;
-  assign ram_rd_addr = read_forward ? forward_entry : read_copy ? copy_req_entry : wdat_req_entry;
-
-  wire [DATA_W-1:0] ram_rd_data;
-
-  hw_l2_miss_ram #(
-      .WIDTH(DATA_W),
-      .DEPTH(ENTRIES)
-  ) u_data (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .rd_en  (ram_rd_en),
-      .rd_addr(ram_rd_addr),
-      .rd_data(ram_rd_data),
-      .wr_en  (push_data_valid_reg),
-      .wr_addr(push_entry_reg),
-      .wr_data(push_line_reg ? line_data : push_data_reg)
+  hw_l2_miss_wbb_drain #(
+      .MSHRS  (MSHRS),
+      .ENTRIES(ENTRIES),
+      .PART_W (PART_W)
+  ) u_drain (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fill_eligible     (fill_eligible),
+      .fill_two          (fill_two),
+      .mshr_partition    (mshr_partition),
+      .free_one          (raw_free_one),
+      .free_two          (raw_free_two),
+      .drain_turn        (drain_turn_reg),
+      .walk_wait         (walk_wait_reg),
+      .around_wait       (around_wait_reg),
+      .around_part       (around_part_reg),
+      .pick_valid_reg    (pick_valid_reg),
+      .pick_kind_reg     (pick_kind_reg),
+      .pick_part_reg     (pick_part_reg),
+      .pick_mshr_reg     (pick_mshr_reg),
+      .pending           (pending_vec),
+      .mark              (mark_reg),
+      .entry_partition   (part_flat),
+      .block_flat        (block_flat),
+      .older_flat        (older_flat),
+      .drain_force       (drain_state_reg == DRAIN_FORCE),
+      .drain_entry       (drain_entry_reg),
+      .wait_force        (wait_force_reg),
+      .wait_valid        (wait_valid),
+      .wait_retry        (wait_retry),
+      .wait_entry        (wait_entry),
+      .wait_partition    (wait_partition),
+      .mem_wait          (mem_wait),
+      .mem_wait_partition(mem_wait_partition),
+      .wr_forced         (wr_forced),
+      .wr_force          (wr_force),
+      .wr_force_entry    (wr_force_entry)
   );
 
-  assign forward_data = ram_rd_data;
-  assign copy_data    = ram_rd_data;
-  assign wdat_data    = ram_rd_data;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wdat_valid_reg <= 1'b0;
-    end else begin
-      wdat_valid_reg <= read_wdat;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (read_wdat) begin
-      wdat_strb_reg <= strb_reg[wdat_req_entry];
-    end
-    if (read_forward) begin
-      forward_poison_reg <= poison_reg[forward_entry];
-    end
-    if (read_copy) begin
-      copy_poison_reg <= poison_reg[copy_req_entry];
-    end
-  end
+  // ===========================================================================
+  // Data, strobes and read port
+  // ===========================================================================
+  hw_l2_miss_wbb_port #(
+      .ENTRIES(ENTRIES)
+  ) u_port (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .push_valid        (push_valid),
+      .push_kind         (push_kind),
+      .push_select       (push_onehot),
+      .push_entry        (push_entry),
+      .push_data         (push_data),
+      .push_strb         (push_strb),
+      .push_poison       (push_poison),
+      .line_strb         (line_strb),
+      .line_poison       (line_poison),
+      .line_data         (line_data),
+      .forward_valid     (forward_valid),
+      .forward_entry     (forward_entry),
+      .forward_data      (forward_data),
+      .forward_poison_reg(forward_poison_reg),
+      .copy_req_valid    (copy_req_valid),
+      .copy_req_entry    (copy_req_entry),
+      .copy_req_ready    (copy_req_ready),
+      .copy_data         (copy_data),
+      .copy_poison_reg   (copy_poison_reg),
+      .wdat_req_valid    (wdat_req_valid),
+      .wdat_req_entry    (wdat_req_entry),
+      .wdat_req_ready    (wdat_req_ready),
+      .wdat_valid_reg    (wdat_valid_reg),
+      .wdat_data         (wdat_data),
+      .wdat_strb_reg     (wdat_strb_reg)
+  );
 
   // ===========================================================================
   // Entry state update
@@ -862,20 +752,14 @@ module hw_l2_miss_wbb #(
   always @(posedge clk) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
       if (push_select[i]) begin
-        key_reg[i] <= push_key;
+        key_reg[i]  <= push_key;
         part_reg[i] <= push_partition;
-        strb_reg[i] <= (push_kind == `HW_L2_PUSH_LINE) ? line_strb : push_strb;
         full_reg[i] <= (push_kind == `HW_L2_PUSH_LINE) ? (&line_strb) : (&push_strb);
-        poison_reg[i] <= (push_kind == `HW_L2_PUSH_LINE) ? line_poison :
-            (push_kind == `HW_L2_PUSH_AROUND) ? {POISON_W{1'b0}} : push_poison;
         case (push_kind)
           `HW_L2_PUSH_VICTIM: charge_reg[i] <= `HW_L2_CHARGE_FILL_WB;
           `HW_L2_PUSH_WALK:   charge_reg[i] <= `HW_L2_CHARGE_WALK_WB;
           default:            charge_reg[i] <= `HW_L2_CHARGE_WRITE;
         endcase
-      end
-      if (wait_valid && !wait_retry && (wait_entry == i[ENTRY_BITS-1:0])) begin
-        wait_part_reg[i] <= wait_partition;
       end
     end
   end
