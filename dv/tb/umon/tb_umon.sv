@@ -541,16 +541,20 @@ module tb_umon #(
     drive_access($urandom_range(GROUPS - 1), bank, set, $urandom_range(tag_range - 1));
   endtask
 
-  task automatic random_occupancy(input int bank, input int partition);
-    int way;
-    way = $urandom_range(OCC_POOL - 1);
+  // One tag write of a pool way, reporting the state it replaces
+  task automatic write_way(input int bank, input int way, input bit valid, input int owner);
     s_occ_valid[bank] = 1'b1;
     s_occ_old_valid[bank] = pool_valid[bank][way];
     s_occ_old_owner[bank*PART_W+:PART_W] = pool_owner[bank][way][PART_W-1:0];
-    pool_valid[bank][way] = ($urandom_range(99) < 60);
-    pool_owner[bank][way] = (partition >= 0) ? partition : $urandom_range(NUM_PARTITIONS - 1);
-    s_occ_new_valid[bank] = pool_valid[bank][way];
-    s_occ_new_owner[bank*PART_W+:PART_W] = pool_owner[bank][way][PART_W-1:0];
+    s_occ_new_valid[bank] = valid;
+    s_occ_new_owner[bank*PART_W+:PART_W] = owner[PART_W-1:0];
+    pool_valid[bank][way] = valid;
+    pool_owner[bank][way] = owner;
+  endtask
+
+  task automatic random_occupancy(input int bank, input int partition);
+    write_way(bank, $urandom_range(OCC_POOL - 1), ($urandom_range(99) < 60),
+              (partition >= 0) ? partition : $urandom_range(NUM_PARTITIONS - 1));
   endtask
 
   task automatic random_read();
@@ -800,13 +804,7 @@ module tb_umon #(
       step();
       idle_inputs();
       for (int b = 0; b < NUM_BANKS; b++) begin
-        s_occ_valid[b] = 1'b1;
-        s_occ_old_valid[b] = pool_valid[b][w];
-        s_occ_old_owner[b*PART_W+:PART_W] = pool_owner[b][w][PART_W-1:0];
-        s_occ_new_valid[b] = 1'b1;
-        s_occ_new_owner[b*PART_W+:PART_W] = partition[PART_W-1:0];
-        pool_valid[b][w] = 1;
-        pool_owner[b][w] = partition;
+        write_way(b, w, 1'b1, partition);
         s_count_valid[b] = 1'b1;
         s_count_partition[b*PART_W+:PART_W] = partition[PART_W-1:0];
         s_count_miss[b] = w[0];
@@ -821,14 +819,7 @@ module tb_umon #(
     for (int w = 0; w < OCC_POOL; w++) begin
       step();
       idle_inputs();
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        s_occ_valid[b] = 1'b1;
-        s_occ_old_valid[b] = pool_valid[b][w];
-        s_occ_old_owner[b*PART_W+:PART_W] = pool_owner[b][w][PART_W-1:0];
-        s_occ_new_valid[b] = 1'b0;
-        s_occ_new_owner[b*PART_W+:PART_W] = '0;
-        pool_valid[b][w] = 0;
-      end
+      for (int b = 0; b < NUM_BANKS; b++) write_way(b, w, 1'b0, 0);
       s_counter_rd_valid = 1'b1;
       s_counter_rd_addr  = {3'b000, 6'(partition), 2'd0};
     end
