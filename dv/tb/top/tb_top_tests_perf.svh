@@ -269,6 +269,30 @@ always @(posedge clk) begin
                            m_axi_awvalid && m_axi_awready, share_partition_of(64'(m_axi_awaddr)));
 end
 
+// Requests of each partition inside the block (accepted, not yet answered),
+// and the fewest seen while the windows are measured. A partition that runs
+// out of them was starved by the stimulus rather than by the regulator.
+int share_inside [ 64];
+int share_fewest [ 64];
+int share_id_part[256] [$];
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    foreach (share_inside[p]) share_inside[p] = 0;
+    foreach (share_id_part[i]) share_id_part[i].delete();
+  end else begin
+    if (s_axi_arvalid && s_axi_arready) begin
+      share_id_part[s_axi_arid].push_back(share_partition_of(64'(s_axi_araddr)));
+      share_inside[share_partition_of(64'(s_axi_araddr))]++;
+    end
+    if (s_axi_rvalid && s_axi_rready && s_axi_rlast && share_id_part[s_axi_rid].size() != 0)
+      share_inside[share_id_part[s_axi_rid].pop_front()]--;
+    if (share_model != null && share_model.running)
+      foreach (share_fewest[p])
+      if (share_inside[p] < share_fewest[p]) share_fewest[p] = share_inside[p];
+  end
+end
+
 // Misses of one partition on one core: reads, or partial writes whose dirty
 // lines are written back when they are evicted
 task automatic feed_share(input int core, input int partition, input int unsigned write_pct);
@@ -306,10 +330,13 @@ task automatic run_shares(input int unsigned count, input int unsigned minimum[8
   share_model = null;
   ways_each   = NUM_WAYS / count;
 
-  // Settings: shares, burst depth, disjoint masks
+  // Settings: shares, request table limits, burst depth, disjoint masks. The
+  // limits keep one partition from filling the request table, which would
+  // leave another without requests and no longer backlogged.
   for (int i = 0; i < int'(count); i++) begin
     partition[i] = (2 + 3 * i) % NUM_PARTITIONS;
     apb_write(part_reg(partition[i], PART_BW), (32'(maximum[i]) << 16) | 32'(minimum[i]));
+    apb_write(part_reg(partition[i], PART_REQ_LIMIT), 32'(REQ_ENTRIES / count));
     set_shadow(partition[i], NUM_WAYS'(((1 << ways_each) - 1) << (i * ways_each)));
   end
   commit_masks();
@@ -326,6 +353,7 @@ task automatic run_shares(input int unsigned count, input int unsigned minimum[8
 
   share_model = new(8192);
   share_model.burst_lines = burst;
+  foreach (share_fewest[p]) share_fewest[p] = 1 << 30;
   for (int i = 0; i < int'(count); i++) begin
     share_model.set_share(partition[i], minimum[i], maximum[i]);
     share_model.backlogged[partition[i]] = 1;
@@ -392,14 +420,19 @@ task automatic run_shares(input int unsigned count, input int unsigned minimum[8
             ));
     end
   end
-  for (int i = 0; i < int'(count); i++)
+  // Reads inside the block show the stimulus kept each partition busy
+  for (int i = 0; i < int'(count); i++) begin
     $display(
-        "tb_top: partition %0d share MIN %0d MAX %0d: %0.1f%% of the port bytes",
-        partition[i],
-        minimum[i],
-        maximum[i],
-        100.0 * share_sum[i] / real'(windows)
-    );
+        "tb_top: partition %0d share MIN %0d MAX %0d: %0.1f%% of the port bytes, at least %0d reads inside",
+        partition[i], minimum[i], maximum[i], 100.0 * share_sum[i] / real'(windows),
+        share_fewest[partition[i]]);
+    if (write_pct < 100)
+      check(share_fewest[partition[i]] >= 8, $sformatf(
+            "partition %0d had only %0d reads inside the block at one point",
+            partition[i],
+            share_fewest[partition[i]]
+            ));
+  end
   $display("tb_top: TARGET share worst window: %0.1f%% (partition %0d, window %0d)", 100.0 * worst,
            worst_partition, worst_window);
   if (check_busy) begin
