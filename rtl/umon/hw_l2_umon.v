@@ -181,8 +181,6 @@ module hw_l2_umon #(
   reg  [ROW_ADDR_W-1:0] s3_row_reg;
   reg  [   GROUP_W-1:0] s3_group_reg;
   reg  [     TAG_W-1:0] s3_tag_reg;
-  reg                   s3_near_reg;
-  reg                   s3_same_tag_reg;
   reg  [  NUM_WAYS-1:0] s3_match_reg;
   reg  [     ROW_W-1:0] s3_data_reg;
   reg                   s4_valid_reg;
@@ -190,7 +188,6 @@ module hw_l2_umon #(
   reg  [   GROUP_W-1:0] s4_group_reg;
   reg                   s4_hit_reg;
   reg  [     POS_W-1:0] s4_position_reg;
-  reg  [  NUM_WAYS-1:0] s4_target_reg;
   reg  [     ROW_W-1:0] s4_data_reg;
   reg  [     ROW_W-1:0] s5_data_reg;
 
@@ -206,8 +203,8 @@ module hw_l2_umon #(
   // updates of the four accesses ahead of it (bit 0 the nearest). The two
   // oldest rows are taken at the read register and the next at the compare.
   // The nearest is updated while this access compares, so the compare runs
-  // on that access's input row and its result is corrected in the update
-  // stage. A read that one of the three older rows replaces is skipped,
+  // on that access's input row and its result is corrected as it is
+  // registered. A read that one of the three older rows replaces is skipped,
   // because it could meet the write of the access four ahead, for which the
   // RAM returns undefined data.
   assign forward[0] = s1_valid_reg && (s1_row_reg == row_addr);
@@ -267,6 +264,13 @@ module hw_l2_umon #(
   // ===========================================================================
   wire [   ROW_W-1:0] compare_row;
   wire [NUM_WAYS-1:0] compare_match;
+  wire [NUM_WAYS-1:0] corrected_match;
+  wire                same_tag;
+
+  wire [   ROW_W-1:0] updated_row;
+  wire [NUM_WAYS-1:0] lookup_target;
+  wire                lookup_hit;
+  wire [   POS_W-1:0] lookup_position;
 
   assign compare_row = s2_forward_reg[1] ? s4_data_reg : s2_read_reg;
 
@@ -279,59 +283,47 @@ module hw_l2_umon #(
       .match(compare_match)
   );
 
+  // With the nearest access ahead on the same row, the compare saw that
+  // access's input row. Only its target way changed tag, so the match there
+  // is the equality of the two tags and the other ways keep their result.
+  // Its updated row is registered in place of the compared one.
+  assign same_tag = (s2_tag_reg == s3_tag_reg);
+  assign corrected_match = (lookup_target & {NUM_WAYS{same_tag}}) | (~lookup_target & compare_match);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      s3_valid_reg    <= 1'b0;
-      s3_row_reg      <= {ROW_ADDR_W{1'b0}};
-      s3_group_reg    <= {GROUP_W{1'b0}};
-      s3_tag_reg      <= {TAG_W{1'b0}};
-      s3_near_reg     <= 1'b0;
-      s3_same_tag_reg <= 1'b0;
-      s3_match_reg    <= {NUM_WAYS{1'b0}};
+      s3_valid_reg <= 1'b0;
+      s3_row_reg   <= {ROW_ADDR_W{1'b0}};
+      s3_group_reg <= {GROUP_W{1'b0}};
+      s3_tag_reg   <= {TAG_W{1'b0}};
+      s3_match_reg <= {NUM_WAYS{1'b0}};
     end else begin
       s3_valid_reg <= s2_valid_reg;
       if (s2_valid_reg) begin
-        s3_row_reg      <= s2_row_reg;
-        s3_group_reg    <= s2_group_reg;
-        s3_tag_reg      <= s2_tag_reg;
-        s3_near_reg     <= s2_forward_reg[0];
-        s3_same_tag_reg <= (s2_tag_reg == s3_tag_reg);
-        s3_match_reg    <= compare_match;
+        s3_row_reg   <= s2_row_reg;
+        s3_group_reg <= s2_group_reg;
+        s3_tag_reg   <= s2_tag_reg;
+        s3_match_reg <= s2_forward_reg[0] ? corrected_match : compare_match;
       end
     end
   end
 
   always @(posedge clk) begin
     if (s2_valid_reg) begin
-      s3_data_reg <= compare_row;
+      s3_data_reg <= s2_forward_reg[0] ? updated_row : compare_row;
     end
   end
 
   // ===========================================================================
   // Stage 3: LRU update
   // ===========================================================================
-  // With the nearest access ahead on the same row, the compare saw that
-  // access's input row. Only its target way changed tag, so the match there
-  // is the equality of the two tags and the other ways keep their result.
-  wire [   ROW_W-1:0] update_row;
-  wire [NUM_WAYS-1:0] update_match;
-  wire [   ROW_W-1:0] updated_row;
-  wire [NUM_WAYS-1:0] lookup_target;
-  wire                lookup_hit;
-  wire [   POS_W-1:0] lookup_position;
-
-  assign update_row = s3_near_reg ? s4_data_reg : s3_data_reg;
-  assign update_match = s3_near_reg ?
-      ((s4_target_reg & {NUM_WAYS{s3_same_tag_reg}}) | (~s4_target_reg & s3_match_reg)) :
-      s3_match_reg;
-
   hw_l2_umon_lru #(
       .NUM_WAYS(NUM_WAYS),
       .TAG_W   (TAG_W)
   ) u_lru (
-      .row         (update_row),
+      .row         (s3_data_reg),
       .tag         (s3_tag_reg),
-      .match       (update_match),
+      .match       (s3_match_reg),
       .new_row     (updated_row),
       .target      (lookup_target),
       .hit         (lookup_hit),
@@ -345,7 +337,6 @@ module hw_l2_umon #(
       s4_group_reg    <= {GROUP_W{1'b0}};
       s4_hit_reg      <= 1'b0;
       s4_position_reg <= {POS_W{1'b0}};
-      s4_target_reg   <= {NUM_WAYS{1'b0}};
     end else begin
       s4_valid_reg <= s3_valid_reg;
       if (s3_valid_reg) begin
@@ -353,7 +344,6 @@ module hw_l2_umon #(
         s4_group_reg    <= s3_group_reg;
         s4_hit_reg      <= lookup_hit;
         s4_position_reg <= lookup_position;
-        s4_target_reg   <= lookup_target;
       end
     end
   end
