@@ -118,8 +118,7 @@ module tb_alloc #(
     for (int way = 0; way < NUM_WAYS; way++) popcount += value[way];
   endfunction
 
-  // Greedy allocation and layout as the allocation and mask layout sections
-  // state them, over partitions in index order
+  // Greedy hand-out and mask layout, over partitions in index order
   function automatic void model_run(
       input logic [NUM_PARTITIONS-1:0] active, input counts_t floors, input counts_t ceilings,
       input masks_t old_masks, input logic [GROUPS*NUM_WAYS*HIT_W-1:0] hits,
@@ -490,7 +489,7 @@ module tb_alloc #(
         end
       end
 
-      // Settings change at any time, runs latch them
+      // Settings change at any time and runs latch them
       if ($urandom_range(199) == 0) new_settings();
       if ($urandom_range(999) < 2) begin
         for (int part = 0; part < NUM_PARTITIONS; part++) begin
