@@ -464,7 +464,7 @@ module tb_umon #(
   endtask
 
   // ===========================================================================
-  // Stimulus helpers
+  // Stimulus tasks
   // ===========================================================================
   // Occupancy is driven from a pool of ways per bank, so every event matches
   // the state it replaces
