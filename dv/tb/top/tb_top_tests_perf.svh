@@ -9,7 +9,9 @@ localparam logic [15:0] PART_BW = 16'h0014;
 localparam logic [15:0] REG_MON_BASE = 16'h3000;
 localparam logic [15:0] REG_MON_STRIDE = 16'h0100;
 localparam logic [15:0] MON_CTRL = 16'h0000;
+localparam logic [15:0] MON_ACCESSES = 16'h0004;
 localparam logic [15:0] MON_ACCESSES_SNAP = 16'h0008;
+localparam logic [15:0] MON_HITS = 16'h0040;
 localparam logic [15:0] MON_HITS_SNAP = 16'h0080;
 localparam int NUM_GROUPS = 4;
 localparam int GLOBAL_SETS = NUM_BANKS * SETS_PER_BANK;
@@ -195,6 +197,24 @@ task automatic test_monitor_curve(input curve_pattern_e pattern);
     end
   endcase
   drain(400000);
+
+  // Live counters first, exact against the sampled-set stacks
+  for (int g = 0; g < NUM_GROUPS; g++) begin
+    logic [31:0] data;
+    bit exact;
+    apb_read(mon_reg(g, MON_ACCESSES), data);
+    exact = longint'(data) == curve_model.sampled_accesses[g];
+    for (int k = 0; k < NUM_WAYS; k++) begin
+      apb_read(mon_reg(g, MON_HITS + 16'(4 * k)), data);
+      exact &= longint'(data) == curve_model.sampled_hits[g][k];
+    end
+    check(exact, $sformatf(
+          "group %0d live counters differ from the sampled-set stacks (accesses %0d, expected %0d)",
+          g,
+          data,
+          curve_model.sampled_accesses[g]
+          ));
+  end
   read_snapshot(snap_accesses, snap_hits);
 
   // Exact on the sampled sets, then within 10% of the full-cache figure
