@@ -155,17 +155,18 @@
 #define HW_L2_ADDR_TO_L(addr)           ((uint32_t)((uint64_t)(addr) & HW_L2_ADDR_L_MASK))
 #define HW_L2_ADDR_TO_H(addr)           ((uint32_t)((uint64_t)(addr) >> 32) & HW_L2_ADDR_H_MASK)
 
+// Upper address fields of the default build (ADDR_WIDTH 40)
 #define HW_L2_MAINT_BASE_L_ADDR_SHIFT   6u
 #define HW_L2_MAINT_BASE_L_ADDR_MASK    0xFFFFFFC0u
 #define HW_L2_MAINT_BASE_L_RESET        0x00000000u
 #define HW_L2_MAINT_BASE_H_ADDR_SHIFT   0u
-#define HW_L2_MAINT_BASE_H_ADDR_MASK    0x0000FFFFu
+#define HW_L2_MAINT_BASE_H_ADDR_MASK    0x000000FFu
 #define HW_L2_MAINT_BASE_H_RESET        0x00000000u
 #define HW_L2_MAINT_LIMIT_L_ADDR_SHIFT  6u
 #define HW_L2_MAINT_LIMIT_L_ADDR_MASK   0xFFFFFFC0u
 #define HW_L2_MAINT_LIMIT_L_RESET       0x00000000u
 #define HW_L2_MAINT_LIMIT_H_ADDR_SHIFT  0u
-#define HW_L2_MAINT_LIMIT_H_ADDR_MASK   0x0000FFFFu
+#define HW_L2_MAINT_LIMIT_H_ADDR_MASK   0x000000FFu
 #define HW_L2_MAINT_LIMIT_H_RESET       0x00000000u
 
 #define HW_L2_MAINT_PART_PART_SHIFT     0u
