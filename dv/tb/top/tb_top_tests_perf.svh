@@ -295,18 +295,28 @@ end
 int share_inside [ 64];
 int share_fewest [ 64];
 int share_id_part[256] [$];
+int share_aw_part[256] [$];
 
 always @(posedge clk) begin
   if (!rst_n) begin
     foreach (share_inside[p]) share_inside[p] = 0;
-    foreach (share_id_part[i]) share_id_part[i].delete();
+    foreach (share_id_part[i]) begin
+      share_id_part[i].delete();
+      share_aw_part[i].delete();
+    end
   end else begin
     if (s_axi_arvalid && s_axi_arready) begin
       share_id_part[s_axi_arid].push_back(share_partition_of(64'(s_axi_araddr)));
       share_inside[share_partition_of(64'(s_axi_araddr))]++;
     end
+    if (s_axi_awvalid && s_axi_awready) begin
+      share_aw_part[s_axi_awid].push_back(share_partition_of(64'(s_axi_awaddr)));
+      share_inside[share_partition_of(64'(s_axi_awaddr))]++;
+    end
     if (s_axi_rvalid && s_axi_rready && s_axi_rlast && share_id_part[s_axi_rid].size() != 0)
       share_inside[share_id_part[s_axi_rid].pop_front()]--;
+    if (s_axi_bvalid && s_axi_bready && share_aw_part[s_axi_bid].size() != 0)
+      share_inside[share_aw_part[s_axi_bid].pop_front()]--;
     if (share_model != null && share_model.running)
       foreach (share_fewest[p])
       if (share_inside[p] < share_fewest[p]) share_fewest[p] = share_inside[p];
@@ -440,18 +450,17 @@ task automatic run_shares(input int unsigned count, input int unsigned minimum[8
             ));
     end
   end
-  // Reads inside the block show the stimulus kept each partition busy
+  // Requests inside the block show the stimulus kept each partition busy
   for (int i = 0; i < int'(count); i++) begin
     $display(
-        "tb_top: partition %0d share MIN %0d MAX %0d: %0.1f%% of the port bytes, at least %0d reads inside",
+        "tb_top: partition %0d share MIN %0d MAX %0d: %0.1f%% of the port bytes, at least %0d requests inside",
         partition[i], minimum[i], maximum[i], 100.0 * share_sum[i] / real'(windows),
         share_fewest[partition[i]]);
-    if (write_pct < 100)
-      check(share_fewest[partition[i]] >= 8, $sformatf(
-            "partition %0d had only %0d reads inside the block at one point",
-            partition[i],
-            share_fewest[partition[i]]
-            ));
+    check(share_fewest[partition[i]] >= 8, $sformatf(
+          "partition %0d had only %0d requests inside the block at one point",
+          partition[i],
+          share_fewest[partition[i]]
+          ));
   end
   $display("tb_top: TARGET share worst window: %0.1f%% (partition %0d, window %0d)", 100.0 * worst,
            worst_partition, worst_window);
