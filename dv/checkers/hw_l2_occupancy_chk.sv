@@ -47,6 +47,10 @@ module hw_l2_occupancy_chk #(
   int unsigned mshr_part   [MSHRS_PER_BANK];
   int unsigned way_mshr    [         LINES];
 
+  // Valid lines taken to invalid by tag writes of no allocation or fill (the
+  // maintenance walker and the sweeper), per owner, not yet placed in the copy
+  int          unplaced    [            64];
+
   // Lines owned per partition, from the copy and from the events alone
   int          owned       [            64];
   int          event_count [            64];
@@ -72,6 +76,7 @@ module hw_l2_occupancy_chk #(
     foreach (owned[p]) begin
       owned[p]       = 0;
       event_count[p] = 0;
+      unplaced[p]    = 0;
     end
   endfunction
 
@@ -158,6 +163,13 @@ module hw_l2_occupancy_chk #(
           int line;
           line = int'(m_alloc_set) * NUM_WAYS + int'(m_alloc_way);
           if (explained) report("allocation and fill completion in one cycle, one tag write port");
+
+          // A line the walker invalidated is found here, when its way is reused
+          if (line_valid[line] && m_occ_valid === 1'b1 && m_occ_old_valid !== 1'b1 &&
+              unplaced[line_owner[line]] > 0) begin
+            unplaced[line_owner[line]]--;
+            line_valid[line] = 0;
+          end
           expect_event(line_valid[line], line_owner[line], 0, 0, $sformatf(
                        "allocation of set %0d way %0d", m_alloc_set, m_alloc_way));
           explained = 1;
@@ -170,8 +182,23 @@ module hw_l2_occupancy_chk #(
         end
       end
 
-      // Any other tag write (a write hit turning a line dirty) keeps owner
-      // and validity
+      // A tag write of no allocation or fill that invalidates a valid line is
+      // a walker op. The event names no way, so the line is counted out of
+      // its owner and placed in the copy when its way is next allocated.
+      if (m_occ_valid === 1'b1 && !explained && m_occ_old_valid === 1'b1 &&
+          m_occ_new_valid !== 1'b1) begin
+        if (int'(m_occ_old_owner) >= NUM_PARTITIONS || owned[m_occ_old_owner] <= 0) begin
+          report($sformatf(
+                 "invalidation of a line of partition %0d, which owns none", m_occ_old_owner));
+        end else begin
+          unplaced[m_occ_old_owner]++;
+          owned[m_occ_old_owner]--;
+        end
+        explained = 1;
+      end
+
+      // Any other tag write (a write hit turning a line dirty, or a walker op
+      // cleaning one) keeps owner and validity
       if (m_occ_valid === 1'b1 && !explained) begin
         if (m_occ_old_valid !== m_occ_new_valid ||
             (m_occ_old_valid === 1'b1 && m_occ_old_owner !== m_occ_new_owner))

@@ -74,7 +74,13 @@ module hw_l2_placement_chk #(
     // Fill completion
     input logic       m_fill_done_valid,
     input logic [3:0] m_fill_done_mshr,
-    input logic       m_fill_done_installed
+    input logic       m_fill_done_installed,
+
+    // Occupancy event of a tag write
+    input logic       m_occ_valid,
+    input logic       m_occ_old_valid,
+    input logic [5:0] m_occ_old_owner,
+    input logic       m_occ_new_valid
 );
 
   import hw_l2_bank_chk_pkg::*;
@@ -90,6 +96,10 @@ module hw_l2_placement_chk #(
   logic        [ 1:0] way_state   [         LINES];
   logic        [47:0] way_tag     [         LINES];
   int unsigned        way_mshr    [         LINES];
+  int unsigned        way_owner   [         LINES];
+
+  // Lines invalidated by walker ops per owner, placed when their way is reused
+  int unsigned        unplaced    [            64];
 
   bit                 mshr_live   [MSHRS_PER_BANK];
   bit                 mshr_has_way[MSHRS_PER_BANK];
@@ -118,7 +128,9 @@ module hw_l2_placement_chk #(
       way_state[i] = WAY_INVALID;
       way_tag[i]   = '0;
       way_mshr[i]  = 0;
+      way_owner[i] = 0;
     end
+    foreach (unplaced[p]) unplaced[p] = 0;
     foreach (mshr_live[m]) begin
       mshr_live[m]   = 0;
       fill_taken[m]  = 0;
@@ -140,6 +152,13 @@ module hw_l2_placement_chk #(
     if (!rst_n) begin
       clear_all();
     end else begin
+
+      // A tag write that invalidates a valid line outside any allocation or
+      // fill is a walker op, placed when the way is next allocated
+      if (m_occ_valid === 1'b1 && m_occ_old_valid === 1'b1 && m_occ_new_valid !== 1'b1 &&
+          m_fill_done_valid !== 1'b1 && !(m_alloc_valid === 1'b1 && m_alloc_bypass !== 1'b1) &&
+          int'(m_occ_old_owner) < 64)
+        unplaced[m_occ_old_owner]++;
 
       // Fill op taken: the mask is read here
       if (s_fill_op_valid === 1'b1 && s_fill_op_ready === 1'b1) begin
@@ -215,6 +234,7 @@ module hw_l2_placement_chk #(
             line = mshr_set[m] * NUM_WAYS + mshr_way[m];
             way_state[line] = (m_fill_done_installed === 1'b1) ? WAY_VALID : WAY_INVALID;
             way_tag[line] = mshr_tag[m];
+            way_owner[line] = mshr_part[m];
           end
           mshr_live[m]  = 0;
           fill_taken[m] = 0;
@@ -268,6 +288,13 @@ module hw_l2_placement_chk #(
                        set,
                        cfg_part_mask[p*NUM_WAYS+:NUM_WAYS]
                        ));
+              // A valid way in the copy that the allocation finds invalid was
+              // taken by a walker op
+              if (way_state[line] == WAY_VALID && m_alloc_victim_valid !== 1'b1 &&
+                  m_alloc_supersede !== 1'b1 && unplaced[way_owner[line]] > 0) begin
+                unplaced[way_owner[line]]--;
+                way_state[line] = WAY_INVALID;
+              end
               lowest_invalid = -1;
               for (int w = NUM_WAYS - 1; w >= 0; w--)
               if (mask_bit(p, w) && way_state[set*NUM_WAYS+w] == WAY_INVALID) lowest_invalid = w;

@@ -34,7 +34,11 @@ bind hw_l2_bank hw_l2_placement_chk #(
     .s_fill_op_error      (s_fill_op_error),
     .m_fill_done_valid    (m_fill_done_valid),
     .m_fill_done_mshr     (m_fill_done_mshr),
-    .m_fill_done_installed(m_fill_done_installed)
+    .m_fill_done_installed(m_fill_done_installed),
+    .m_occ_valid          (m_occ_valid),
+    .m_occ_old_valid      (m_occ_old_valid),
+    .m_occ_old_owner      (m_occ_old_owner),
+    .m_occ_new_valid      (m_occ_new_valid)
 );
 
 bind hw_l2_bank hw_l2_occupancy_chk #(
