@@ -338,13 +338,61 @@ cycle. Because no macro has a write mask, every partial update is a
 read-modify-write in a pipeline, and narrower writes (the two 256-bit fill
 beats) are gathered in flops and written as one full row.
 
-In the layout build an array of more than 4,096 bits behind ``hw_ram_1p``
-is built from the PDK's one-port SRAM macros, and one behind
-``hw_ram_1r1w`` from its one-read, one-write register-file macros. The
-wrapper tiles the array over the macro sizes listed in the layout
-configuration. An array of 4,096 bits or fewer becomes flops. At the
-layout build the replacement array is therefore flops, and every other
-array of the table above is made of macros.
+In synthesis an array of more than 4,096 bits behind ``hw_ram_1p`` is
+built from the PDK's one-port SRAM macros, and one behind ``hw_ram_1r1w``
+from its one-read, one-write register-file macros. An array of 4,096 bits
+or fewer becomes flops. The macro cells are listed in the synthesis and
+layout configuration (``syn/asap7.mk``) and are shown below.
+
++----------------+-------------------------+-----------------------------+
+| Wrapper        | Macro                   | Words x bits                |
++================+=========================+=============================+
+| ``hw_ram_1p``  | ``fakeram7_2048x39``    | 2,048 x 39                  |
++                +-------------------------+-----------------------------+
+|                | ``fakeram7_256x256``    | 256 x 256                   |
++                +-------------------------+-----------------------------+
+|                | ``fakeram7_64x256``     | 64 x 256                    |
++----------------+-------------------------+-----------------------------+
+| ``hw_ram_1r1w``| ``fakeregfile_128x64``  | 128 x 64                    |
++                +-------------------------+-----------------------------+
+|                | ``fakeregfile_64x64``   | 64 x 64                     |
++                +-------------------------+-----------------------------+
+|                | ``fakeregfile_32x46``   | 32 x 46                     |
++----------------+-------------------------+-----------------------------+
+
+Each wrapper uses one macro size per array, the one that needs the fewest
+macros, and of those the fewest bits. The array is tiled in columns of the
+macro width (the last column padded with zeros) and rows of the macro depth,
+where the upper address bits enable one row. Register-file write masks are
+held open. The macros do not hold their read data through writes and idle
+cycles, so the wrapper keeps the last read row in flops and selects it from
+the cycle after the read data was valid. The tiling of each array is listed
+below.
+
++-------------------+-----------------------------------+-----------------------------------+
+| Array             | Default build                     | Layout build                      |
++===================+===================================+===================================+
+| Tag and state     | 8 x ``fakeram7_256x256`` (2 x 4)  | 3 x ``fakeram7_64x256`` (3 x 1)   |
++-------------------+-----------------------------------+-----------------------------------+
+| Replacement       | 8 x ``fakeregfile_128x64`` (1 x 8)| flops                             |
++-------------------+-----------------------------------+-----------------------------------+
+| Data              | 120 x ``fakeram7_2048x39``        | 12 x ``fakeram7_256x256`` (3 x 4) |
+|                   | (15 x 8)                          |                                   |
++-------------------+-----------------------------------+-----------------------------------+
+| MSHR line buffer  | 16 x ``fakeregfile_64x64`` (two   | 16 x ``fakeregfile_64x64`` (two   |
+|                   | arrays of 8 x 1)                  | arrays of 8 x 1)                  |
++-------------------+-----------------------------------+-----------------------------------+
+| WBB data          | 8 x ``fakeregfile_64x64`` (8 x 1) | 8 x ``fakeregfile_64x64`` (8 x 1) |
++-------------------+-----------------------------------+-----------------------------------+
+| Write data buffer | 9 x ``fakeregfile_128x64`` (9 x 1)| 9 x ``fakeregfile_128x64`` (9 x 1)|
++-------------------+-----------------------------------+-----------------------------------+
+| Response buffer   | 8 x ``fakeregfile_128x64`` (8 x 1)| 8 x ``fakeregfile_128x64`` (8 x 1)|
++-------------------+-----------------------------------+-----------------------------------+
+| Shadow tags       | 7 x ``fakeregfile_128x64`` (7 x 1)| 8 x ``fakeregfile_64x64`` (8 x 1) |
++-------------------+-----------------------------------+-----------------------------------+
+
+The counts in parentheses are columns by rows. The simulation model is used
+in every test, so no test needs the PDK.
 
 4.4 Data Protection
 -------------------

@@ -77,7 +77,7 @@ eight cores. The tools each target uses, with their versions, are listed in
 | `make test` | every registered unit test (`dv/tb/*/tests.txt`), random initial state, assertions on | yes |
 | `make mutants` | the planted faults of the landed units (`dv/mutants.tsv`) against their tests | yes |
 | `make model` | the two Murphi protocol models | no |
-| `make synth` | synthesis of each built unit at 425 MHz, ASAP7 slow corner (needs `FLOW_HOME`) | no |
+| `make synth` | synthesis of each unit and of the full top at 425 MHz, ASAP7 slow corner, with the RAM macros (needs `FLOW_HOME`) | no |
 
 ## Results
 
@@ -103,19 +103,29 @@ The specification counts the memory port as busy by the R and W bytes it
 carries, which is why the dirty-victim streams exceed 100%. With dirty
 victims the R channel alone stays between 78.9% and 82.8%.
 
-Synthesis at 425 MHz against the ASAP7 slow corner (RVT cells), with the RAM
-wrappers kept as black boxes, gives the figures below for each unit on its
-own. The slack is the synthesis tool's estimate of the layout, before any
-placement, so the margins under 50 ps are thin.
+Synthesis at 425 MHz against the ASAP7 slow corner (RVT cells) gives the
+figures below (`make synth`, HEAD c170798). Arrays over 4,096 bits are tiled
+over the PDK's SRAM and register-file macros, as Highworth-L2 Specification
+section 4.3 describes. Each unit is first synthesized on its own with 400 ps
+budgets at its ports. The full top is then synthesized once with every unit
+kept whole, which gives the cells and macros of each unit in place. The slack
+is the synthesis estimate of the layout before placement.
 
-| Unit | Cells | Registers | Worst setup slack | Make target |
-|------|-------|-----------|-------------------|-------------|
-| `hw_l2_ingress` | 84,263 | 9,380 | +1 ps | `make synth` |
-| `hw_l2_admit` | 419,538 | 20,756 | 0 ps | `make synth` |
-| `hw_l2_bank` (one bank) | 43,615 | 11,166 | +13 ps | `make synth` |
-| `hw_l2_miss` (one bank) | 84,640 | 18,342 | +44 ps | `make synth` |
-| `hw_l2_memport` | 19,780 | 3,765 | +194 ps | `make synth` |
-| `hw_l2_ctrl` | 21,788 | 5,862 | +88 ps | `make synth` |
+| Unit | Cells alone | Registers alone | Macros | Worst setup slack alone | Cells in the full top |
+|------|-------------|-----------------|--------|-------------------------|-----------------------|
+| `hw_l2_ingress` | 85,898 | 10,470 | 17 | +17 ps | 86,787 |
+| `hw_l2_admit` | 419,538 | 20,756 | 0 | 0 ps | 414,819 |
+| `hw_l2_bank` (one bank) | 49,422 | 12,266 | 136 | +25 ps | 194,338 (four banks) |
+| `hw_l2_miss` (one bank) | 88,806 | 19,881 | 24 | +32 ps | 359,156 (four banks) |
+| `hw_l2_memport` | 25,863 | 5,975 | 0 | +3 ps | 26,345 |
+| `hw_l2_umon` | 63,507 | 14,245 | 7 | +96 ps | 54,286 |
+| `hw_l2_ctrl` | 25,714 | 6,262 | 0 | +266 ps | 21,976 |
+| `hw_l2_top` (default build) | 1,158,633 | 183,854 | 664 | -132 ps | |
+
+The full top misses the clock by 132 ps. Its four latest paths run from the
+miss unit's freed-slot register (`m_free_partition`) through the admission
+quota and pick logic. The bank and miss units keep less than the 235 ps
+(10% of the clock) set for every unit (see the known issues).
 
 ## Known issues
 
@@ -125,8 +135,8 @@ target or a weakness found and left open.
 - Not built: the bandwidth regulator (token buckets, shares, debt), the utility monitors and per-partition counters, the allocation engine, the maintenance walker and the sweeper. Their registers are decoded and read their reset values. The bank's walker input and the miss units' completion-mark inputs are tied off at the top level.
 - `top_latency_class` misses its target by one cycle: the 99th-percentile latency-class hit latency is 17 cycles against 16. The tail comes from reads that follow an older read of the same partition to the same line, whose release in admission takes one cycle more than the same-set window requires. It is listed in `dv/known_failures.txt`.
 - `admit_quota_b4_p64_e128` fails: urgent lookups are passed over in three cases. A group's first urgent winner that has lost its grant or urgency since the first pick stage hides the younger urgent entries of its group, a second such winner can hide a third, and an urgent write blocked by the single write slot holds older urgent reads back. A fix that cleared most of the reports missed timing by 45 ps and was not kept. It is listed in `dv/known_failures.txt`.
-- Timing margins are thin: admission meets 425 MHz with 0 ps of estimated slack and ingress with a few picoseconds, before placement. Admission is also large (about 420,000 cells), mostly its per-entry ordering and pick logic, and should be reduced.
-- Coverage, formal proofs, layout (`make pnr`) and equivalence checking of netlists are not set up yet. Synthesis runs unit by unit with the RAM wrappers as black boxes instead of the fakeram and fakeregfile macros, and the full top has not been synthesized.
+- Timing misses or is thin. The full top misses 425 MHz by 132 ps in the admission quota and pick logic behind the freed-slot input. Alone, admission meets it with 0 ps of estimated slack, memory port with 3 ps, ingress with 17 ps, bank with 25 ps and miss handling with 32 ps, against the 235 ps (10% of the clock) that every unit should keep. The bank's latest paths run through the walker's way choice at stage 2, the hit way into the data macro address (120 macros per bank) and the victim choice into the tag row at stage 3. The miss unit's run from the MSHR source state through the WBB fill reservation grant. Admission is also large (about 415,000 cells), mostly its per-entry ordering and pick logic, and should be reduced.
+- Coverage, formal proofs, layout (`make pnr`) and equivalence checking of netlists are not set up yet. The macro tiling of the RAM wrappers is used only in synthesis, and no test or equivalence check covers it in the repository.
 - The message protocol model runs with two request table entries, because three did not finish within five minutes. Neither model checks liveness beyond stuck states, and three rules of the specification (write merges into a pending MSHR, released writes merging into a non-installing MSHR, the match-again allocation) are not modelled. The protocol models document lists what else they leave out.
 - Planted fault M08 (memory port) is waived as equivalent by reading, with no proof run, and M18 (bank walker input) is waived as unreachable until the walker exists. M09 is proved equivalent with eqy.
 - The reference model and the testbench handle only 40-bit addresses, and the reference model loosens its checks (counted in each log) when more than 16 requests to one line are in flight or a line's possible write orders pass 128.
