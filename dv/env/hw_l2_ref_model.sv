@@ -11,9 +11,9 @@ package hw_l2_ref_pkg;
   localparam int REF_IDS = 256;
   localparam int REF_MAX_PARTITIONS = 64;
   localparam int REF_SLOTS = 16;
-  localparam int REF_VALUES = 64;
+  localparam int REF_VALUES = 128;
   localparam int REF_MAX_CONFIGS = 2048;
-  localparam int REF_MERGE_AT = 128;
+  localparam int REF_MERGE_AT = 256;
 
   localparam logic [1:0] REF_OKAY = 2'b00;
   localparam logic [1:0] REF_SLVERR = 2'b10;
@@ -756,6 +756,14 @@ package hw_l2_ref_pkg;
       hw_l2_ref_line state;
       state = line_of(line);
       state.forget_bytes(strobes);
+    endfunction
+
+    // An invalidate drops the dirty data of a line in its scope, so every
+    // byte is unknown until written again
+    function automatic void note_invalidate(input logic [REF_LINE_W-1:0] line);
+      hw_l2_ref_line state;
+      state = line_of(line);
+      state.forget();
     endfunction
 
     // A read of a line with an uncorrectable data error may get SLVERR

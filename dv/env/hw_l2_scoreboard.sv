@@ -200,4 +200,12 @@ module hw_l2_scoreboard #(
     return model.outstanding();
   endfunction
 
+  function automatic int unsigned merges();
+    return model.merges();
+  endfunction
+
+  function automatic int unsigned loosenings();
+    return model.loosenings();
+  endfunction
+
 endmodule

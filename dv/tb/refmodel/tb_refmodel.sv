@@ -521,20 +521,20 @@ module tb_refmodel;
              m.merges(), m.loosenings());
   endtask
 
-  // Many reads across five writes: serializations are merged, values still
+  // Many reads across six writes: serializations are merged, values still
   // checked
   task automatic case_merge();
     hw_l2_ref_model m;
     bit ok;
     m  = new(64, 16);
     ok = 1;
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < 6; i++) begin
       ok &= aw(m, 8'(1 + i), LINE, 64'(1 + i));
       ok &= m.write_data(pattern(32'h200 + i), '1, 1);
       for (int k = 0; k < 2; k++) ok &= ar(m, 8'(20 + 2 * i + k), LINE, 64'(10 + 2 * i + k));
     end
-    expect_true(ok, "merge: five writes and ten reads in flight");
-    for (int i = 0; i < 5; i++) begin
+    expect_true(ok, "merge: six writes and twelve reads in flight");
+    for (int i = 0; i < 6; i++) begin
       expect_verdict(r(m, 8'(20 + 2 * i), pattern(32'h200 + i), 40), ACCEPT,
                      "merge: read sees a write of its period");
       expect_verdict(r(m, 8'(21 + 2 * i), pattern(32'h333), 41), REJECT,

@@ -1331,8 +1331,17 @@ module tb_top
            watchdog_cycles);
   end
 
-  // Keep the coherence-unit logs short in long runs
+  // A test is random once any core has generated traffic of its own, or
+  // when it draws its requests at random to overlap deeply on a few lines
+  bit random_stimulus;
+
+  function automatic bit drawn_at_random(input string name);
+    return name inside {"top_overlap_order", "top_supersede"};
+  endfunction
+
+  // Keep the coherence-unit logs short in long runs, and note random traffic
   always @(posedge clk) begin
+    foreach (cores[c]) if (cores[c] != null && cores[c].enabled) random_stimulus = 1'b1;
     if (u_cu.done_log.size() > 4096) u_cu.done_log.delete();
     if (u_cu.accepted_log.size() > 4096) u_cu.accepted_log.delete();
     if (alloc_log.size() > 200000) alloc_log.delete();
@@ -1350,6 +1359,16 @@ module tb_top
     check(occupancy_errors == 0, $sformatf("occupancy checker reported %0d errors", occupancy_errors
           ));
     check(u_apb.unexpected_errors == 0, "unexpected PSLVERR results");
+
+    // A directed test must be judged by the exact model, so any merge or
+    // loosening fails it. Random tests report the counts only.
+    if (drawn_at_random(test_name)) random_stimulus = 1'b1;
+    $display("tb_top: %s: reference model merged %0d times, loosened %0d times (%s stimulus)",
+             test_name, u_sb.merges(), u_sb.loosenings(), random_stimulus ? "random" : "directed");
+    if (!random_stimulus)
+      check(u_sb.merges() == 0 && u_sb.loosenings() == 0, $sformatf(
+            "directed test loosened the reference model: %0d merges, %0d loosenings",
+            u_sb.merges(), u_sb.loosenings()));
     // The bank checkers must have seen the traffic, or they are not bound
     check(
         allocations != 0 && occupancy_events != 0, $sformatf(
