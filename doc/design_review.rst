@@ -88,7 +88,7 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | pending MSHR. The range clean's    | guarantee)   | busy at the end of the walk, then  | range clean over a dirty       |
 |       | walk skipped the pending way, the  |              | for the WBB entries busy then.     | victim of a pending miss,      |
 |       | fill moved A to the WBB after the  |              | Replaced by the rule of DR-16.     | memory checked at the          |
-|       | walk, and the clean completed      |              |                                    | interrupt. Comes with ctrl.    |
+|       | walk, and the clean completed      |              |                                    | interrupt.                     |
 |       | before that entry's B.             |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-8  | s held all 16 MSHRs of a bank when | lost         | A grant also needs a physically    | ``top_quota_rewrite`` under    |
@@ -154,7 +154,7 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | superseded dirty victim was only   | guarantee)   | pass, and at the end of the walk   | clean while a dirty victim is  |
 |       | in the cache: the MSHR busy at the |              | every victim record and every MSHR | handed on by a supersede,      |
 |       | end of the walk retired, but its   |              | holding dirty data is marked.      | memory checked at the          |
-|       | victim record had moved to a newer |              | Marks move with the record.        | interrupt. Comes with ctrl.    |
+|       | victim record had moved to a newer |              | Marks move with the record.        | interrupt.                     |
 |       | MSHR that was not yet filled.      |              | Completion waits for every marked  |                                |
 |       |                                    |              | record to reach the WBB and for    |                                |
 |       |                                    |              | those entries and the entries busy |                                |
@@ -163,8 +163,8 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-17 | The allocator laid out new masks   | invariant    | Masks are built in partition       | ``top_alloc_overlap`` with     |
 |       | from old masks that software had   | (isolation)  | order. Each active partition keeps | overlapping old masks and the  |
-|       | written overlapping. Two           |              | its old ways not yet claimed by a  | disjointness assertion. Comes  |
-|       | partitions kept the same way, so   |              | lower-numbered partition, up to    | with alloc.                    |
+|       | written overlapping. Two           |              | its old ways not yet claimed by a  | disjointness assertion.        |
+|       | partitions kept the same way, so   |              | lower-numbered partition, up to    |                                |
 |       | the result was not disjoint and    |              | its count, and the shortfalls are  |                                |
 |       | isolation was lost.                |              | filled from unclaimed ways, lowest |                                |
 |       |                                    |              | partition and way first. An        |                                |
@@ -241,8 +241,8 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-25 | A clean started during a sweep     | hang         | A waiting maintenance operation    | ``top_sweep_starve``: the      |
 |       | waited for the sweep pass, and     |              | runs at the end of the current     | sequence above, the clean done |
-|       | commits that moved a way of a      |              | pass, and the commits made         | within two passes. Comes with  |
-|       | strict partition every 300 cycles  |              | meanwhile are swept in one full    | ctrl.                          |
+|       | commits that moved a way of a      |              | pass, and the commits made         | within two passes.             |
+|       | strict partition every 300 cycles  |              | meanwhile are swept in one full    |                                |
 |       | kept extending the sweep. The      |              | pass after it. Only a commit that  |                                |
 |       | clean never started, and every     |              | removes ways from a strict         |                                |
 |       | maintenance register write got     |              | partition asks for a pass.         |                                |
@@ -251,8 +251,8 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 | DR-26 | After reset p's line sat in way 12 | isolation    | The invariant carries its          | ``top_isolation_commit``:      |
 |       | when software committed disjoint   | invariant    | precondition: disjoint masks and   | commits before the             |
 |       | masks that gave way 12 to r. p's   |              | lines, every valid line in its     | precondition holds, sequences  |
-|       | next read hit with r idle and      |              | owner's mask (masks unchanged      | compared once it holds. Comes  |
-|       | missed with r saturating, and with |              | since the lines were installed, or | with bank and ctrl.            |
+|       | next read hit with r idle and      |              | owner's mask (masks unchanged      | compared once it holds.        |
+|       | missed with r saturating, and with |              | since the lines were installed, or |                                |
 |       | STRICT set it depended on how fast |              | a completed sweep), and no         |                                |
 |       | the sweep ran under r's load.      |              | maintenance running.               |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
@@ -267,8 +267,8 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-28 | In a build with 4 WBB entries a    | hang         | A set op handles one selected way  | ``top_walk_dirty_set`` in the  |
 |       | clean reached a set with 16 dirty  |              | and one WBB entry, and the walker  | wbb_4 build, under dirty-miss  |
-|       | ways. A set op that had to hold an |              | sends the set again until no       | traffic. Comes with ctrl and   |
-|       | entry for every dirty way could    |              | selected way is left. A refused op | bank.                          |
+|       | ways. A set op that had to hold an |              | sends the set again until no       | traffic.                       |
+|       | entry for every dirty way could    |              | selected way is left. A refused op |                                |
 |       | never proceed, and at 16 entries   |              | changes nothing and is helped by   |                                |
 |       | it needed the whole WBB free at    |              | the forced drain.                  |                                |
 |       | once under fill traffic.           |              |                                    |                                |
@@ -296,7 +296,7 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 | DR-31 | A dirty line was copied from a     | data (clean  | A marked MSHR that holds dirty     | top_model_clean_copied_dirty   |
 |       | victim slot into a new MSHR, the   | guarantee)   | data and installs its line also    | (the sequence above, memory    |
 |       | walk of a clean found both ways    |              | writes it to the WBB (the entry is | checked at the interrupt).     |
-|       | pending and marked only that MSHR, |              | marked) and installs it clean, and | Comes with miss and ctrl.      |
+|       | pending and marked only that MSHR, |              | marked) and installs it clean, and |                                |
 |       | and the clean completed while the  |              | completion waits for that entry's  |                                |
 |       | copy was still only in the MSHR,   |              | B.                                 |                                |
 |       | so memory held the old data at the |              |                                    |                                |
@@ -410,7 +410,7 @@ no row, is a listed known failure.
 |                                            | in every top-level test, and the formal proof  |
 |                                            | is not built yet                               |
 +--------------------------------------------+------------------------------------------------+
-| DR-7, DR-16, DR-25, DR-26, DR-28, DR-31    | come with the maintenance walker and sweeper   |
+| DR-7, DR-16, DR-25, DR-26, DR-28, DR-31    | covering tests built and passing               |
 +--------------------------------------------+------------------------------------------------+
 | DR-12, DR-21 to DR-23                      | come with the bandwidth regulator              |
 +--------------------------------------------+------------------------------------------------+
@@ -420,6 +420,7 @@ no row, is a listed known failure.
 |                                            | ``alloc_*`` test from the reset masks) against |
 |                                            | their own layout model, and the bound          |
 |                                            | disjointness assertion runs in each.           |
-|                                            | ``top_alloc_overlap`` is not built yet         |
+|                                            | ``top_alloc_overlap`` is built and fails until |
+|                                            | the engine is connected at the top level       |
 +--------------------------------------------+------------------------------------------------+
 

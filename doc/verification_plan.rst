@@ -227,6 +227,15 @@ replacement confinement are checked by the bound checkers of section 3.2.
 |                  |                                                            | rest                           |
 +------------------+------------------------------------------------------------+--------------------------------+
 
+Requests that overlap on one line are tracked as every order still
+consistent with the responses. The model loosens its checks, and counts
+it, when a line has more than 16 reads or 16 writes in flight, more than
+128 values or more than 256 orders. A directed top-level test fails on any
+loosening.
+A random test, and the two tests that draw their requests at random onto a
+few lines (``top_overlap_order`` and ``top_supersede``), print the count in
+their log.
+
 3.2 Bound Checkers
 ------------------
 
@@ -277,6 +286,18 @@ array from its write ports.
 | SECDED                 |                |                                                                      |
 +------------------------+----------------+----------------------------------------------------------------------+
 
+The handshake checkers take reset from its sampled value rather than from
+``disable iff``, so the first cycle after a reset is checked like any
+other. A tag write that invalidates a valid line outside any allocation or
+fill is a walker op. Its event names no way, so the placement and occupancy
+checkers count the line out of its owner at once and clear it in their copy
+of the tag array when its way is next allocated. The self-test
+``checkers_first_cycle`` plants a violation in the first cycle after a
+reset for each kind of rule (a valid dropped before its ready, a payload
+changed while stalled, a response with no request, an APB setup phase with
+no access phase) and PREADY high in reset, with both release styles of
+reset, and passes only when the rule fires.
+
 4 Top-Level Tests
 =================
 
@@ -315,11 +336,17 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_apb_regs``                     |         | reset value of every field, PSLVERR cases, refused writes     |
 +--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_regs_header``                  |         | every register of the C header read after reset against its   |
+|                                      |         | reset value, every writable field written and read back       |
++--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_counters``                     |         | partition counters against the model and the checkers         |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_reset_traffic``                |         | reset in mid-traffic on every port, then traffic again        |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_reset_first_access``           |         | AR, AW and APB accesses in the first cycle after reset        |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_maint_reset_walk``             |         | reset during a walk under traffic, AR and APB accesses in the |
+|                                      |         | first cycle after it, a new operation to its end              |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_maint_ops``                    |         | each operation on each scope, memory checked at the interrupt |
 +--------------------------------------+---------+---------------------------------------------------------------+
@@ -330,6 +357,9 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 | ``top_alloc_software``               |         | software mode and ``ALLOC_APPLY``                             |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_alloc_infeasible``             |         | too many active partitions, floors above the ways             |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_alloc_commit_offsets``         | DR-4    | automatic commits while two partitions fill continuously,     |
+|                                      |         | floors swapped every epoch so that every commit moves ways    |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_shrink_sweep``                 |         | a strict partition's mask shrinks while its misses are in     |
 |                                      |         | flight and the sweeper runs                                   |
@@ -756,6 +786,11 @@ tests of the bandwidth regulator (``top_share_*``, ``memport_shares_*``,
 ``memport_late_start`` and ``memport_forced_own``) and the monitor curve
 tests (``top_monitor_curve_*``) are written and fail until the regulator
 and the utility monitors are built, and ``top_min_entry_loaded`` passes.
-The other tests of the allocation engine, the maintenance walker and the
-sweeper, the formal properties and the coverage run come with those
-features and are not written yet.
+The tests of the maintenance walker, the sweeper, the allocator, monitor
+rebinding and the register header are written (``top_maint_*``,
+``top_clean_*``, ``top_model_clean_*``, ``top_walk_dirty_set``,
+``top_shrink_sweep``, ``top_sweep_*``, ``top_isolation_commit``,
+``top_alloc_*``, ``top_umon_rebind`` and ``top_regs_header``). Those of the
+walker, the sweeper and the register header pass. The allocator tests and
+``top_umon_rebind`` fail until the allocation engine is connected at the
+top level. The formal properties and the coverage run are not written yet.

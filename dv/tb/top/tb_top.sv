@@ -1297,6 +1297,7 @@ module tb_top
   // Test sequences
   // ===========================================================================
   `include "tb_top_tests.svh"
+  `include "tb_top_tests_maint.svh"
   `include "tb_top_tests_perf.svh"
 
   // ===========================================================================
@@ -1319,6 +1320,7 @@ module tb_top
     reset_end_cycle = cycle;
     init_seen = 0;
     if (is_perf_test(test_name)) run_perf_test(test_name);
+    else if (is_maint_test(test_name)) run_maint_test(test_name);
     else run_test(test_name);
     finish_test();
   end
