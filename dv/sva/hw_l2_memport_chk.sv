@@ -27,6 +27,7 @@ module hw_l2_memport_chk #(
     input logic [   NUM_BANKS*WBB_ENTRIES*PART_W-1:0] s_wr_partition,
     input logic [   NUM_BANKS*WBB_ENTRIES*LINE_W-1:0] s_wr_line,
     input logic [                      NUM_BANKS-1:0] s_wr_force,
+    input logic [          NUM_BANKS*WBB_ENTRIES-1:0] s_wr_forced,
     input logic [                NUM_BANKS*WBB_W-1:0] s_wr_force_entry,
     input logic                                       m_wr_issue_valid,
     input logic [                         BANK_W-1:0] m_wr_issue_bank,
@@ -461,69 +462,69 @@ module hw_l2_memport_chk #(
   // Forced drain order
   // ===========================================================================
 
-  // A force held for two cycles on one pending entry that has not been issued
-  // has put that entry in its bank's stage register. Picks made before the
-  // force was seen have left by then, so every write issued while it waits
-  // must be the forced entry of a bank forced in the cycle before.
+  // The pick sees a force in its first cycle and issues in the next, so from
+  // the second cycle of a force every issued write is forced. An entry stays
+  // forced until its issue, so one whose force has moved to another entry of
+  // its bank still counts as forced.
   localparam int FORCE_PIPE = 2;
 
-  logic [NUM_BANKS-1:0] force_seen;
-  logic [    WBB_W-1:0] force_entry_seen[NUM_BANKS];
-  int                   force_held      [NUM_BANKS];
+  logic [WRITES-1:0] forced_now;
+  logic [WRITES-1:0] forced_seen;
+  logic [WRITES-1:0] forced_sticky;
+  int                force_held    [WRITES];
+
+  always_comb begin
+    forced_now = s_wr_forced;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (s_wr_force[b] && int'(s_wr_force_entry[b*WBB_W+:WBB_W]) < WBB_ENTRIES) begin
+        forced_now[b*WBB_ENTRIES+int'(s_wr_force_entry[b*WBB_W+:WBB_W])] = 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      force_seen <= '0;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        force_entry_seen[b] <= '0;
-        force_held[b]       <= 0;
+      forced_seen   <= '0;
+      forced_sticky <= '0;
+      for (int c = 0; c < WRITES; c++) begin
+        force_held[c] <= 0;
       end
     end else begin
       if (m_wr_issue_valid) begin
-        logic waiting;
-        logic forced_issue;
-        int   waiting_bank;
-        waiting      = 1'b0;
-        forced_issue = 1'b0;
-        waiting_bank = 0;
-        for (int b = 0; b < NUM_BANKS; b++) begin
-          if (force_held[b] >= FORCE_PIPE) begin
-            waiting      = 1'b1;
-            waiting_bank = b;
-          end
-          if (force_seen[b] && int'(m_wr_issue_bank) == b &&
-              m_wr_issue_entry == force_entry_seen[b]) begin
-            forced_issue = 1'b1;
+        int waiting;
+        waiting = -1;
+        for (int c = 0; c < WRITES; c++) begin
+          if (force_held[c] >= FORCE_PIPE) begin
+            waiting = c;
           end
         end
         a_force_first :
-        assert (!waiting || forced_issue)
+        assert (waiting < 0 || (wr_candidate < WRITES && forced_seen[wr_candidate]))
         else
           $error(
-              "memport: write of bank %0d entry %0d issued while bank %0d forced entry %0d waits",
-              m_wr_issue_bank,
-              m_wr_issue_entry,
-              waiting_bank,
-              force_entry_seen[waiting_bank]
+              "memport: unforced write of entry %0d issued while forced entry %0d waits",
+              wr_candidate,
+              waiting
           );
       end
 
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        int   candidate;
+      for (int c = 0; c < WRITES; c++) begin
         logic holds;
-        candidate = b * WBB_ENTRIES + int'(s_wr_force_entry[b*WBB_W+:WBB_W]);
-        holds = s_wr_force[b] && int'(s_wr_force_entry[b*WBB_W+:WBB_W]) < WBB_ENTRIES &&
-            s_wr_pending[candidate] && !wr_issued[candidate] &&
-            !(m_wr_issue_valid && wr_candidate == candidate);
+        holds = forced_now[c] && s_wr_pending[c] && !wr_issued[c] &&
+            !(m_wr_issue_valid && wr_candidate == c);
         if (!holds) begin
-          force_held[b] <= 0;
-        end else if (force_held[b] > 0 && s_wr_force_entry[b*WBB_W+:WBB_W] == force_entry_seen[b]) begin
-          force_held[b] <= (force_held[b] < FORCE_PIPE) ? force_held[b] + 1 : FORCE_PIPE;
-        end else begin
-          force_held[b] <= 1;
+          force_held[c] <= 0;
+        end else if (force_held[c] < FORCE_PIPE) begin
+          force_held[c] <= force_held[c] + 1;
         end
-        force_seen[b]       <= s_wr_force[b];
-        force_entry_seen[b] <= s_wr_force_entry[b*WBB_W+:WBB_W];
+      end
+      for (int c = 0; c < WRITES; c++) begin
+        forced_seen[c] <= forced_now[c] || (forced_sticky[c] && s_wr_pending[c]);
+        if (!s_wr_pending[c] || (m_wr_issue_valid && wr_candidate == c)) begin
+          forced_sticky[c] <= 1'b0;
+        end else if (forced_now[c]) begin
+          forced_sticky[c] <= 1'b1;
+        end
       end
     end
   end

@@ -8,17 +8,15 @@ module hw_l2_memport #(
     parameter integer NUM_BANKS      = 4,
     parameter integer MSHRS_PER_BANK = 16,
     parameter integer WBB_ENTRIES    = 16,
-    // verilator lint_off UNUSEDPARAM
-    // Partition numbers are carried at their full width, so the count sizes nothing yet
     parameter integer NUM_PARTITIONS = 64,
-    // verilator lint_on UNUSEDPARAM
     parameter integer ADDR_WIDTH     = 40,
     // Derived widths
     parameter integer LINE_W         = ADDR_WIDTH - `HW_L2_OFFSET_W,
     parameter integer BANK_W         = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
     parameter integer PART_W         = `HW_L2_PART_W,
     parameter integer MSHR_W         = `HW_L2_M_INDEX_W,
-    parameter integer WBB_W          = `HW_L2_M_INDEX_W
+    parameter integer WBB_W          = `HW_L2_M_INDEX_W,
+    parameter integer SHARE_W        = 9
 ) (
     input  wire                                             clk,
     input  wire                                             rst_n,
@@ -33,10 +31,11 @@ module hw_l2_memport #(
     input  wire [                NUM_BANKS*WBB_ENTRIES-1:0] s_wr_pending,
     input  wire [         NUM_BANKS*WBB_ENTRIES*PART_W-1:0] s_wr_partition,
     // verilator lint_off UNUSEDSIGNAL
-    // The charge class is kept for the bandwidth regulator and does not change the pick
+    // Every write is charged to s_wr_partition, so the charge class changes nothing here
     input  wire [NUM_BANKS*WBB_ENTRIES*`HW_L2_CHARGE_W-1:0] s_wr_charge,
     // verilator lint_on UNUSEDSIGNAL
     input  wire [         NUM_BANKS*WBB_ENTRIES*LINE_W-1:0] s_wr_line,
+    input  wire [                NUM_BANKS*WBB_ENTRIES-1:0] s_wr_forced,
     input  wire [                            NUM_BANKS-1:0] s_wr_force,
     input  wire [                      NUM_BANKS*WBB_W-1:0] s_wr_force_entry,
     output wire                                             m_wr_issue_valid,
@@ -66,6 +65,10 @@ module hw_l2_memport #(
     output wire [                               PART_W-1:0] m_charge_rd_partition,
     output wire                                             m_charge_wr_valid,
     output wire [                               PART_W-1:0] m_charge_wr_partition,
+    // Regulator settings
+    input  wire [               SHARE_W*NUM_PARTITIONS-1:0] cfg_bw_min,
+    input  wire [               SHARE_W*NUM_PARTITIONS-1:0] cfg_bw_max,
+    input  wire [                                      7:0] cfg_burst,
     // AXI4 master, write address
     output wire                                             m_axi_awvalid,
     input  wire                                             m_axi_awready,
@@ -129,6 +132,9 @@ module hw_l2_memport #(
   localparam integer WRITE_ID_W = BANK_BITS + WBB_BITS;
   localparam integer WDATA_SLOTS = 4;
   localparam [1:0] RESP_OKAY = `HW_L2_RESP_OKAY;
+  localparam integer READS = NUM_BANKS * MSHRS_PER_BANK;
+  localparam integer WRITES = NUM_BANKS * WBB_ENTRIES;
+  localparam integer BURST_W = 8;
 
   // ===========================================================================
   // Reset gating of the AXI handshakes
@@ -148,6 +154,45 @@ module hw_l2_memport #(
   assign m_axi_bready  = rst_n;
 
   // ===========================================================================
+  // Regulator
+  // ===========================================================================
+
+  wire [NUM_PARTITIONS-1:0] min_ok;
+  wire [NUM_PARTITIONS-1:0] max_ok;
+  wire [NUM_PARTITIONS-1:0] rd_backlog;
+  wire [NUM_PARTITIONS-1:0] wr_backlog;
+  reg                       rd_charge_min_reg;
+  reg                       wr_charge_min_reg;
+  reg                       rd_issue_valid_reg;
+  reg                       wr_issue_valid_reg;
+  reg  [        PART_W-1:0] charge_rd_partition_reg;
+  reg  [        PART_W-1:0] charge_wr_partition_reg;
+
+  // Buckets follow the registered issue events, so the class used at an
+  // issue lacks up to two cycles of charges and debt reaches three lines.
+  hw_l2_memport_regulator #(
+      .NUM_PARTITIONS(NUM_PARTITIONS),
+      .PART_W        (PART_W),
+      .SHARE_W       (SHARE_W),
+      .BURST_W       (BURST_W)
+  ) u_regulator (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_bw_min     (cfg_bw_min),
+      .cfg_bw_max     (cfg_bw_max),
+      .cfg_burst      (cfg_burst),
+      .s_rd_valid     (rd_issue_valid_reg),
+      .s_rd_partition (charge_rd_partition_reg),
+      .s_rd_charge_min(rd_charge_min_reg),
+      .s_wr_valid     (wr_issue_valid_reg),
+      .s_wr_partition (charge_wr_partition_reg),
+      .s_wr_charge_min(wr_charge_min_reg),
+      .s_backlog      (rd_backlog | wr_backlog),
+      .m_min_ok       (min_ok),
+      .m_max_ok       (max_ok)
+  );
+
+  // ===========================================================================
   // Read pick and AR
   // ===========================================================================
 
@@ -157,38 +202,41 @@ module hw_l2_memport #(
   wire [MSHR_W-1:0] rd_pick_mshr;
   wire [PART_W-1:0] rd_pick_partition;
   wire [LINE_W-1:0] rd_pick_line;
+  wire              rd_pick_charge_min;
   wire              rd_issue;
 
   hw_l2_memport_select #(
-      .NUM_BANKS(NUM_BANKS),
-      .ENTRIES  (MSHRS_PER_BANK),
-      .BANK_W   (BANK_W),
-      .INDEX_W  (MSHR_W),
-      .PART_W   (PART_W),
-      .PAYLOAD_W(LINE_W)
+      .NUM_BANKS     (NUM_BANKS),
+      .ENTRIES       (MSHRS_PER_BANK),
+      .NUM_PARTITIONS(NUM_PARTITIONS),
+      .BANK_W        (BANK_W),
+      .INDEX_W       (MSHR_W),
+      .PART_W        (PART_W),
+      .PAYLOAD_W     (LINE_W)
   ) u_rd_select (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_pending    (s_rd_pending),
-      .s_partition  (s_rd_partition),
-      .s_payload    (s_rd_line),
-      .s_force      ({NUM_BANKS{1'b0}}),
-      .s_force_entry({(NUM_BANKS * MSHR_W) {1'b0}}),
-      .m_valid      (rd_pick_valid),
-      .m_ready      (rd_pick_ready),
-      .m_bank       (rd_pick_bank),
-      .m_index      (rd_pick_mshr),
-      .m_partition  (rd_pick_partition),
-      .m_payload    (rd_pick_line)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_pending   (s_rd_pending),
+      .s_partition (s_rd_partition),
+      .s_payload   (s_rd_line),
+      .s_forced    ({READS{1'b0}}),
+      .s_min_ok    (min_ok),
+      .s_max_ok    (max_ok),
+      .m_valid     (rd_pick_valid),
+      .m_ready     (rd_pick_ready),
+      .m_bank      (rd_pick_bank),
+      .m_index     (rd_pick_mshr),
+      .m_partition (rd_pick_partition),
+      .m_payload   (rd_pick_line),
+      .m_charge_min(rd_pick_charge_min),
+      .m_backlog   (rd_backlog)
   );
 
   reg                  arvalid_reg;
   reg  [     ID_W-1:0] arid_reg;
   reg  [   LINE_W-1:0] arline_reg;
-  reg                  rd_issue_valid_reg;
   reg  [   BANK_W-1:0] rd_issue_bank_reg;
   reg  [   MSHR_W-1:0] rd_issue_mshr_reg;
-  reg  [   PART_W-1:0] charge_rd_partition_reg;
   wire [ID_BANK_W-1:0] rd_pick_id_bank;
 
   assign rd_pick_ready = !arvalid_reg || m_axi_arready;
@@ -203,6 +251,7 @@ module hw_l2_memport #(
       rd_issue_bank_reg       <= {BANK_W{1'b0}};
       rd_issue_mshr_reg       <= {MSHR_W{1'b0}};
       charge_rd_partition_reg <= {PART_W{1'b0}};
+      rd_charge_min_reg       <= 1'b0;
     end else begin
       rd_issue_valid_reg <= rd_issue;
       if (rd_issue) begin
@@ -212,6 +261,7 @@ module hw_l2_memport #(
         rd_issue_bank_reg       <= rd_pick_bank;
         rd_issue_mshr_reg       <= rd_pick_mshr;
         charge_rd_partition_reg <= rd_pick_partition;
+        rd_charge_min_reg       <= rd_pick_charge_min;
       end else if (m_axi_arready) begin
         arvalid_reg <= 1'b0;
       end
@@ -239,45 +289,64 @@ module hw_l2_memport #(
   // Write pick and AW
   // ===========================================================================
 
-  wire              wr_pick_valid;
-  wire              wr_pick_ready;
-  wire [BANK_W-1:0] wr_pick_bank;
-  wire [ WBB_W-1:0] wr_pick_entry;
-  wire [PART_W-1:0] wr_pick_partition;
-  wire [LINE_W-1:0] wr_pick_line;
-  wire              wr_issue;
-  wire              wdata_slot_ready;
+  wire                 wr_pick_valid;
+  wire                 wr_pick_ready;
+  wire    [BANK_W-1:0] wr_pick_bank;
+  wire    [ WBB_W-1:0] wr_pick_entry;
+  wire    [PART_W-1:0] wr_pick_partition;
+  wire    [LINE_W-1:0] wr_pick_line;
+  wire                 wr_pick_charge_min;
+  wire                 wr_issue;
+  wire                 wdata_slot_ready;
+  reg     [WRITES-1:0] wr_forced;
+  integer              force_bank;
+  integer              force_entry;
+
+  // The bank's single forced entry counts as one more forced bit
+  always @* begin
+    wr_forced = s_wr_forced;
+    for (force_bank = 0; force_bank < NUM_BANKS; force_bank = force_bank + 1) begin
+      for (force_entry = 0; force_entry < WBB_ENTRIES; force_entry = force_entry + 1) begin
+        if (s_wr_force[force_bank] &&
+            (s_wr_force_entry[force_bank*WBB_W+:WBB_W] == force_entry[WBB_W-1:0])) begin
+          wr_forced[force_bank*WBB_ENTRIES+force_entry] = 1'b1;
+        end
+      end
+    end
+  end
 
   hw_l2_memport_select #(
-      .NUM_BANKS(NUM_BANKS),
-      .ENTRIES  (WBB_ENTRIES),
-      .BANK_W   (BANK_W),
-      .INDEX_W  (WBB_W),
-      .PART_W   (PART_W),
-      .PAYLOAD_W(LINE_W)
+      .NUM_BANKS     (NUM_BANKS),
+      .ENTRIES       (WBB_ENTRIES),
+      .NUM_PARTITIONS(NUM_PARTITIONS),
+      .BANK_W        (BANK_W),
+      .INDEX_W       (WBB_W),
+      .PART_W        (PART_W),
+      .PAYLOAD_W     (LINE_W)
   ) u_wr_select (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_pending    (s_wr_pending),
-      .s_partition  (s_wr_partition),
-      .s_payload    (s_wr_line),
-      .s_force      (s_wr_force),
-      .s_force_entry(s_wr_force_entry),
-      .m_valid      (wr_pick_valid),
-      .m_ready      (wr_pick_ready),
-      .m_bank       (wr_pick_bank),
-      .m_index      (wr_pick_entry),
-      .m_partition  (wr_pick_partition),
-      .m_payload    (wr_pick_line)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_pending   (s_wr_pending),
+      .s_partition (s_wr_partition),
+      .s_payload   (s_wr_line),
+      .s_forced    (wr_forced),
+      .s_min_ok    (min_ok),
+      .s_max_ok    (max_ok),
+      .m_valid     (wr_pick_valid),
+      .m_ready     (wr_pick_ready),
+      .m_bank      (wr_pick_bank),
+      .m_index     (wr_pick_entry),
+      .m_partition (wr_pick_partition),
+      .m_payload   (wr_pick_line),
+      .m_charge_min(wr_pick_charge_min),
+      .m_backlog   (wr_backlog)
   );
 
   reg                  awvalid_reg;
   reg  [     ID_W-1:0] awid_reg;
   reg  [   LINE_W-1:0] awline_reg;
-  reg                  wr_issue_valid_reg;
   reg  [   BANK_W-1:0] wr_issue_bank_reg;
   reg  [    WBB_W-1:0] wr_issue_entry_reg;
-  reg  [   PART_W-1:0] charge_wr_partition_reg;
   wire [ID_BANK_W-1:0] wr_pick_id_bank;
 
   // An AW leaves only with a W data slot, which keeps W in AW order
@@ -293,6 +362,7 @@ module hw_l2_memport #(
       wr_issue_bank_reg       <= {BANK_W{1'b0}};
       wr_issue_entry_reg      <= {WBB_W{1'b0}};
       charge_wr_partition_reg <= {PART_W{1'b0}};
+      wr_charge_min_reg       <= 1'b0;
     end else begin
       wr_issue_valid_reg <= wr_issue;
       if (wr_issue) begin
@@ -302,6 +372,7 @@ module hw_l2_memport #(
         wr_issue_bank_reg       <= wr_pick_bank;
         wr_issue_entry_reg      <= wr_pick_entry;
         charge_wr_partition_reg <= wr_pick_partition;
+        wr_charge_min_reg       <= wr_pick_charge_min;
       end else if (m_axi_awready) begin
         awvalid_reg <= 1'b0;
       end

@@ -1,14 +1,15 @@
 // =============================================================================
-// hw_l2_memport_select.v : two-stage candidate pick over all banks
+// hw_l2_memport_select.v : two-stage candidate pick by bandwidth class
 // =============================================================================
 
 module hw_l2_memport_select #(
-    parameter integer NUM_BANKS = 4,
-    parameter integer ENTRIES   = 16,
-    parameter integer BANK_W    = 2,
-    parameter integer INDEX_W   = 4,
-    parameter integer PART_W    = 6,
-    parameter integer PAYLOAD_W = 34
+    parameter integer NUM_BANKS      = 4,
+    parameter integer ENTRIES        = 16,
+    parameter integer NUM_PARTITIONS = 64,
+    parameter integer BANK_W         = 2,
+    parameter integer INDEX_W        = 4,
+    parameter integer PART_W         = 6,
+    parameter integer PAYLOAD_W      = 34
 ) (
     input  wire                                   clk,
     input  wire                                   rst_n,
@@ -16,189 +17,310 @@ module hw_l2_memport_select #(
     input  wire [          NUM_BANKS*ENTRIES-1:0] s_pending,
     input  wire [   NUM_BANKS*ENTRIES*PART_W-1:0] s_partition,
     input  wire [NUM_BANKS*ENTRIES*PAYLOAD_W-1:0] s_payload,
-    input  wire [                  NUM_BANKS-1:0] s_force,
-    input  wire [          NUM_BANKS*INDEX_W-1:0] s_force_entry,
+    input  wire [          NUM_BANKS*ENTRIES-1:0] s_forced,
+    // Bucket state
+    input  wire [             NUM_PARTITIONS-1:0] s_min_ok,
+    input  wire [             NUM_PARTITIONS-1:0] s_max_ok,
     // Pick
     output wire                                   m_valid,
     input  wire                                   m_ready,
     output reg  [                     BANK_W-1:0] m_bank,
     output reg  [                    INDEX_W-1:0] m_index,
-    output reg  [                     PART_W-1:0] m_partition,
-    output reg  [                  PAYLOAD_W-1:0] m_payload
+    output wire [                     PART_W-1:0] m_partition,
+    output reg  [                  PAYLOAD_W-1:0] m_payload,
+    output wire                                   m_charge_min,
+    // Partitions with a candidate left to issue
+    output wire [             NUM_PARTITIONS-1:0] m_backlog
 );
 
-  localparam integer ENTRY_BITS = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
   localparam integer CANDIDATES = NUM_BANKS * ENTRIES;
+  localparam integer CAND_W = (CANDIDATES > 1) ? $clog2(CANDIDATES) : 1;
+
+  reg  [CANDIDATES-1:0] busy_reg;
+  wire [CANDIDATES-1:0] eligible;
+
+  // A candidate stays masked from both stages until its pending bit drops,
+  // which the miss unit does only after the issue event.
+  assign eligible = s_pending & ~busy_reg;
 
   // ===========================================================================
-  // Stage 1: one pick per bank
+  // Stage 1: partition by class, or a forced entry
   // ===========================================================================
 
-  reg  [          CANDIDATES-1:0] busy_reg;
-  wire [          CANDIDATES-1:0] busy_set;
-  wire [          CANDIDATES-1:0] busy_clear;
+  reg     [NUM_PARTITIONS-1:0] has_candidate;
+  reg     [NUM_PARTITIONS-1:0] backlog_reg;
+  integer                      c;
+  integer                      q;
 
-  reg  [           NUM_BANKS-1:0] stage_valid_reg;
-  reg  [NUM_BANKS*ENTRY_BITS-1:0] stage_index_reg;
-  reg  [    NUM_BANKS*PART_W-1:0] stage_partition_reg;
-  reg  [ NUM_BANKS*PAYLOAD_W-1:0] stage_payload_reg;
-
-  wire [   NUM_BANKS*INDEX_W-1:0] stage_index_wide;
-  wire [           NUM_BANKS-1:0] stage_take;
-  wire [           NUM_BANKS-1:0] stage_load;
-
-  genvar b;
-  genvar e;
-  generate
-    for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
-      wire    [   ENTRIES-1:0] eligible;
-      wire    [   ENTRIES-1:0] force_onehot;
-      wire    [   ENTRIES-1:0] rr_grant;
-      wire    [   ENTRIES-1:0] pick;
-      wire    [   ENTRIES-1:0] held_onehot;
-      wire    [ENTRY_BITS-1:0] force_index;
-      wire                     force_in_range;
-      wire                     forced;
-      wire                     displace;
-
-      reg     [ENTRY_BITS-1:0] pick_index;
-      reg     [    PART_W-1:0] pick_partition;
-      reg     [ PAYLOAD_W-1:0] pick_payload;
-      integer                  i;
-
-      // A candidate stays masked from its pick until its pending bit drops,
-      // which the miss unit does only after the issue.
-      assign eligible    = s_pending[b*ENTRIES+:ENTRIES] & ~busy_reg[b*ENTRIES+:ENTRIES];
-
-      assign force_index = s_force_entry[b*INDEX_W+:ENTRY_BITS];
-      if (ENTRY_BITS < INDEX_W) begin : g_narrow
-        assign force_in_range = ~|s_force_entry[b*INDEX_W+ENTRY_BITS+:INDEX_W-ENTRY_BITS];
-        assign stage_index_wide[b*INDEX_W+:INDEX_W] = {
-          {(INDEX_W - ENTRY_BITS) {1'b0}}, stage_index_reg[b*ENTRY_BITS+:ENTRY_BITS]
-        };
-      end else begin : g_full
-        assign force_in_range = 1'b1;
-        assign stage_index_wide[b*INDEX_W+:INDEX_W] = stage_index_reg[b*ENTRY_BITS+:INDEX_W];
-      end
-
-      // Forced drain ahead of the round robin
-      for (e = 0; e < ENTRIES; e = e + 1) begin : g_force
-        localparam [ENTRY_BITS-1:0] THIS_ENTRY = e;
-        assign force_onehot[e] = s_force[b] && force_in_range && (force_index == THIS_ENTRY) &&
-            eligible[e];
-      end
-      assign forced = |force_onehot;
-
-      hw_arb_rr #(
-          .N(ENTRIES)
-      ) u_bank_arb (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .request(eligible),
-          .accept (stage_load[b] && !forced),
-          .grant  (rr_grant)
-      );
-
-      assign pick = forced ? force_onehot : rr_grant;
-
-      // An unforced pick still waiting in stage 1 gives way to the forced
-      // entry. No issue event has been reported for it, so it is unmasked and
-      // picked again later.
-      for (e = 0; e < ENTRIES; e = e + 1) begin : g_held
-        localparam [ENTRY_BITS-1:0] THIS_ENTRY = e;
-        assign held_onehot[e] = (stage_index_reg[b*ENTRY_BITS+:ENTRY_BITS] == THIS_ENTRY);
-      end
-      assign displace = forced && stage_valid_reg[b] && !stage_take[b];
-
-      assign stage_load[b] = (|eligible) && (!stage_valid_reg[b] || stage_take[b] || forced);
-      assign busy_set[b*ENTRIES+:ENTRIES] = stage_load[b] ? pick : {ENTRIES{1'b0}};
-      assign busy_clear[b*ENTRIES+:ENTRIES] = displace ? held_onehot : {ENTRIES{1'b0}};
-
-      // One-hot mux of the picked candidate
-      always @* begin
-        pick_index     = {ENTRY_BITS{1'b0}};
-        pick_partition = {PART_W{1'b0}};
-        pick_payload   = {PAYLOAD_W{1'b0}};
-        for (i = 0; i < ENTRIES; i = i + 1) begin
-          if (pick[i]) begin
-            pick_index     = pick_index | i[ENTRY_BITS-1:0];
-            pick_partition = pick_partition | s_partition[(b*ENTRIES+i)*PART_W+:PART_W];
-            pick_payload   = pick_payload | s_payload[(b*ENTRIES+i)*PAYLOAD_W+:PAYLOAD_W];
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          stage_valid_reg[b]                        <= 1'b0;
-          stage_index_reg[b*ENTRY_BITS+:ENTRY_BITS] <= {ENTRY_BITS{1'b0}};
-          stage_partition_reg[b*PART_W+:PART_W]     <= {PART_W{1'b0}};
-          stage_payload_reg[b*PAYLOAD_W+:PAYLOAD_W] <= {PAYLOAD_W{1'b0}};
-        end else if (stage_load[b]) begin
-          stage_valid_reg[b]                        <= 1'b1;
-          stage_index_reg[b*ENTRY_BITS+:ENTRY_BITS] <= pick_index;
-          stage_partition_reg[b*PART_W+:PART_W]     <= pick_partition;
-          stage_payload_reg[b*PAYLOAD_W+:PAYLOAD_W] <= pick_payload;
-        end else if (stage_take[b]) begin
-          stage_valid_reg[b] <= 1'b0;
+  always @* begin
+    has_candidate = {NUM_PARTITIONS{1'b0}};
+    for (c = 0; c < CANDIDATES; c = c + 1) begin
+      for (q = 0; q < NUM_PARTITIONS; q = q + 1) begin
+        if (eligible[c] && (s_partition[c*PART_W+:PART_W] == q[PART_W-1:0])) begin
+          has_candidate[q] = 1'b1;
         end
       end
     end
-  endgenerate
+  end
+
+  // The regulator sees the partitions with candidates a cycle late
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      backlog_reg <= {NUM_PARTITIONS{1'b0}};
+    end else begin
+      backlog_reg <= has_candidate;
+    end
+  end
+
+  assign m_backlog = backlog_reg;
+
+  wire [           CANDIDATES-1:0] forced_request;
+  wire [       NUM_PARTITIONS-1:0] guaranteed_request;
+  wire [       NUM_PARTITIONS-1:0] excess_request;
+  wire [           CANDIDATES-1:0] forced_grant;
+  wire [       NUM_PARTITIONS-1:0] guaranteed_grant;
+  wire [       NUM_PARTITIONS-1:0] excess_grant;
+  wire [       NUM_PARTITIONS-1:0] class_grant;
+  wire                             forced_any;
+  wire                             guaranteed_any;
+  wire                             excess_any;
+  wire                             pick_any;
+  wire                             load;
+
+  reg                              win_valid_reg;
+  reg                              win_forced_reg;
+  reg                              win_guaranteed_reg;
+  reg  [           CANDIDATES-1:0] win_entry_reg;
+  reg  [               PART_W-1:0] win_partition_reg;
+  reg  [               PART_W-1:0] pick_partition;
+  reg  [               CAND_W-1:0] pick_last;
+  reg  [               CAND_W-1:0] win_last_reg;
+  reg  [NUM_PARTITIONS*CAND_W-1:0] last_issued_reg;
+
+  assign forced_request = eligible & s_forced;
+  assign guaranteed_request = has_candidate & s_min_ok & s_max_ok;
+  assign excess_request = has_candidate & ~s_min_ok & s_max_ok;
+  assign class_grant = guaranteed_any ? guaranteed_grant : excess_grant;
+  assign pick_any = forced_any || guaranteed_any || excess_any;
+
+  // A forced entry displaces an unforced winner still waiting for the port
+  assign load = pick_any && (!win_valid_reg || m_ready || (forced_any && !win_forced_reg));
+
+  hw_l2_memport_rr #(
+      .N(CANDIDATES)
+  ) u_forced_rr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(forced_request),
+      .advance(load),
+      .grant  (forced_grant),
+      .any    (forced_any)
+  );
+
+  hw_l2_memport_rr #(
+      .N(NUM_PARTITIONS)
+  ) u_guaranteed_rr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(guaranteed_request),
+      .advance(load && !forced_any),
+      .grant  (guaranteed_grant),
+      .any    (guaranteed_any)
+  );
+
+  hw_l2_memport_rr #(
+      .N(NUM_PARTITIONS)
+  ) u_excess_rr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(excess_request),
+      .advance(load && !forced_any && !guaranteed_any),
+      .grant  (excess_grant),
+      .any    (excess_any)
+  );
+
+  // Winner's partition and the candidate it issued last
+  always @* begin
+    pick_partition = {PART_W{1'b0}};
+    pick_last      = {CAND_W{1'b0}};
+    if (forced_any) begin
+      for (c = 0; c < CANDIDATES; c = c + 1) begin
+        if (forced_grant[c]) begin
+          pick_partition = pick_partition | s_partition[c*PART_W+:PART_W];
+        end
+      end
+    end else begin
+      for (q = 0; q < NUM_PARTITIONS; q = q + 1) begin
+        if (class_grant[q]) begin
+          pick_partition = pick_partition | q[PART_W-1:0];
+          pick_last      = pick_last | last_issued_reg[q*CAND_W+:CAND_W];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      win_valid_reg      <= 1'b0;
+      win_forced_reg     <= 1'b0;
+      win_guaranteed_reg <= 1'b0;
+      win_entry_reg      <= {CANDIDATES{1'b0}};
+      win_partition_reg  <= {PART_W{1'b0}};
+      win_last_reg       <= {CAND_W{1'b0}};
+    end else begin
+      if (load) begin
+        win_valid_reg      <= 1'b1;
+        win_forced_reg     <= forced_any;
+        win_guaranteed_reg <= guaranteed_any;
+        win_entry_reg      <= forced_grant;
+        win_partition_reg  <= pick_partition;
+        win_last_reg       <= pick_last;
+      end else if (m_ready) begin
+        win_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: candidate of the winner
+  // ===========================================================================
+
+  reg  [CANDIDATES-1:0] match;
+  wire [CANDIDATES-1:0] candidate_grant;
+  wire                  found;
+  wire                  min_ok_now;
+  wire                  max_ok_now;
+  wire                  allowed;
+  wire                  issue;
+
+  always @* begin
+    for (c = 0; c < CANDIDATES; c = c + 1) begin
+      match[c] = eligible[c] && (win_forced_reg ? win_entry_reg[c] :
+          (s_partition[c*PART_W+:PART_W] == win_partition_reg));
+    end
+  end
+
+  // Each partition takes its candidates in turn from the one it issued last,
+  // so no candidate waits on the turns of other partitions.
+  reg  [  CANDIDATES-1:0] after_last;
+  wire [2*CANDIDATES-1:0] doubled;
+  wire [2*CANDIDATES-1:0] doubled_prefix;
+  wire [2*CANDIDATES-1:0] doubled_first;
+  reg  [      CAND_W-1:0] grant_index;
+
+  always @* begin
+    for (c = 0; c < CANDIDATES; c = c + 1) begin
+      after_last[c] = (c[CAND_W-1:0] > win_last_reg);
+    end
+  end
+
+  assign doubled = {match, match & after_last};
+  assign doubled_prefix = prefix_or(doubled);
+  assign doubled_first = doubled & ~(doubled_prefix << 1);
+  assign candidate_grant = doubled_first[CANDIDATES-1:0] | doubled_first[2*CANDIDATES-1:CANDIDATES];
+  assign found = doubled_prefix[2*CANDIDATES-1];
+
+  always @* begin
+    grant_index = {CAND_W{1'b0}};
+    for (c = 0; c < CANDIDATES; c = c + 1) begin
+      if (candidate_grant[c]) begin
+        grant_index = grant_index | c[CAND_W-1:0];
+      end
+    end
+  end
+
+  // The turn pointer is written a cycle after the issue. A pick of the same
+  // partition in that cycle starts from the older pointer and skips the
+  // issued candidate, which is masked by then.
+  reg              issued_valid_reg;
+  reg [PART_W-1:0] issued_partition_reg;
+  reg [CAND_W-1:0] issued_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issued_valid_reg     <= 1'b0;
+      issued_partition_reg <= {PART_W{1'b0}};
+      issued_index_reg     <= {CAND_W{1'b0}};
+      last_issued_reg      <= {(NUM_PARTITIONS * CAND_W) {1'b1}};
+    end else begin
+      issued_valid_reg <= issue && !win_forced_reg;
+      if (issue) begin
+        issued_partition_reg <= win_partition_reg;
+        issued_index_reg     <= grant_index;
+      end
+      for (q = 0; q < NUM_PARTITIONS; q = q + 1) begin
+        if (issued_valid_reg && (issued_partition_reg == q[PART_W-1:0])) begin
+          last_issued_reg[q*CAND_W+:CAND_W] <= issued_index_reg;
+        end
+      end
+    end
+  end
+
+  // A winner keeps the class it was picked in, so each class round robin
+  // spends its own turns. The buckets are read again at issue, and a winner
+  // that has since lost the tokens of its class is dropped and picked afresh.
+  assign min_ok_now   = |(s_min_ok & partition_onehot(win_partition_reg));
+  assign max_ok_now   = |(s_max_ok & partition_onehot(win_partition_reg));
+  assign allowed      = win_forced_reg || (max_ok_now && (min_ok_now || !win_guaranteed_reg));
+
+  assign m_valid      = win_valid_reg && found && allowed;
+  assign issue        = m_valid && m_ready;
+  assign m_partition  = win_partition_reg;
+  assign m_charge_min = win_forced_reg ? (min_ok_now || !max_ok_now) : win_guaranteed_reg;
+
+  integer bank;
+  integer entry;
+
+  always @* begin
+    m_bank    = {BANK_W{1'b0}};
+    m_index   = {INDEX_W{1'b0}};
+    m_payload = {PAYLOAD_W{1'b0}};
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        if (candidate_grant[bank*ENTRIES+entry]) begin
+          m_bank    = m_bank | bank[BANK_W-1:0];
+          m_index   = m_index | entry[INDEX_W-1:0];
+          m_payload = m_payload | s_payload[(bank*ENTRIES+entry)*PAYLOAD_W+:PAYLOAD_W];
+        end
+      end
+    end
+  end
 
   // Issue mask
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg <= {CANDIDATES{1'b0}};
     end else begin
-      busy_reg <= (busy_reg & s_pending & ~busy_clear) | busy_set;
+      busy_reg <= (busy_reg & s_pending) | (issue ? candidate_grant : {CANDIDATES{1'b0}});
     end
   end
 
   // ===========================================================================
-  // Stage 2: one pick over the banks
+  // Functions
   // ===========================================================================
 
-  wire    [NUM_BANKS-1:0] urgent;
-  wire    [NUM_BANKS-1:0] bank_request;
-  wire    [NUM_BANKS-1:0] bank_grant;
-  integer                 k;
-
-  // A bank whose forced entry reached stage 1 goes first
-  generate
-    for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_urgent
-      assign urgent[b] = stage_valid_reg[b] && s_force[b] &&
-          (s_force_entry[b*INDEX_W+:INDEX_W] == stage_index_wide[b*INDEX_W+:INDEX_W]);
-    end
-  endgenerate
-
-  assign bank_request = (|urgent) ? urgent : stage_valid_reg;
-  assign m_valid      = |stage_valid_reg;
-  assign stage_take   = m_ready ? bank_grant : {NUM_BANKS{1'b0}};
-
-  hw_arb_rr #(
-      .N(NUM_BANKS)
-  ) u_bank_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(bank_request),
-      .accept (m_ready),
-      .grant  (bank_grant)
-  );
-
-  always @* begin
-    m_bank      = {BANK_W{1'b0}};
-    m_index     = {INDEX_W{1'b0}};
-    m_partition = {PART_W{1'b0}};
-    m_payload   = {PAYLOAD_W{1'b0}};
-    for (k = 0; k < NUM_BANKS; k = k + 1) begin
-      if (bank_grant[k]) begin
-        m_bank      = m_bank | k[BANK_W-1:0];
-        m_index     = m_index | stage_index_wide[k*INDEX_W+:INDEX_W];
-        m_partition = m_partition | stage_partition_reg[k*PART_W+:PART_W];
-        m_payload   = m_payload | stage_payload_reg[k*PAYLOAD_W+:PAYLOAD_W];
+  function [2*CANDIDATES-1:0] prefix_or;
+    input [2*CANDIDATES-1:0] value;
+    integer step;
+    begin
+      prefix_or = value;
+      for (step = 1; step < 2 * CANDIDATES; step = step * 2) begin
+        prefix_or = prefix_or | (prefix_or << step);
       end
     end
-  end
+  endfunction
+
+  function [NUM_PARTITIONS-1:0] partition_onehot;
+    input [PART_W-1:0] partition;
+    integer i;
+    begin
+      partition_onehot = {NUM_PARTITIONS{1'b0}};
+      for (i = 0; i < NUM_PARTITIONS; i = i + 1) begin
+        if (partition == i[PART_W-1:0]) begin
+          partition_onehot[i] = 1'b1;
+        end
+      end
+    end
+  endfunction
 
 endmodule

@@ -225,15 +225,15 @@ module hw_l2_top #(
   wire                                 charge_wr_valid;
   wire [                   PART_W-1:0] charge_wr_partition;
   wire [               NUM_GROUPS-1:0] group_clear;
+  wire [         9*NUM_PARTITIONS-1:0] cfg_bw_min;
+  wire [         9*NUM_PARTITIONS-1:0] cfg_bw_max;
+  wire [                          7:0] cfg_burst;
 
   // verilator lint_off UNUSEDSIGNAL
   // Activity goes to the allocator, which is not part of this build
   wire                                 act_valid;
   wire [                   PART_W-1:0] act_partition;
-  // Settings of the regulator, the allocator and the monitors
-  wire [         9*NUM_PARTITIONS-1:0] cfg_bw_min;
-  wire [         9*NUM_PARTITIONS-1:0] cfg_bw_max;
-  wire [                          7:0] cfg_burst;
+  // Settings of the allocator and the monitors
   wire [   COUNT_W*NUM_PARTITIONS-1:0] cfg_floor;
   wire [   COUNT_W*NUM_PARTITIONS-1:0] cfg_ceiling;
   wire                                 cfg_alloc_enable;
@@ -258,11 +258,7 @@ module hw_l2_top #(
   wire [   WR_CANDIDATES*PART_W-1:0] wr_partition;
   wire [ WR_CANDIDATES*CHARGE_W-1:0] wr_charge;
   wire [   WR_CANDIDATES*LINE_W-1:0] wr_line;
-  // verilator lint_off UNUSEDSIGNAL
-  // The forced bits are taken by the regulator, which the memory port does
-  // not have yet, so the single forced entry per bank drives it alone
   wire [          WR_CANDIDATES-1:0] wr_forced;
-  // verilator lint_on UNUSEDSIGNAL
   wire [              NUM_BANKS-1:0] wr_force;
   wire [      NUM_BANKS*INDEX_W-1:0] wr_force_entry;
   wire                               wr_issue_valid;
@@ -988,6 +984,7 @@ module hw_l2_top #(
       .s_wr_partition       (wr_partition),
       .s_wr_charge          (wr_charge),
       .s_wr_line            (wr_line),
+      .s_wr_forced          (wr_forced),
       .s_wr_force           (wr_force),
       .s_wr_force_entry     (wr_force_entry),
       .m_wr_issue_valid     (wr_issue_valid),
@@ -1014,6 +1011,9 @@ module hw_l2_top #(
       .m_charge_rd_partition(charge_rd_partition),
       .m_charge_wr_valid    (charge_wr_valid),
       .m_charge_wr_partition(charge_wr_partition),
+      .cfg_bw_min           (cfg_bw_min),
+      .cfg_bw_max           (cfg_bw_max),
+      .cfg_burst            (cfg_burst),
       .m_axi_awvalid        (m_axi_awvalid),
       .m_axi_awready        (m_axi_awready),
       .m_axi_awid           (m_axi_awid),

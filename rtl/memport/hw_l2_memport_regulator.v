@@ -1,0 +1,165 @@
+// =============================================================================
+// hw_l2_memport_regulator.v : per-partition minimum and maximum token buckets
+// =============================================================================
+
+module hw_l2_memport_regulator #(
+    parameter integer NUM_PARTITIONS = 64,
+    parameter integer PART_W         = 6,
+    parameter integer SHARE_W        = 9,
+    parameter integer BURST_W        = 8
+) (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    // Settings
+    input  wire [SHARE_W*NUM_PARTITIONS-1:0] cfg_bw_min,
+    input  wire [SHARE_W*NUM_PARTITIONS-1:0] cfg_bw_max,
+    input  wire [               BURST_W-1:0] cfg_burst,
+    // Issued lines
+    input  wire                              s_rd_valid,
+    input  wire [                PART_W-1:0] s_rd_partition,
+    input  wire                              s_rd_charge_min,
+    input  wire                              s_wr_valid,
+    input  wire [                PART_W-1:0] s_wr_partition,
+    input  wire                              s_wr_charge_min,
+    // Partitions with a candidate left to issue
+    input  wire [        NUM_PARTITIONS-1:0] s_backlog,
+    // Buckets holding at least one line
+    output wire [        NUM_PARTITIONS-1:0] m_min_ok,
+    output wire [        NUM_PARTITIONS-1:0] m_max_ok
+);
+
+  // Buckets count eighths of a byte, 512 to a line
+  localparam integer LINE_SHIFT = 9;
+  localparam integer BUCKET_W = BURST_W + LINE_SHIFT + 1;
+  localparam integer SUM_W = BUCKET_W + 1;
+  localparam [BURST_W-1:0] MIN_DEPTH = 4;
+  localparam signed [SUM_W-1:0] ONE_LINE = 512;
+  localparam signed [SUM_W-1:0] MIN_TOP = 2048;
+
+  // ===========================================================================
+  // Limits
+  // ===========================================================================
+
+  wire       [BURST_W-1:0] depth;
+  reg signed [  SUM_W-1:0] top_reg;
+  reg signed [  SUM_W-1:0] bottom_reg;
+  wire       [        1:0] issues;
+
+  assign depth = (cfg_burst < MIN_DEPTH) ? MIN_DEPTH : cfg_burst;
+
+  // The limits are registered, so a new depth applies one cycle after the
+  // setting changes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      top_reg    <= MIN_TOP;
+      bottom_reg <= -MIN_TOP;
+    end else begin
+      top_reg    <= $signed({2'b00, depth, {LINE_SHIFT{1'b0}}});
+      bottom_reg <= -$signed({2'b00, depth, {LINE_SHIFT{1'b0}}});
+    end
+  end
+
+  assign issues = {1'b0, s_rd_valid} + {1'b0, s_wr_valid};
+
+  // ===========================================================================
+  // Bucket update
+  // ===========================================================================
+
+  reg [NUM_PARTITIONS-1:0] min_ok_reg;
+  reg [NUM_PARTITIONS-1:0] max_ok_reg;
+
+  genvar p;
+  generate
+    for (p = 0; p < NUM_PARTITIONS; p = p + 1) begin : g_partition
+      localparam [PART_W-1:0] THIS_PARTITION = p;
+
+      reg signed  [BUCKET_W-1:0] min_reg;
+      reg signed  [BUCKET_W-1:0] max_reg;
+      reg signed  [   SUM_W-1:0] min_sum;
+      reg signed  [   SUM_W-1:0] max_sum;
+      reg signed  [BUCKET_W-1:0] min_next;
+      reg signed  [BUCKET_W-1:0] max_next;
+      reg signed  [   SUM_W-1:0] min_refill;
+      reg signed  [   SUM_W-1:0] min_limit;
+
+      wire        [ SHARE_W-1:0] share_min;
+      wire        [ SHARE_W-1:0] share_max;
+      wire                       rd_hit;
+      wire                       wr_hit;
+      wire        [         1:0] max_lines;
+      wire        [         1:0] min_lines;
+      wire signed [   SUM_W-1:0] min_wide;
+      wire signed [   SUM_W-1:0] max_wide;
+      assign min_wide = {{(SUM_W - BUCKET_W) {min_reg[BUCKET_W-1]}}, min_reg};
+      assign max_wide = {{(SUM_W - BUCKET_W) {max_reg[BUCKET_W-1]}}, max_reg};
+
+      assign share_min = cfg_bw_min[p*SHARE_W+:SHARE_W];
+      assign share_max = cfg_bw_max[p*SHARE_W+:SHARE_W];
+      assign rd_hit    = s_rd_valid && (s_rd_partition == THIS_PARTITION);
+      assign wr_hit    = s_wr_valid && (s_wr_partition == THIS_PARTITION);
+      assign max_lines = {1'b0, rd_hit} + {1'b0, wr_hit};
+      assign min_lines = {1'b0, rd_hit && s_rd_charge_min} + {1'b0, wr_hit && s_wr_charge_min};
+
+      // Every issue on either channel adds MIN/256 of a line
+      always @* begin
+        case (issues)
+          2'd1:    min_refill = $signed({{(SUM_W - SHARE_W - 1) {1'b0}}, share_min, 1'b0});
+          2'd2:    min_refill = $signed({{(SUM_W - SHARE_W - 2) {1'b0}}, share_min, 2'b00});
+          default: min_refill = {SUM_W{1'b0}};
+        endcase
+      end
+
+      // An idle partition keeps one line of guaranteed bytes at most
+      always @* begin
+        min_limit = s_backlog[p] ? top_reg : ONE_LINE;
+        min_sum = min_wide + min_refill -
+            $signed({{(SUM_W - LINE_SHIFT - 2) {1'b0}}, min_lines, {LINE_SHIFT{1'b0}}});
+        max_sum = max_wide + $signed({{(SUM_W - SHARE_W) {1'b0}}, share_max}) -
+            $signed({{(SUM_W - LINE_SHIFT - 2) {1'b0}}, max_lines, {LINE_SHIFT{1'b0}}});
+        min_next = clamp(min_sum, bottom_reg, min_limit);
+        max_next = clamp(max_sum, bottom_reg, top_reg);
+      end
+
+      // Every top is at least one line and every bottom is below zero, so the
+      // clamp never changes whether a bucket holds a line. The class bits are
+      // taken from the sums to keep the clamp off their path.
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          min_reg       <= {BUCKET_W{1'b0}};
+          max_reg       <= {BUCKET_W{1'b0}};
+          min_ok_reg[p] <= 1'b0;
+          max_ok_reg[p] <= 1'b0;
+        end else begin
+          min_reg       <= min_next;
+          max_reg       <= max_next;
+          min_ok_reg[p] <= (min_sum >= ONE_LINE);
+          max_ok_reg[p] <= (max_sum >= ONE_LINE);
+        end
+      end
+    end
+  endgenerate
+
+  assign m_min_ok = min_ok_reg;
+  assign m_max_ok = max_ok_reg;
+
+  // ===========================================================================
+  // Functions
+  // ===========================================================================
+
+  // Limits lie within the bucket range, so the result fits a bucket
+  function signed [BUCKET_W-1:0] clamp;
+    input signed [SUM_W-1:0] value;
+    input signed [SUM_W-1:0] low;
+    input signed [SUM_W-1:0] high;
+    begin
+      if (value > high) begin
+        clamp = high[BUCKET_W-1:0];
+      end else if (value < low) begin
+        clamp = low[BUCKET_W-1:0];
+      end else begin
+        clamp = value[BUCKET_W-1:0];
+      end
+    end
+  endfunction
+
+endmodule
