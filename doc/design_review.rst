@@ -319,10 +319,10 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | for a B that never came.           |              | wait ends at the first B after its |                                |
 |       |                                    |              | match.                             |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-34 | REG_BURST was 1. A (minimum 192,   | share target | The minimum bucket is              | ``memport_reg_burst1`` and     |
-|       | maximum 256) and B (64, 256) read  |              | max(REG_BURST, 4) lines deep. The  | ``memport_reg_burst2``: the    |
-|       | at one line every two cycles. A's  |              | maximum bucket keeps the REG_BURST | two cases, every window within |
-|       | minimum bucket held one line and   |              | depth.                             | 5% of the expected bytes.      |
+| DR-34 | REG_BURST was 1. A (minimum 192,   | share target | Both buckets are max(REG_BURST, 4) | ``memport_reg_burst1`` and     |
+|       | maximum 256) and B (64, 256) read  |              | lines deep.                        | ``memport_reg_burst2``: the    |
+|       | at one line every two cycles. A's  |              |                                    | two cases, every window within |
+|       | minimum bucket held one line and   |              |                                    | 5% of the expected bytes.      |
 |       | gained 0.75 line per issue, so     |              |                                    |                                |
 |       | refill was lost whenever A sat at  |              |                                    |                                |
 |       | the top across an issue it did not |              |                                    |                                |
@@ -413,6 +413,11 @@ no row, is a listed known failure.
 | DR-7, DR-16, DR-25, DR-26, DR-28, DR-31    | covering tests built and passing               |
 +--------------------------------------------+------------------------------------------------+
 | DR-12, DR-21 to DR-23                      | come with the bandwidth regulator              |
++--------------------------------------------+------------------------------------------------+
+| DR-34 to DR-39                             | ``memport_reg_*`` built and passing, apart     |
+|                                            | from ``memport_reg_small_share``, the          |
+|                                            | whole-line case of DR-36, which is a listed    |
+|                                            | known failure                                  |
 +--------------------------------------------+------------------------------------------------+
 | DR-17                                      | the allocation engine's unit tests lay out     |
 |                                            | masks from overlapping old masks               |

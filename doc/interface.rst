@@ -1112,9 +1112,8 @@ the epoch timer.
 |                  |             |      |        |                  | value is min(8, ``REQ_ENTRIES`` / 4), 8 in the      |
 |                  |             |      |        |                  | default build.                                      |
 +------------------+-------------+------+--------+------------------+-----------------------------------------------------+
-| ``REG_BURST``    | ``LINES``   | 7:0  | RW     | 8                | depth of the maximum token buckets in 64-byte       |
-|                  |             |      |        |                  | lines, 1 to 255. The minimum buckets are            |
-|                  |             |      |        |                  | max(``LINES``, 4) lines deep.                       |
+| ``REG_BURST``    | ``LINES``   | 7:0  | RW     | 8                | depth of every token bucket in 64-byte lines, 1 to  |
+|                  |             |      |        |                  | 255. A depth below 4 acts as 4.                     |
 +------------------+-------------+------+--------+------------------+-----------------------------------------------------+
 | ``EPOCH_LENGTH`` | ``CYCLES``  | 31:0 | RW     | ``EPOCH_CYCLES`` | epoch length in cycles, 256 or more. A write        |
 |                  |             |      |        |                  | restarts the epoch timer, so the current epoch ends |
@@ -1126,7 +1125,7 @@ the epoch timer.
 The first epoch ends ``EPOCH_LENGTH`` cycles after reset, and
 ``EPOCH_COUNT`` counts each epoch from the second cycle after its last
 cycle. A lower
-``REG_BURST`` clips every bucket to the new depth in the next cycle.
+``REG_BURST`` clips every bucket to the new depth within two cycles.
 
 9.8 Allocator and Mask Commit
 -----------------------------

@@ -1048,24 +1048,26 @@ port's nominal rate. When the minima of the partitions that have traffic
 sum to 256, the minimum refills add exactly the 64 bytes that each issue
 takes. Both refills are exact.
 
-The limits of the buckets are listed in the next table, where B is
-max(``REG_BURST``, 4) lines.
+The limits of the buckets are listed in the next table, where the depth B
+is max(``REG_BURST``, 4) lines.
 
 +----------------+-------------------------------------------+----------------------+
 | Bucket         | Top                                       | Bottom               |
 +================+===========================================+======================+
-| maximum        | ``REG_BURST`` lines                       | minus B              |
+| maximum        | B                                         | minus B              |
 +----------------+-------------------------------------------+----------------------+
 | minimum        | B, or one line while the partition has no | minus B              |
 |                | read or write candidate                   |                      |
 +----------------+-------------------------------------------+----------------------+
 
-The burst depth bounds what an idle partition saves in its maximum bucket.
-The minimum bucket is kept at least four lines deep because a partition
-gains less than one line of it per issue, and a shallower bucket that sits
-at the top across an issue it does not win loses that refill to the excess
-class. A partition without candidates keeps at most one line of guaranteed
-bytes, so one that wakes starts at its share rather than ahead of it.
+The depth bounds what an idle partition saves in its maximum bucket. Both
+buckets are kept at least four lines deep. A partition gains less than one
+line of minimum bucket per issue, and the class is read from bucket values
+up to one cycle old (section 8.3), so a bucket of one or two lines that
+sits at the top across an issue it does not win loses refill, and one that
+was refilled for its next issue can still read as empty. A partition
+without candidates keeps at most one line of guaranteed bytes, so one that
+wakes starts at its share rather than ahead of it.
 
 Ordinary issues never reach the bottom (section 8.3). A forced line can
 (section 8.5), and the part of its charge below the bottom is forgiven, so
@@ -1116,10 +1118,15 @@ leaves the minimum bucket alone. A partition that has used an idle port
 keeps the guaranteed bytes it has earned and owes none, and when another
 partition starts, both get their minimum shares from the first full window.
 
-The class is taken from bucket values at most one cycle old, and a read and
-a write of one partition may issue in the same cycle. Each issue is charged
-in full, so ordinary issues can take a bucket below zero by up to three
-lines, and the refill repays that debt like any other.
+The class of a candidate is taken when it is picked, from bucket values at
+most one cycle old, and its line is charged by that class. The buckets are
+read again at the issue. A guaranteed pick whose partition has no minimum
+tokens left by then, or an unforced pick whose partition has no maximum
+tokens left, is dropped and a new pick is made, so each class spends only
+its own round-robin turns. A forced line is charged by its class at issue.
+A read and a write of one partition may issue in the same cycle. Each issue
+is charged in full, so ordinary issues can take a bucket below zero by up
+to three lines, and the refill repays that debt like any other.
 
 Refill and charge both happen at the issue. A read or write response other
 than OKAY (section 11.2) changes neither, and no issue is refunded.

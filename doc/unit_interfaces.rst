@@ -470,15 +470,16 @@ of every partition gains 2 x ``cfg_bw_min`` of that partition for each line
 issued in the cycle on AR or AW, whatever its partition, so a cycle with
 ``m_rd_issue_valid`` and ``m_wr_issue_valid`` both high adds 4 x
 ``cfg_bw_min``. Every bucket is updated in every cycle. With B equal to
-max(``cfg_burst``, 4) x 512, the maximum bucket is kept between -B and
-``cfg_burst`` x 512, and the minimum bucket between -B and B, or 512 while
-its partition has no candidate left to issue (Highworth-L2
-Specification, section 8.2). Reset clears them.
+max(``cfg_burst``, 4) x 512, the maximum bucket is kept between -B and B,
+and the minimum bucket between -B and B, or 512 while its partition has no
+candidate left to issue (Highworth-L2 Specification, section 8.2). Reset
+clears them.
 
 An issued line takes 512 from the buckets of its charged partition as
-listed below. The class is that of the candidate, taken from bucket values
-at most one cycle old, and a read and a write issued in one cycle for the
-same partition are both charged.
+listed below. The class is that of the candidate when it was picked, taken
+from bucket values at most one cycle old, or for a forced line its class at
+issue. A read and a write issued in one cycle for the same partition are
+both charged.
 
 .. list-table:: Bucket charge per issued line
    :header-rows: 1
