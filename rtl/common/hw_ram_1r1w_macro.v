@@ -43,56 +43,7 @@ module hw_ram_1r1w_macro #(
     end
   endfunction
 
-  function integer kind_count(input integer kind);
-    begin
-      kind_count = ((WIDTH + kind_width(kind) - 1) / kind_width(kind)) *
-          ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind));
-    end
-  endfunction
-
-  // Fewest macros, then fewest bits
-  function integer pick_kind(input integer first);
-    integer kind;
-    integer best;
-    begin
-      best = first;
-      for (kind = first + 1; kind < KINDS; kind = kind + 1) begin
-        if ((kind_count(
-                kind
-            ) < kind_count(
-                best
-            )) || ((kind_count(
-                kind
-            ) == kind_count(
-                best
-            )) && (kind_count(
-                kind
-            ) * kind_depth(
-                kind
-            ) * kind_width(
-                kind
-            ) < kind_count(
-                best
-            ) * kind_depth(
-                best
-            ) * kind_width(
-                best
-            )))) begin
-          best = kind;
-        end
-      end
-      pick_kind = best;
-    end
-  endfunction
-
-  localparam integer KIND = pick_kind(0);
-  localparam integer MACRO_DEPTH = kind_depth(KIND);
-  localparam integer MACRO_WIDTH = kind_width(KIND);
-  localparam integer MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-  localparam integer COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-  localparam integer ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-  localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam integer PAD_W = COLUMNS * MACRO_WIDTH;
+  `include "hw_ram_tile.vh"
 
   // ===========================================================================
   // Address split
