@@ -913,23 +913,23 @@ the unit that holds it is not yet connected.
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
 | 0x1018 + 0x20p       | ``PART_ALLOC(p)``        | RW     | built   | allocator floor and ceiling             |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x2000 + 0x10p       | ``CNT_OCCUPANCY(p)``     | RO     | planned | valid lines owned                       |
+| 0x2000 + 0x10p       | ``CNT_OCCUPANCY(p)``     | RO     | built   | valid lines owned                       |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x2004 + 0x10p       | ``CNT_ACCESSES(p)``      | RO     | planned | lookups that took effect                |
+| 0x2004 + 0x10p       | ``CNT_ACCESSES(p)``      | RO     | built   | lookups that took effect                |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x2008 + 0x10p       | ``CNT_MISSES(p)``        | RO     | planned | lookups counted as misses               |
+| 0x2008 + 0x10p       | ``CNT_MISSES(p)``        | RO     | built   | lookups counted as misses               |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x200C + 0x10p       | ``CNT_MEM_BYTES(p)``     | RO     | planned | memory bytes charged                    |
+| 0x200C + 0x10p       | ``CNT_MEM_BYTES(p)``     | RO     | built   | memory bytes charged                    |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
 | 0x3000 + 0x100g      | ``MON_CTRL(g)``          | RW     | built   | partition binding and enable            |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x3004 + 0x100g      | ``MON_ACCESSES(g)``      | RO     | planned | sampled accesses, live                  |
+| 0x3004 + 0x100g      | ``MON_ACCESSES(g)``      | RO     | built   | sampled accesses, live                  |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x3008 + 0x100g      | ``MON_ACCESSES_SNAP(g)`` | RO     | planned | sampled accesses, last epoch            |
+| 0x3008 + 0x100g      | ``MON_ACCESSES_SNAP(g)`` | RO     | built   | sampled accesses, last epoch            |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x3040 + 0x100g + 4k | ``MON_HITS(g,k)``        | RO     | planned | hits at LRU position k, live            |
+| 0x3040 + 0x100g + 4k | ``MON_HITS(g,k)``        | RO     | built   | hits at LRU position k, live            |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
-| 0x3080 + 0x100g + 4k | ``MON_HITS_SNAP(g,k)``   | RO     | planned | hits at LRU position k, last epoch      |
+| 0x3080 + 0x100g + 4k | ``MON_HITS_SNAP(g,k)``   | RO     | built   | hits at LRU position k, last epoch      |
 +----------------------+--------------------------+--------+---------+-----------------------------------------+
 
 9.3 Identity and Build Parameters
