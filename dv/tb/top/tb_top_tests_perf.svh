@@ -341,6 +341,15 @@ task automatic feed_share(input int core, input int partition, input int unsigne
   end
 endtask
 
+// Request table entries of a partition: 10 to keep candidates waiting at
+// the memory port, and a part of 48 more in proportion to its maximum share
+// for the lines in flight. The limits add up to the table, so no partition
+// can fill it and leave another without requests.
+function automatic int unsigned share_limit(input int unsigned share, input int unsigned total,
+                                            input int unsigned count);
+  return (REQ_ENTRIES - 48) / count + 48 * share / total;
+endfunction
+
 // Shares of the partitions are given as MIN and MAX in 1/256. Memory takes
 // one line every interval cycles with random latency and backpressure.
 task automatic run_shares(input int unsigned count, input int unsigned minimum[8],
@@ -349,6 +358,7 @@ task automatic run_shares(input int unsigned count, input int unsigned minimum[8
                           input int unsigned windows, input bit check_busy);
   int              partition       [8];
   int unsigned     ways_each;
+  int unsigned     max_total;
   real             worst;
   int              worst_partition;
   int              worst_window;
@@ -359,6 +369,8 @@ task automatic run_shares(input int unsigned count, input int unsigned minimum[8
   wait_init_done();
   share_model = null;
   ways_each   = NUM_WAYS / count;
+  max_total   = 0;
+  for (int i = 0; i < int'(count); i++) max_total += maximum[i];
 
   // Settings: shares, request table limits, burst depth, disjoint masks. The
   // limits keep one partition from filling the request table, which would
@@ -366,7 +378,8 @@ task automatic run_shares(input int unsigned count, input int unsigned minimum[8
   for (int i = 0; i < int'(count); i++) begin
     partition[i] = (2 + 3 * i) % NUM_PARTITIONS;
     apb_write(part_reg(partition[i], PART_BW), (32'(maximum[i]) << 16) | 32'(minimum[i]));
-    apb_write(part_reg(partition[i], PART_REQ_LIMIT), 32'(REQ_ENTRIES / count));
+    apb_write(part_reg(partition[i], PART_REQ_LIMIT), 32'(share_limit(maximum[i], max_total, count
+              )));
     set_shadow(partition[i], NUM_WAYS'(((1 << ways_each) - 1) << (i * ways_each)));
   end
   commit_masks();
