@@ -367,6 +367,7 @@ task automatic run_shares(input int unsigned count, input int unsigned minimum[8
   real             share_sum       [8];
 
   wait_init_done();
+  burst       = plusarg_int("burst", burst);
   share_model = null;
   ways_each   = NUM_WAYS / count;
   max_total   = 0;
