@@ -57,6 +57,10 @@ module tb_memport #(
   logic [           ENTRIES*2-1:0] s_wr_charge;
   logic [      ENTRIES*LINE_W-1:0] s_wr_line;
   logic [           NUM_BANKS-1:0] s_wr_force;
+  logic [             ENTRIES-1:0] s_wr_forced;
+  logic [    NUM_PARTITIONS*9-1:0] cfg_bw_min;
+  logic [    NUM_PARTITIONS*9-1:0] cfg_bw_max;
+  logic [                     7:0] cfg_burst;
   logic [     NUM_BANKS*WBB_W-1:0] s_wr_force_entry;
   wire                             m_wr_issue_valid;
   wire  [              BANK_W-1:0] m_wr_issue_bank;
@@ -140,6 +144,7 @@ module tb_memport #(
       .s_wr_partition       (s_wr_partition),
       .s_wr_charge          (s_wr_charge),
       .s_wr_line            (s_wr_line),
+      .s_wr_forced          (s_wr_forced),
       .s_wr_force           (s_wr_force),
       .s_wr_force_entry     (s_wr_force_entry),
       .m_wr_issue_valid     (m_wr_issue_valid),
@@ -166,6 +171,9 @@ module tb_memport #(
       .m_charge_rd_partition(m_charge_rd_partition),
       .m_charge_wr_valid    (m_charge_wr_valid),
       .m_charge_wr_partition(m_charge_wr_partition),
+      .cfg_bw_min           (cfg_bw_min),
+      .cfg_bw_max           (cfg_bw_max),
+      .cfg_burst            (cfg_burst),
       .m_axi_awvalid        (axi_awvalid),
       .m_axi_awready        (axi_awready),
       .m_axi_awid           (axi_awid),
@@ -204,6 +212,17 @@ module tb_memport #(
       .m_axi_rdata          (axi_rdata),
       .m_axi_rresp          (axi_rresp)
   );
+
+  // The regulator at its reset settings (MIN 0, MAX 256, burst of 8 lines).
+  // The forced entry of each bank reaches the port by s_wr_force alone.
+  always_comb begin
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      cfg_bw_min[p*9+:9] = 9'd0;
+      cfg_bw_max[p*9+:9] = 9'd256;
+    end
+    cfg_burst   = 8'd8;
+    s_wr_forced = '0;
+  end
 
   hw_l2_ddr_model #(
       .ADDR_WIDTH(ADDR_WIDTH),

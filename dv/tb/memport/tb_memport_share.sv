@@ -434,8 +434,7 @@ module tb_memport_share #(
       // Maximum refill of this cycle
       for (int p = 0; p < NUM_PARTITIONS; p++) begin
         max_bucket[p] += longint'(bw_max[p]);
-        if (max_bucket[p] > longint'(burst) * LINE_EIGHTHS)
-          max_bucket[p] = longint'(burst) * LINE_EIGHTHS;
+        if (max_bucket[p] > depth()) max_bucket[p] = depth();
       end
 
       // Issues
@@ -495,7 +494,7 @@ module tb_memport_share #(
           wr_line[i]  = new_line(wr_part[i]);
         end
         wr_forced[i] = force_all[wr_part[i]];
-        if (wr_forced[i]) wr_forced_until[i] = cycle + 4;
+        if (wr_forced[i]) wr_forced_until[i] = cycle + 8;
       end
 
       // Registered outputs of the miss side
@@ -668,7 +667,7 @@ module tb_memport_share #(
     resumed = -1;
     begin
       longint unsigned issued_before;
-      wait_cycles(4);
+      wait_cycles(10);
       issued_before = issued_lines[5];
       while (cycle < released + repay + 200) begin
         @(posedge clk);
@@ -694,7 +693,7 @@ module tb_memport_share #(
     longint unsigned run_lines;
     longint unsigned expected;
     parts = '{7};
-    burst = 4;
+    burst = 6;
     bw_min[7] = 0;
     bw_max[7] = 32;
     assign_partitions(parts);
