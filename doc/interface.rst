@@ -469,11 +469,10 @@ The register port is an APB3 slave without PPROT or PSTRB. Every access
 is a 32-bit word, and the register map is given in section 9. PREADY is
 asserted in the first cycle of the access phase or up to three cycles
 later, and the APB master must accept any number of wait states. A write
-completes in the first cycle of its access phase, and a read or a
-``PART_MSHR`` write in the second.
-PSLVERR
-is given in the cases of section 9.1, and a read that gets PSLVERR returns
-zero data.
+completes in the first cycle of its access phase, a read or a
+``PART_MSHR`` write in the second, and a read of a partition counter or a
+monitor counter in the third. PSLVERR is given in the cases of section
+9.1, and a read that gets PSLVERR returns zero data.
 
 6.2 Interrupt
 -------------
@@ -769,9 +768,8 @@ Reset values are those of the default build. A reset value or field width
 that depends on a parameter is given by the parameter's name.
 
 A write takes effect in the cycle after its access phase completes. A read
-returns the value held in the first cycle of its access phase, except a
-partition counter or monitor counter, which returns the value held in the
-setup cycle. A write that gets PSLVERR changes no field of the register.
+returns the value held in the first cycle of its access phase. A write
+that gets PSLVERR changes no field of the register.
 PSLVERR is given in exactly these cases:
 
 * an unaligned address (PADDR[1:0] other than 0)

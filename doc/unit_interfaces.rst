@@ -1985,9 +1985,10 @@ cycle after ``m_mark_valid``.
 ----------------------
 
 The control unit drives ``m_counter_rd_valid`` and ``m_counter_rd_addr``
-(section 7.4) from the APB setup phase, not from a register, so that the
-value umon returns in the next cycle reaches the first access cycle of the
-read.
+(section 7.4) from registers in the first access cycle of an APB read, so
+umon has a whole cycle for its select. The value umon returns in the next
+cycle is registered by the control unit, and the read completes in the
+third access cycle.
 
 9 Errors and Initialization
 ===========================

@@ -90,10 +90,19 @@ module hw_l2_ctrl_chk #(
   a_write_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n) live && first_access && s_apb_pwrite &&
                    !slow_write |-> s_apb_pready);
+  // and a read of a counter or monitor register, which umon answers, in its
+  // third
+  wire umon_block = s_apb_paddr[15:13] == 3'b001;
   a_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n) live && first_access &&
-                   (!s_apb_pwrite || slow_write) |-> !s_apb_pready ##1 (!s_apb_psel ||
-                                                                         s_apb_pready));
+                   ((!s_apb_pwrite && !umon_block) || slow_write) |-> !s_apb_pready ##1
+                   (!s_apb_psel || s_apb_pready));
+  a_umon_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) live && first_access && !s_apb_pwrite &&
+                   umon_block |-> !s_apb_pready ##2 (!s_apb_psel || s_apb_pready ||
+                                                     $past(
+      s_apb_pready
+  )));
   a_ready_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready |-> access);
   a_error_with_ready :

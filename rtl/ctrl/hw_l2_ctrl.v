@@ -150,11 +150,6 @@ module hw_l2_ctrl #(
       .sum_check    (setup_sum_check)
   );
 
-  // Counters and monitor registers sit in umon, which answers one cycle
-  // after the setup phase, in time for the access phase
-  assign m_counter_rd_valid = setup && !s_apb_pwrite && setup_counter_hit && !setup_error;
-  assign m_counter_rd_addr  = s_apb_paddr[12:2];
-
   reg              active_reg;
   reg              write_reg;
   reg [ADDR_W-1:0] addr_reg;
@@ -166,7 +161,7 @@ module hw_l2_ctrl #(
   reg [PART_W-1:0] result_row_reg;
   reg [DATA_W-1:0] wdata_reg;
   reg              part_hit_reg;
-  reg              counter_hit_reg;
+  reg              counter_read_reg;
   reg              error_reg;
   reg              pending_check_reg;
   reg              busy_check_reg;
@@ -182,20 +177,20 @@ module hw_l2_ctrl #(
       result_row_reg    <= {PART_W{1'b0}};
       wdata_reg         <= {DATA_W{1'b0}};
       part_hit_reg      <= 1'b0;
-      counter_hit_reg   <= 1'b0;
+      counter_read_reg  <= 1'b0;
       error_reg         <= 1'b0;
       pending_check_reg <= 1'b0;
       busy_check_reg    <= 1'b0;
       apply_check_reg   <= 1'b0;
       sum_check_reg     <= 1'b0;
     end else begin
-      active_reg <= setup;
+      active_reg       <= setup;
+      counter_read_reg <= setup && !s_apb_pwrite && setup_counter_hit && !setup_error;
       if (setup) begin
         write_reg         <= s_apb_pwrite;
         addr_reg          <= s_apb_paddr;
         wdata_reg         <= s_apb_pwdata;
         part_hit_reg      <= setup_part_hit;
-        counter_hit_reg   <= setup_counter_hit;
         error_reg         <= setup_error;
         pending_check_reg <= setup_pending_check;
         busy_check_reg    <= setup_busy_check;
@@ -471,25 +466,33 @@ module hw_l2_ctrl #(
   // ===========================================================================
   // A read takes one wait state. Its data is selected in the first access
   // cycle and returned from a register in the second, so the register read
-  // mux has a whole cycle and none of it reaches the APB outputs.
-  wire [DATA_W-1:0] rd_data = part_hit_reg ? part_rd_data : counter_hit_reg ? m_counter_rd_data :
+  // mux has a whole cycle and none of it reaches the APB outputs. Counters
+  // and monitor registers sit in umon, which is asked from a register in the
+  // first access cycle and answers in the second, so their reads take two.
+  wire [DATA_W-1:0] rd_data = part_hit_reg ? part_rd_data :
       (global_rd_data | errlog_rd_data | maint_rd_data | alloc_rd_data);
 
   reg read_done_reg;
   reg read_error_reg;
+  reg counter_wait_reg;
   reg [DATA_W-1:0] read_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_done_reg  <= 1'b0;
-      read_error_reg <= 1'b0;
-      read_data_reg  <= {DATA_W{1'b0}};
+      read_done_reg    <= 1'b0;
+      read_error_reg   <= 1'b0;
+      counter_wait_reg <= 1'b0;
+      read_data_reg    <= {DATA_W{1'b0}};
     end else begin
-      read_done_reg  <= access && !write_reg;
-      read_error_reg <= error_reg;
-      read_data_reg  <= error_reg ? {DATA_W{1'b0}} : rd_data;
+      read_done_reg <= (access && !write_reg && !counter_read_reg) || counter_wait_reg;
+      read_error_reg <= error_reg && !counter_wait_reg;
+      counter_wait_reg <= access && counter_read_reg;
+      read_data_reg <= counter_wait_reg ? m_counter_rd_data : error_reg ? {DATA_W{1'b0}} : rd_data;
     end
   end
+
+  assign m_counter_rd_valid = counter_read_reg;
+  assign m_counter_rd_addr  = addr_reg[12:2];
 
   // The response outputs follow rst_n directly, so they are low from the
   // first cycle of a reset rather than from its first edge.

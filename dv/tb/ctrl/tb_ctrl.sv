@@ -467,7 +467,7 @@ module tb_ctrl #(
   bit                          m_infeasible;
 
   // Read expected in the first access cycle and checked at completion
-  bit                          rd_waiting;
+  int unsigned                 rd_waiting;
   bit                          rd_error;
   logic        [         31:0] rd_expected;
   logic        [         15:0] rd_addr;
@@ -1164,15 +1164,16 @@ module tb_ctrl #(
         check(!m_mark_valid, "marks with no job");
       end
 
-      // Counter reads go to umon in the setup phase
-      if (psel && !penable && !pwrite && counter_mapped(paddr)) begin
+      // Counter reads go to umon in the first access cycle
+      if (psel && penable && rd_waiting == 0 && !pwrite && counter_mapped(paddr)) begin
         check(m_counter_rd_valid && m_counter_rd_addr == paddr[12:2], "counter read request");
         counter_reads++;
       end else check(!m_counter_rd_valid, "counter read request without a counter read");
 
       // APB access: a write completes at once, a read after one wait state
+      // and a counter read after two
       commit_write = 0;
-      if (psel && penable && !rd_waiting) begin
+      if (psel && penable && rd_waiting == 0) begin
         model_access(paddr, pwrite, pwdata, exp_error, exp_rdata);
         accesses++;
         if (exp_error) refused++;
@@ -1191,13 +1192,16 @@ module tb_ctrl #(
           next_restart = m_restart;
         end else begin
           check(!pready, "read completed without its wait state");
-          rd_waiting  = 1;
+          rd_waiting  = (!pwrite && counter_mapped(paddr)) ? 2 : 1;
           rd_error    = exp_error;
           rd_expected = exp_rdata;
           rd_addr     = paddr;
         end
+      end else if (psel && penable && rd_waiting == 2) begin
+        check(!pready, "counter read completed without its second wait state");
+        rd_waiting = 1;
       end else if (psel && penable) begin
-        check(pready, "access not completed after one wait state");
+        check(pready, "access not completed after its wait states");
         check(pslverr == rd_error, $sformatf(
               "%s 0x%04h PSLVERR %0b, expected %0b",
               pwrite ? "write" : "read",
