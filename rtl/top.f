@@ -62,4 +62,7 @@ rtl/umon/hw_l2_umon_counter.v
 rtl/umon/hw_l2_umon_group.v
 rtl/umon/hw_l2_umon_part.v
 rtl/umon/hw_l2_umon.v
+rtl/alloc/hw_l2_alloc_pick.v
+rtl/alloc/hw_l2_alloc_epoch.v
+rtl/alloc/hw_l2_alloc.v
 rtl/top/hw_l2_top.v

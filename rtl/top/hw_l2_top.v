@@ -229,18 +229,15 @@ module hw_l2_top #(
   wire [         9*NUM_PARTITIONS-1:0] cfg_bw_max;
   wire [                          7:0] cfg_burst;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Activity goes to the allocator, which is not part of this build
+  // Activity and settings of the allocator
   wire                                 act_valid;
   wire [                   PART_W-1:0] act_partition;
-  // Settings of the allocator and the monitors
   wire [   COUNT_W*NUM_PARTITIONS-1:0] cfg_floor;
   wire [   COUNT_W*NUM_PARTITIONS-1:0] cfg_ceiling;
   wire                                 cfg_alloc_enable;
   wire                                 cfg_alloc_mode;
   wire [                         31:0] cfg_epoch_length;
   wire                                 epoch_restart;
-  // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
   // Memory port and miss units
@@ -326,25 +323,15 @@ module hw_l2_top #(
   wire [                       10:0] counter_rd_addr;
   wire [                       31:0] counter_rd_data;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The allocator's apply goes to the allocator, which is not part of this
-  // build
+  // Allocator epochs, runs and apply
+  wire                               epoch_valid;
+  wire                               run_start;
+  wire                               run_done;
+  wire                               run_infeasible;
+  wire                               running;
+  wire [NUM_WAYS*NUM_PARTITIONS-1:0] result_mask;
+  wire                               apply_valid;
   wire                               apply_ready;
-  // verilator lint_on UNUSEDSIGNAL
-
-  // ===========================================================================
-  // Tie-offs of units not built
-  // ===========================================================================
-  // Allocator idle: no run, no result, no apply
-  wire                               run_start = 1'b0;
-  wire                               run_done = 1'b0;
-  wire                               run_infeasible = 1'b0;
-  wire                               running = 1'b0;
-  wire [NUM_WAYS*NUM_PARTITIONS-1:0] result_mask = {NUM_WAYS * NUM_PARTITIONS{1'b0}};
-  wire                               apply_valid = 1'b0;
-
-  // Allocator idle, no epoch end
-  wire                               epoch_valid = 1'b0;
 
   // ===========================================================================
   // Ingress
@@ -1057,13 +1044,11 @@ module hw_l2_top #(
   // Utility monitors
   // ===========================================================================
   wire                              umon_init_done;
-  // verilator lint_off UNUSEDSIGNAL
-  // Snapshots go to the allocator, which is not part of this build
+  // Snapshots to the allocator
   wire                              snap_valid;
   wire [NUM_GROUPS*NUM_WAYS*32-1:0] snap_hits;
   wire [            NUM_GROUPS-1:0] snap_enable;
   wire [     NUM_GROUPS*PART_W-1:0] snap_partition;
-  // verilator lint_on UNUSEDSIGNAL
 
   hw_l2_umon #(
       .NUM_BANKS     (NUM_BANKS),
@@ -1105,6 +1090,38 @@ module hw_l2_top #(
       .s_counter_rd_addr    (counter_rd_addr),
       .s_counter_rd_data    (counter_rd_data),
       .m_umon_init_done     (umon_init_done)
+  );
+
+  // ===========================================================================
+  // Allocation engine
+  // ===========================================================================
+  hw_l2_alloc #(
+      .NUM_WAYS      (NUM_WAYS),
+      .NUM_PARTITIONS(NUM_PARTITIONS)
+  ) u_alloc (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_act_valid     (act_valid),
+      .s_act_partition (act_partition),
+      .m_epoch_valid   (epoch_valid),
+      .s_snap_valid    (snap_valid),
+      .s_snap_hits     (snap_hits),
+      .s_snap_enable   (snap_enable),
+      .s_snap_partition(snap_partition),
+      .cfg_part_mask   (cfg_part_mask),
+      .cfg_floor       (cfg_floor),
+      .cfg_ceiling     (cfg_ceiling),
+      .cfg_alloc_enable(cfg_alloc_enable),
+      .cfg_alloc_mode  (cfg_alloc_mode),
+      .cfg_epoch_length(cfg_epoch_length),
+      .s_epoch_restart (epoch_restart),
+      .m_run_start     (run_start),
+      .m_run_done      (run_done),
+      .m_run_infeasible(run_infeasible),
+      .m_running       (running),
+      .m_result_mask   (result_mask),
+      .m_apply_valid   (apply_valid),
+      .m_apply_ready   (apply_ready)
   );
 
   // ===========================================================================
