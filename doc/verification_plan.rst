@@ -781,11 +781,16 @@ registers, the reference model's self-test, and the top-level tests of
 the main path, including the target measurements. The mutant shares of
 ingress, admission, the bank, the miss unit, the memory port and the
 control unit run in ``make mutants``. Tests that fail are listed with their
-reason in ``dv/known_failures.txt`` and run without failing CI. The share
-tests of the bandwidth regulator (``top_share_*``, ``memport_shares_*``,
-``memport_late_start`` and ``memport_forced_own``) and the monitor curve
-tests (``top_monitor_curve_*``) are written and fail until the regulator
-and the utility monitors are built, and ``top_min_entry_loaded`` passes.
+reason in ``dv/known_failures.txt`` and run without failing CI. The
+regulator's own tests (``memport_shares_*``, ``memport_late_start``,
+``memport_forced_own`` and ``memport_burst_cap``) pass, as do
+``top_share_90_10``, ``top_share_2p_rate3``, ``top_share_4p_rate2_write``,
+``top_share_4p_rate3_minmax``, ``top_isolation_shares`` and
+``top_min_entry_loaded``. The share tests at eight partitions or at one
+line every five cycles miss the 5% figure and are listed with their
+figures. The monitor curve tests (``top_monitor_curve_*``) find the live
+counters exact and fail because no epoch ends until the allocator's epoch
+timer is in the top level.
 The tests of the maintenance walker, the sweeper, the allocator, monitor
 rebinding and the register header are written (``top_maint_*``,
 ``top_clean_*``, ``top_model_clean_*``, ``top_walk_dirty_set``,
