@@ -63,7 +63,7 @@ MUTANT_UNITS := ingress memport ctrl admit bank miss alloc umon
 
 MODELS := model/hw_l2_msgs.m model/hw_l2_pipe.m
 
-.PHONY: all ci lint test elab model mutants synth clean
+.PHONY: all ci lint test elab model mutants coverage synth clean
 
 all: lint elab test
 
@@ -120,6 +120,12 @@ model:
 # -----------------------------------------------------------------------------
 mutants:
 	$(PYTHON) scripts/mutants.py run $(MUTANT_UNITS)
+
+# -----------------------------------------------------------------------------
+# Line, branch and cover point coverage in Verilator (outside CI)
+# -----------------------------------------------------------------------------
+coverage:
+	$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/coverage
 
 # -----------------------------------------------------------------------------
 # Synthesis at 425 MHz, ASAP7 slow corner, each unit and the full top (outside CI)

@@ -680,9 +680,96 @@ result.
 8 Coverage
 ==========
 
-``make coverage`` runs the test suite in Verilator and requires 90% of the
-RTL's lines and branches and every cover point of section 5. Every
-exclusion is listed with its reason.
+``make coverage`` runs a selection of the test suite in Verilator and
+measures the line and branch coverage of the RTL and the cover points of
+section 5. One model is built for each file list, top and parameter set
+that the selected tests use, with assertions on and the cover modules of
+``dv/coverage/`` bound in. Every test runs with its own seed and arguments
+from a random initial state. The coverage files of all runs are merged, an
+annotated copy of the sources is written beside them, and the figures are
+taken over ``rtl/`` only.
+
+A line counts as covered when every coverage point that spans it was hit.
+Each arm of an ``if``, a ``case`` and a conditional operator counts as one
+branch. Code that a parameter set does not elaborate has no coverage point
+in that build, so the small build is run as well as the default one.
+
+The run passes only when all of the conditions below hold.
+
++--------------------+-----------------------------------------------------------+
+| Condition          | Required                                                  |
++====================+===========================================================+
+| lines              | 90% or more of the lines of ``rtl/`` covered              |
++--------------------+-----------------------------------------------------------+
+| branches           | 90% or more of the branches of ``rtl/`` covered           |
++--------------------+-----------------------------------------------------------+
+| cover points       | every row of section 5 has its cover properties, and      |
+|                    | every one of them is hit                                  |
++--------------------+-----------------------------------------------------------+
+| tests              | every selected test passes or is in the known-issues list |
++--------------------+-----------------------------------------------------------+
+| builds and files   | every model builds, every run writes its coverage file,   |
+|                    | and every RTL file is compiled by some model              |
++--------------------+-----------------------------------------------------------+
+| exclusions         | every entry has a reason, and every RTL entry still       |
+|                    | matches a line                                            |
++--------------------+-----------------------------------------------------------+
+
+8.1 Test Selection
+------------------
+
+The tests of the run are listed in ``dv/coverage/tests.txt``. The
+selection is meant to keep the run within about 15 minutes on eight cores,
+so that CI stays within half an hour. Tests that measure a target run long
+and reach little that the functional tests miss, so only one miss stream
+is kept. Tests that fail until a feature is built are left out. The next
+table gives the selection.
+
++----------------------+------------------------------------------+-----------------------------------------------+
+| Unit                 | Tests                                    | Reason                                        |
++======================+==========================================+===============================================+
+| shared RTL           | ``common_*``                             | every shared module, short runs               |
++----------------------+------------------------------------------+-----------------------------------------------+
+| ingress              | default-build tests and ``*_b1_p8_e8``   | both ends of the bank, partition and table    |
+|                      |                                          | ranges                                        |
++----------------------+------------------------------------------+-----------------------------------------------+
+| admission            | ``*_b4_p64_e128`` and ``*_b1_p8_e8``     | both ends of the same ranges                  |
++----------------------+------------------------------------------+-----------------------------------------------+
+| memory port          | ``*_b4_p64`` and ``*_b1_p8``             | both ends of the bank and partition ranges    |
++----------------------+------------------------------------------+-----------------------------------------------+
+| control unit         | ``ctrl_regs``, ``ctrl_regs_slow_drain``, | register map, commit drain and the smallest   |
+|                      | ``ctrl_regs_storm``, ``ctrl_regs_min``   | build                                         |
++----------------------+------------------------------------------+-----------------------------------------------+
+| utility monitors     | ``*_default``, ``umon_occupancy_b4`` and | default and formal builds                     |
+|                      | ``*_formal``                             |                                               |
++----------------------+------------------------------------------+-----------------------------------------------+
+| allocation engine    | ``*_w16_p64`` and ``*_w8_p8``            | the only tests of the engine until it is in   |
+|                      |                                          | the top                                       |
++----------------------+------------------------------------------+-----------------------------------------------+
+| top level            | the functional tests of the default      | every unit in place, errors, resets,          |
+|                      | build, ``top_miss_stride_64_dirty``      | maintenance and allocation                    |
++----------------------+------------------------------------------+-----------------------------------------------+
+| top level, small     | ``top_maint_ops_small``                  | the one-bank, 8-way, 8-partition build        |
++----------------------+------------------------------------------+-----------------------------------------------+
+
+8.2 Exclusions
+--------------
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its
+reason. The testbench, checkers, models and cover modules under ``dv/`` are
+excluded because they are not part of the design, and their line coverage
+is turned off in the coverage builds. The two RAM tilings over the SRAM
+macros (``hw_ram_1p_macro`` and ``hw_ram_1r1w_macro``) are read only by
+synthesis and are excluded whole. No other RTL line is excluded.
+
+8.3 Cover Points
+----------------
+
+Each row of section 5 is mapped in ``dv/coverage/cover_points.txt`` to
+the cover properties that hit it, split where a row names several cases.
+Properties that no checker holds sit in the cover modules of
+``dv/coverage/``, which only the coverage builds compile. A row without a
+property fails the run.
 
 9 Mutants
 =========

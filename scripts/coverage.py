@@ -1,0 +1,327 @@
+#!/usr/bin/env python3
+# =============================================================================
+# coverage.py : line, branch and cover point figures in Verilator
+# =============================================================================
+
+import argparse
+import collections
+import concurrent.futures
+import fnmatch
+import glob
+import os
+import re
+import signal
+import subprocess
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from run_tests import judge, matches, read_known, read_lists  # noqa: E402
+
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl/include",
+]
+RUN_FLAGS = "+verilator+rand+reset+2"
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+SUMMARY_ROW = "{:>16} {:>16}  {}"
+
+
+# -----------------------------------------------------------------------------
+# Lists, builds and runs
+# -----------------------------------------------------------------------------
+def read_words(path):
+    entries = []
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.split("#", 1)[0].strip()
+            if line:
+                entries.append((number, line))
+    return entries
+
+
+def model_key(test):
+    words = test["args"].split()
+    params = tuple(word for word in words if word.startswith("-G"))
+    plusargs = " ".join(word for word in words if not word.startswith("-G"))
+    return (test["filelist"], test["top"], params), plusargs
+
+
+def call(command, timeout, stdout):
+    # The command runs in a group of its own so that a time-out also stops
+    # the compiler and make processes it started.
+    process = subprocess.Popen(command, stdout=stdout, stderr=subprocess.STDOUT, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+        returncode = process.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        returncode = None
+    return returncode, (output or b"").decode(errors="replace")
+
+
+def build_model(key, directory, extra_files, timeout):
+    filelist, top, params = key
+    os.makedirs(directory, exist_ok=True)
+    command = ["nice", "verilator", *VERILATOR_FLAGS, "-j", "2", "-f", filelist, *extra_files,
+               "--top-module", top, *params, "-Mdir", directory, "-o", "sim"]
+    with open(os.path.join(directory, "build.log"), "w") as log:
+        log.write("$ " + " ".join(command) + "\n")
+        log.flush()
+        returncode, _ = call(command, timeout, stdout=log)
+        if returncode is None:
+            log.write(f"\nwall-clock time-out after {timeout} s\n")
+        return returncode == 0 and os.path.exists(os.path.join(directory, "sim"))
+
+
+def run_test(test, plusargs, model, rundir, timeout):
+    os.makedirs(rundir, exist_ok=True)
+    datfile = os.path.join(os.path.abspath(rundir), "coverage.dat")
+    if os.path.exists(datfile):
+        os.remove(datfile)
+    command = [os.path.abspath(model), f"+verilator+seed+{test['seed']}", RUN_FLAGS,
+               f"+verilator+coverage+file+{datfile}", *plusargs.split()]
+    returncode, log = call(command, timeout, stdout=subprocess.PIPE)
+    if returncode is None:
+        log += f"\nwall-clock time-out after {timeout} s\n"
+        returncode = -1
+    with open(os.path.join(rundir, "run.log"), "w") as handle:
+        handle.write("$ " + " ".join(command) + "\n" + log)
+    ok, why = judge(returncode, log)
+    if not os.path.exists(datfile):
+        ok, why = False, why + "; no coverage file"
+    return ok, why, datfile
+
+
+# -----------------------------------------------------------------------------
+# Coverage data
+# -----------------------------------------------------------------------------
+def read_points(path):
+    points = collections.Counter()
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.rstrip("\n")
+            if number == 1 and line.startswith("# SystemC::Coverage"):
+                continue
+            match = POINT.match(line)
+            if not match:
+                sys.exit(f"{path}:{number}: unparsed coverage line")
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+            if not {"f", "l", "t"} <= fields.keys():
+                sys.exit(f"{path}:{number}: coverage point without file, line or type")
+            if fields["t"] == "user":
+                label = fields.get("h", "").rsplit(".", 1)[-1]
+                key = ("user", fields["f"], fields["l"], label, "")
+            else:
+                key = (fields["t"], fields["f"], fields["l"], fields.get("n", "") + fields.get("o", ""),
+                       fields.get("S", fields["l"]))
+            points[key] += int(match.group(2))
+    return points
+
+
+def span(text):
+    numbers = []
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        numbers += range(int(first), int(last or first) + 1)
+    return numbers
+
+
+def read_exclusions(path):
+    rules = []
+    for number, line in read_words(path):
+        target, _, reason = line.partition(" ")
+        if not reason.strip():
+            sys.exit(f"{path}:{number}: exclusion without a reason")
+        name, _, lines = target.partition(":")
+        rules.append({"name": name, "lines": span(lines) if lines else None, "used": False})
+    return rules
+
+
+def excluded(rules, name, line):
+    for rule in rules:
+        if name.startswith(rule["name"]) and (rule["lines"] is None or line in rule["lines"]):
+            rule["used"] = True
+            return True
+    return False
+
+
+def figures(points, rules):
+    line_state = {}
+    branches = {}
+    for (kind, name, line, tag, lines), count in points.items():
+        if kind == "user":
+            continue
+        if excluded(rules, name, int(line)):
+            continue
+        if not name.startswith("rtl/"):
+            sys.exit(f"coverage point outside rtl/ and not excluded: {name}:{line}")
+        if kind == "branch":
+            branches[(name, line, tag, lines)] = count > 0
+        if kind == "line" or (kind == "branch" and "cond_" not in tag):
+            for number in span(lines):
+                if not excluded(rules, name, number):
+                    line_state[(name, number)] = line_state.get((name, number), True) and count > 0
+    return line_state, branches
+
+
+def check_cover_points(points, path):
+    hits = collections.defaultdict(int)
+    for (kind, _, _, label, _), count in points.items():
+        if kind == "user":
+            hits[label] += count
+    failures = []
+    rows = read_words(path)
+    for _, line in rows:
+        row, _, patterns = line.partition(" ")
+        labels = [label for pattern in patterns.split() for label in hits if fnmatch.fnmatch(label, pattern)]
+        if not patterns.strip() or patterns.strip() == "-":
+            failures.append(f"{row}: no cover point written")
+        elif not labels:
+            failures.append(f"{row}: {patterns.strip()} not found in any build")
+        else:
+            failures += [f"{row}: {label} never hit" for label in sorted(set(labels)) if not hits[label]]
+    return len(rows), failures
+
+
+# -----------------------------------------------------------------------------
+# Builds, runs and merge
+# -----------------------------------------------------------------------------
+def run_suite(args, merged):
+    registered = read_lists(args.lists)
+    selection = [line for _, line in read_words(args.selection)]
+    unmatched = [pattern for pattern in selection if not any(matches(test["name"], pattern) for test in registered)]
+    if unmatched:
+        sys.exit("coverage: no registered test matches " + ", ".join(unmatched))
+    tests = [test for test in registered if matches(test["name"], ",".join(selection))]
+    known = read_known(args.known)
+    extra_files = sorted(glob.glob(os.path.join(args.coverage_dir, "*.vlt")))
+    extra_files += sorted(glob.glob(os.path.join(args.coverage_dir, "*.sv")))
+
+    # One model per file list, top and parameter set
+    models = {}
+    for test in tests:
+        key, _ = model_key(test)
+        models.setdefault(key, os.path.join(args.build, f"model_{len(models):02d}"))
+    print(f"coverage: {len(tests)} tests on {len(models)} models")
+    built = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        futures = {pool.submit(build_model, key, directory, extra_files, args.timeout): key
+                   for key, directory in models.items()}
+        for future in concurrent.futures.as_completed(futures):
+            built[futures[future]] = future.result()
+    broken = [key for key, ok in built.items() if not ok]
+    for key in broken:
+        print(f"BUILD FAIL     {key[1]} {' '.join(key[2])}  ({models[key]}/build.log)")
+
+    # Runs
+    failed = 0
+    datfiles = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for test in tests:
+            key, plusargs = model_key(test)
+            if not built[key]:
+                continue
+            rundir = os.path.join(args.build, "run", test["name"])
+            model = os.path.join(models[key], "sim")
+            futures[pool.submit(run_test, test, plusargs, model, rundir, args.timeout)] = test
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            ok, why, datfile = future.result()
+            state = "PASS" if ok else "KNOWN FAILURE" if test["name"] in known else "FAIL"
+            failed += state == "FAIL"
+            if os.path.exists(datfile):
+                datfiles.append(datfile)
+            print(f"{state:14} {test['name']:40} {why}", flush=True)
+    if broken or failed:
+        sys.exit(f"coverage: {len(broken)} builds and {failed} tests failed")
+
+    # Merge and annotate
+    subprocess.run(["verilator_coverage", "--write", merged, *sorted(datfiles)], check=True)
+    subprocess.run(["verilator_coverage", "--annotate", os.path.join(args.build, "annotated"),
+                    "--annotate-min", "1", merged], check=True, stdout=subprocess.DEVNULL)
+
+
+# -----------------------------------------------------------------------------
+# Figures over rtl/
+# -----------------------------------------------------------------------------
+def percent(hit, total):
+    return f"{hit}/{total} {100.0 * hit / total:5.1f}%" if total else "-"
+
+
+def report(args, merged):
+    points = read_points(merged)
+    rules = read_exclusions(args.exclusions)
+    line_state, branches = figures(points, rules)
+    compiled = {name for name, _ in line_state}
+    missing = [name for name in sorted(glob.glob("rtl/**/*.v", recursive=True))
+               if name not in compiled and not excluded(rules, name, 0)]
+    stale = [rule["name"] for rule in rules if rule["name"].startswith("rtl/") and not rule["used"]]
+
+    per_file = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for (name, _), hit in line_state.items():
+        per_file[name][0] += hit
+        per_file[name][1] += 1
+    for (name, *_), hit in branches.items():
+        per_file[name][2] += hit
+        per_file[name][3] += 1
+    with open(os.path.join(args.build, "missed.txt"), "w") as handle:
+        for name, number in sorted(key for key, hit in line_state.items() if not hit):
+            handle.write(f"line   {name}:{number}\n")
+        for name, line, tag, _ in sorted(key for key, hit in branches.items() if not hit):
+            handle.write(f"branch {name}:{line} {tag}\n")
+
+    print(SUMMARY_ROW.format("lines", "branches", "file"))
+    for name, counts in sorted(per_file.items()):
+        print(SUMMARY_ROW.format(percent(*counts[:2]), percent(*counts[2:]), name))
+    lines_hit = sum(line_state.values())
+    branch_hit = sum(branches.values())
+    line_pct = 100.0 * lines_hit / max(1, len(line_state))
+    branch_pct = 100.0 * branch_hit / max(1, len(branches))
+    rows, cover_failures = check_cover_points(points, args.cover_points)
+
+    print(SUMMARY_ROW.format(percent(lines_hit, len(line_state)), percent(branch_hit, len(branches)), "rtl/"))
+    print(f"cover points: {rows - len({f.split(':')[0] for f in cover_failures})} of {rows} plan rows hit")
+    for failure in cover_failures:
+        print(f"  cover point: {failure}")
+    for name in missing:
+        print(f"  never elaborated: {name}")
+    for name in stale:
+        print(f"  exclusion matches nothing: {name}")
+
+    ok = (line_state and branches and line_pct >= args.target and branch_pct >= args.target
+          and not cover_failures and not missing and not stale)
+    print("coverage: " + ("pass" if ok else "FAIL") + f" (target {args.target:.0f}% of lines and branches)")
+    sys.exit(0 if ok else 1)
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--lists", default="dv/tb/*/tests.txt")
+    parser.add_argument("--selection", default="dv/coverage/tests.txt")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--cover-points", default="dv/coverage/cover_points.txt")
+    parser.add_argument("--coverage-dir", default="dv/coverage")
+    parser.add_argument("--known", default="dv/known_failures.txt")
+    parser.add_argument("--build", default="build/coverage")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--report", action="store_true", help="figures from the last merged data only")
+    args = parser.parse_args()
+
+    merged = os.path.join(args.build, "merged.dat")
+    if not args.report:
+        run_suite(args, merged)
+    elif not os.path.exists(merged):
+        sys.exit(f"coverage: {merged} is missing")
+    report(args, merged)
+
+
+if __name__ == "__main__":
+    main()
