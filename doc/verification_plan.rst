@@ -885,4 +885,4 @@ rebinding and the register header are written (``top_maint_*``,
 ``top_alloc_*``, ``top_umon_rebind`` and ``top_regs_header``). Those of the
 walker, the sweeper and the register header pass. The allocator tests and
 ``top_umon_rebind`` fail until the allocation engine is connected at the
-top level. The formal properties and the coverage run are not written yet.
+top level. The formal properties are not written yet.
