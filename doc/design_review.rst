@@ -347,14 +347,14 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | started by software.               |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-36 | Sixteen partitions had minimum     | share target | The minimum bucket of a partition  | ``memport_reg_wake_a2``,       |
-|       | equal to maximum, P0 at 4/256. P0  |              | with no candidate is held at one   | ``_a3``, ``_a5``,              |
-|       | idled for 16,384 cycles and woke   |              | line. The target is kept as        | ``memport_reg_wake_b2``,       |
-|       | at the start of a window with a    |              | written, and the whole-line limit  | ``_b3``, ``_b5``. The steady   |
-|       | full minimum bucket, getting 71,   |              | is stated as a known limit.        | case at 2/256 is               |
-|       | 50 and 33 lines against 64.0, 42.7 |              |                                    | ``memport_reg_small_share``, a |
-|       | and 25.6 at one line every 2, 3    |              |                                    | listed known failure.          |
-|       | and 5 cycles. Four partitions at   |              |                                    |                                |
-|       | 8, 83, 83 and 82 gave the 8/256    |              |                                    |                                |
+|       | equal to maximum, P0 at 4/256. P0  |              | that has had no candidate for 64   | ``_a3``, ``_a5``,              |
+|       | idled for 16,384 cycles and woke   |              | cycles is held at one line.        | ``memport_reg_wake_b2``,       |
+|       | at the start of a window with a    |              | Shorter gaps cut nothing, so a     | ``_b3``, ``_b5``. The steady   |
+|       | full minimum bucket, getting 71,   |              | busy partition keeps its           | case at 2/256 is               |
+|       | 50 and 33 lines against 64.0, 42.7 |              | guaranteed bytes. The target is    | ``memport_reg_small_share``, a |
+|       | and 25.6 at one line every 2, 3    |              | kept as written, and the           | listed known failure.          |
+|       | and 5 cycles. Four partitions at   |              | whole-line limit is stated as a    |                                |
+|       | 8, 83, 83 and 82 gave the 8/256    |              | known limit.                       |                                |
 |       | one up to 15.2% more. The 5%       |              |                                    |                                |
 |       | target was narrowed to 240 lines a |              |                                    |                                |
 |       | window.                            |              |                                    |                                |
