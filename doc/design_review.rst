@@ -425,7 +425,6 @@ no row, is a listed known failure.
 |                                            | ``alloc_*`` test from the reset masks) against |
 |                                            | their own layout model, and the bound          |
 |                                            | disjointness assertion runs in each.           |
-|                                            | ``top_alloc_overlap`` is built and fails until |
-|                                            | the engine is connected at the top level       |
+|                                            | ``top_alloc_overlap`` passes at the top level  |
 +--------------------------------------------+------------------------------------------------+
 
