@@ -218,7 +218,7 @@ task automatic test_monitor_curve(input curve_pattern_e pattern);
   read_snapshot(snap_accesses, snap_hits);
 
   // Exact on the sampled sets, then within 10% of the full-cache figure
-  worst = 0.0;
+  worst = -1.0;
   worst_group = -1;
   worst_ways = -1;
   for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -422,7 +422,7 @@ task automatic run_shares(input int unsigned count, input int unsigned minimum[8
   while (share_model.closed.size() < windows + 1) @(posedge clk);
   share_model.stop();
 
-  worst = 0.0;
+  worst = -1.0;
   worst_partition = -1;
   worst_window = -1;
   for (int w = 1; w <= int'(windows); w++) begin
