@@ -17,6 +17,10 @@ module hw_l2_bank_chk #(
     input logic                               clk,
     input logic                               rst_n,
     // Takes
+    input logic                               op_valid,
+    input logic                               op_urgent,
+    input logic                               fill_valid,
+    input logic                               walk_valid,
     input logic                               take_op,
     input logic                               take_fill,
     input logic                               take_walk,
@@ -64,6 +68,37 @@ module hw_l2_bank_chk #(
 
   always_ff @(posedge clk) rst_n_q <= rst_n;
   assign rules_off = !rst_n || !rst_n_q;
+
+  // ===========================================================================
+  // Yield to urgent lookups of the same set
+  // ===========================================================================
+  // A waiting fill or walker op may be taken while an urgent lookup of its set
+  // is presented only when it was already waiting at an earlier urgent take of
+  // that set.
+  logic fill_saw_urgent;
+  logic walk_saw_urgent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_saw_urgent <= 1'b0;
+      walk_saw_urgent <= 1'b0;
+    end else begin
+      if (!fill_valid || take_fill) fill_saw_urgent <= 1'b0;
+      else if (take_op && op_urgent && (op_set == fill_set)) fill_saw_urgent <= 1'b1;
+      if (!walk_valid || take_walk) walk_saw_urgent <= 1'b0;
+      else if (take_op && op_urgent && (op_set == walk_set)) walk_saw_urgent <= 1'b1;
+    end
+  end
+
+  a_fill_yields :
+  assert property (@(posedge clk) disable iff (rules_off)
+      (take_fill && op_valid && op_urgent && (op_set == fill_set)) |-> fill_saw_urgent)
+  else $error("hw_l2_bank: fill taken ahead of an urgent lookup of its set");
+
+  a_walk_yields :
+  assert property (@(posedge clk) disable iff (rules_off)
+      (take_walk && op_valid && op_urgent && (op_set == walk_set)) |-> walk_saw_urgent)
+  else $error("hw_l2_bank: walker op taken ahead of an urgent lookup of its set");
 
   // ===========================================================================
   // Take history
@@ -262,6 +297,10 @@ bind hw_l2_bank hw_l2_bank_chk #(
 ) u_hw_l2_bank_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .op_valid      (s_op_valid),
+    .op_urgent     (s_op_urgent),
+    .fill_valid    (s_fill_op_valid),
+    .walk_valid    (s_walk_valid),
     .take_op       (s_op_ready),
     .take_fill     (s_fill_op_ready),
     .take_walk     (s_walk_ready),
