@@ -1147,10 +1147,16 @@ function automatic void clear_activity();
   for (int p = 0; p < 64; p++) alloc_active[p] = 0;
 endfunction
 
-// Masks after an automatic apply, every partition against the model
-task automatic check_applied_masks(input string what);
+// Masks after an automatic apply against the model, of every partition or
+// of the partitions in a short list, so that the reads fit a short epoch
+task automatic check_applied_masks(input string what, input int only_count = 0,
+                                   input int only_list[4] = '{0, 0, 0, 0});
   logic [31:0] data;
   for (int p = 0; p < NUM_PARTITIONS; p++) begin
+    bit listed;
+    listed = (only_count == 0);
+    for (int i = 0; i < only_count && i < 4; i++) if (only_list[i] == p) listed = 1;
+    if (!listed) continue;
     apb_read(part_reg(p, PART_MASK), data);
     check(data == 32'(expected_mask[p]), $sformatf(
           "%s: PART_MASK(%0d) 0x%h, the allocation gives 0x%h", what, p, data, expected_mask[p]));
@@ -1184,14 +1190,15 @@ task automatic loop_traffic(input int partition, input int group, input int line
     end
 endtask
 
-// One epoch of traffic, then the allocator's run and apply
+// One epoch of traffic, then the allocator's run and apply. Without bound
+// groups the snapshot does not enter the allocation and is not read.
 task automatic alloc_epoch(input longint epoch_start, input int unsigned length,
                            input int epoch_index, input string what, input bit automatic_mode,
-                           output bit infeasible);
+                           output bit infeasible, input bit read_counts = 1);
   logic [31:0] data;
   wait_until_cycle(epoch_start + longint'(epoch_index + 1) * length + 400);
   apb_read(ADDR_EPOCH_COUNT, data);
-  read_snapshots();
+  if (read_counts) read_snapshots();
   infeasible = expected_allocation();
   apb_read(ADDR_ALLOC_STATUS, data);
   check(data[2] == 1'b0, $sformatf("%s: ALLOC_STATUS.RUNNING 400 cycles after the epoch end", what
@@ -1429,8 +1436,9 @@ task automatic test_alloc_commit_offsets();
     alloc_active[a] = 1;
     alloc_active[b] = 1;
     alloc_epoch(epoch_start, length, epoch, $sformatf("commit offsets epoch %0d", epoch), 1,
-                infeasible);
-    check_applied_masks($sformatf("commit offsets epoch %0d", epoch));
+                infeasible, 0);
+    check_applied_masks($sformatf("commit offsets epoch %0d", epoch), 4,
+                        '{a, b, 0, NUM_PARTITIONS - 1});
     if (epoch % 2 == 0) begin
       set_alloc_limits(a, QUARTER, NUM_WAYS);
       set_alloc_limits(b, NUM_WAYS - QUARTER, NUM_WAYS);
