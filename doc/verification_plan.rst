@@ -883,6 +883,7 @@ rebinding and the register header are written (``top_maint_*``,
 ``top_clean_*``, ``top_model_clean_*``, ``top_walk_dirty_set``,
 ``top_shrink_sweep``, ``top_sweep_*``, ``top_isolation_commit``,
 ``top_alloc_*``, ``top_umon_rebind`` and ``top_regs_header``). Those of the
-walker, the sweeper and the register header pass. The allocator tests and
-``top_umon_rebind`` fail until the allocation engine is connected at the
-top level. The formal properties are not written yet.
+walker, the sweeper, the allocator and the register header pass.
+``top_umon_rebind`` fails, because a ``MON_CTRL`` write that changes the
+binding leaves the live counters uncleared. The formal properties are not
+written yet.
