@@ -875,9 +875,10 @@ regulator's own tests (``memport_shares_*``, ``memport_late_start``,
 ``top_share_4p_rate3_minmax``, ``top_isolation_shares`` and
 ``top_min_entry_loaded``. The share tests at eight partitions or at one
 line every five cycles miss the 5% figure and are listed with their
-figures. The monitor curve tests (``top_monitor_curve_*``) find the live
-counters exact and fail because no epoch ends until the allocator's epoch
-timer is in the top level.
+figures. The monitor curve tests (``top_monitor_curve_*``) pass, with the
+live and snapshot counters exact on the sampled sets and the scaled curves
+equal to the full-cache figure, because their traffic gives every set the
+same sequence.
 The tests of the maintenance walker, the sweeper, the allocator, monitor
 rebinding and the register header are written (``top_maint_*``,
 ``top_clean_*``, ``top_model_clean_*``, ``top_walk_dirty_set``,
