@@ -457,6 +457,9 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 | ``top_walk_dirty_set``               | DR-28   | clean of sets with every way dirty under dirty-miss traffic,  |
 |                                      |         | in the wbb_4 build                                            |
 +--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_walk_yield``                   |         | a clean visiting a set of eight dirty ways while              |
+|                                      |         | latency-class hits of that set keep arriving                  |
++--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_same_set_data``                | DR-29   | write hit on a dirty line, write-around and a fill that       |
 |                                      |         | installs nothing, each followed at spacings 0 to 4 by a read  |
 |                                      |         | hit or a victim copy of the line                              |

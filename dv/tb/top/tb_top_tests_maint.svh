@@ -608,6 +608,53 @@ task automatic test_walk_dirty_set();
   drain();
 endtask
 
+// Walker ops of one set that are sent again while urgent lookups of the same
+// set keep arriving, so the bank input must let the lookups go first as the
+// dispatch rules give
+task automatic test_walk_yield();
+  logic      [63:0] dirty_in   [$];
+  logic      [63:0] hot_lines  [$];
+  maint_op_t        request;
+  longint           done_cycle;
+  int               fast;
+  fast = 1;
+  fresh_start();
+  for (int p = 0; p < NUM_PARTITIONS; p++) set_shadow(p, ways_from(0, NUM_WAYS / 2));
+  set_shadow(PART_SCOPE, ways_from(NUM_WAYS / 2, NUM_WAYS / 2));
+  commit_masks();
+  set_ctrl(fast, 1, 0, 1);
+  for (int i = 0; i < NUM_WAYS / 4; i++) begin
+    hot_lines.push_back(line_addr(0, 21, part_tag(fast, 600 + i)));
+    read_req(1, 16, hot_lines[i], fast);
+  end
+  drain();
+  for (int round = 0; round < plusarg_int("rounds", 6); round++) begin
+    dirty_in.delete();
+    for (int i = 0; i < NUM_WAYS / 2; i++) begin
+      dirty_in.push_back(line_addr(0, 21, part_tag(PART_SCOPE, 640 + i)));
+      write_req(0, 0, dirty_in[i], PART_SCOPE, '1);
+      drain_core(0);
+    end
+    drain();
+    background_traffic(70);
+    request = '{OP_CLEAN, SCOPE_PARTITION, 0, 0, 0, '0, '0, PART_SCOPE};
+    maint_start(request);
+    wait_cycles(4 * round);
+
+    // Urgent hits of the walked set from three cores until the interrupt
+    while (irq !== 1'b1) begin
+      for (int c = 1; c < 4; c++)
+      if (cores[c].directed.size() < 2)
+        read_req(c, 16 * c, hot_lines[$urandom%hot_lines.size()], fast);
+      @(posedge clk);
+    end
+    check_memory_now(dirty_in, "clean of a set with urgent lookups of it");
+    maint_finish("clean of a set with urgent lookups of it");
+    stop_traffic();
+    drain();
+  end
+endtask
+
 // =============================================================================
 // Corner cases of the requirements
 // =============================================================================
@@ -1676,7 +1723,7 @@ function automatic bit is_maint_test(input string name);
   return name inside {"top_maint_ops", "top_maint_reset_walk", "top_clean_pending_victim",
                       "top_clean_supersede", "top_model_clean_supersede",
                       "top_model_clean_copied_dirty",
-                      "top_walk_dirty_set", "top_clean_min_hold", "top_shrink_sweep",
+                      "top_walk_dirty_set", "top_walk_yield", "top_clean_min_hold", "top_shrink_sweep",
                       "top_sweep_starve", "top_sweep_commit", "top_isolation_commit", "top_alloc_auto",
                       "top_alloc_software", "top_alloc_infeasible", "top_alloc_overlap",
                       "top_alloc_commit_offsets", "top_umon_rebind", "top_regs_header"};
@@ -1691,6 +1738,7 @@ task automatic run_maint_test(input string name);
     "top_model_clean_supersede":    test_clean_supersede(1);
     "top_model_clean_copied_dirty": test_model_clean_copied_dirty();
     "top_walk_dirty_set":           test_walk_dirty_set();
+    "top_walk_yield":               test_walk_yield();
     "top_clean_min_hold":           test_clean_min_hold();
     "top_shrink_sweep":             test_shrink_sweep();
     "top_sweep_starve":             test_sweep_starve();
