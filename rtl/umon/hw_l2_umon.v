@@ -457,6 +457,9 @@ module hw_l2_umon #(
   reg                           snap_valid_reg;
   wire [      GROUP_WORD_W-1:0] group_word;
   wire [NUM_GROUPS*COUNT_W-1:0] group_values;
+  wire [        NUM_GROUPS-1:0] clear_pending;
+
+  assign clear_pending = s_group_clear | clear_d1_reg | clear_d2_reg | clear_d3_reg | clear_d4_reg;
 
   assign group_word = s_counter_rd_addr[GROUP_WORD_W-1:0];
 
@@ -470,16 +473,17 @@ module hw_l2_umon #(
           .COUNT_W (COUNT_W),
           .WORD_W  (GROUP_WORD_W)
       ) u_group (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .access      (s4_valid_reg && (s4_group_reg == GROUP)),
-          .hit         (s4_hit_reg),
-          .hit_position(s4_position_reg),
-          .snapshot    (epoch_d4_reg),
-          .clear       (clear_d4_reg[g]),
-          .snap_hits   (m_snap_hits[g*GROUP_HITS_W+:GROUP_HITS_W]),
-          .rd_word     (group_word),
-          .rd_value    (group_values[g*COUNT_W+:COUNT_W])
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .access       (s4_valid_reg && (s4_group_reg == GROUP)),
+          .hit          (s4_hit_reg),
+          .hit_position (s4_position_reg),
+          .snapshot     (epoch_d4_reg),
+          .clear        (clear_d4_reg[g]),
+          .clear_pending(clear_pending[g]),
+          .snap_hits    (m_snap_hits[g*GROUP_HITS_W+:GROUP_HITS_W]),
+          .rd_word      (group_word),
+          .rd_value     (group_values[g*COUNT_W+:COUNT_W])
       );
     end
   endgenerate

@@ -18,6 +18,7 @@ module hw_l2_umon_group #(
     // Epoch end and rebinding clear
     input  wire                        snapshot,
     input  wire                        clear,
+    input  wire                        clear_pending,
     // Snapshot hits for the allocator
     output wire [NUM_WAYS*COUNT_W-1:0] snap_hits,
     // Counter read
@@ -101,14 +102,18 @@ module hw_l2_umon_group #(
   // ===========================================================================
   // Read select
   // ===========================================================================
-  reg     [WORD_W-1:0] word;
-  integer              k2;
+  reg     [ WORD_W-1:0] word;
+  integer               k2;
+
+  // Live words read as zero from the rebinding write until the delayed clear
+  // lands, so a read right after the write never returns the old counts
+  wire    [COUNT_W-1:0] live_mask = {COUNT_W{!clear_pending}};
 
   always @* begin
     rd_value = {COUNT_W{1'b0}};
     word     = WORD_ACCESSES[WORD_W-1:0];
     if (rd_word == word) begin
-      rd_value = rd_value | accesses_value;
+      rd_value = rd_value | (accesses_value & live_mask);
     end
     word = WORD_ACCESSES_SNAP[WORD_W-1:0];
     if (rd_word == word) begin
@@ -117,7 +122,7 @@ module hw_l2_umon_group #(
     for (k2 = 0; k2 < NUM_WAYS; k2 = k2 + 1) begin
       word = WORD_HITS[WORD_W-1:0] + k2[WORD_W-1:0];
       if (rd_word == word) begin
-        rd_value = rd_value | hits_flat[k2*COUNT_W+:COUNT_W];
+        rd_value = rd_value | (hits_flat[k2*COUNT_W+:COUNT_W] & live_mask);
       end
       word = WORD_HITS_SNAP[WORD_W-1:0] + k2[WORD_W-1:0];
       if (rd_word == word) begin

@@ -297,6 +297,14 @@ module tb_umon #(
     end
   endfunction
 
+  // A clear of this cycle or one still in the model's delay line empties the
+  // live words of its group at once
+  function automatic bit clear_pending(input int group);
+    if (s_group_clear[group]) return 1;
+    foreach (monitor_line[i]) if (monitor_line[i].clear[group]) return 1;
+    return 0;
+  endfunction
+
   // Expected value of one counter word
   function automatic longint expected_word(input logic [10:0] address);
     int partition;
@@ -315,6 +323,7 @@ module tb_umon #(
     if (address[10:8] == 3'b100) begin
       group = address[7:6];
       word  = address[5:0];
+      if (clear_pending(group) && (word == 1 || (word >= 16 && word < 16 + NUM_WAYS))) return 0;
       if (word == 1) return live_accesses[group];
       if (word == 2) return snap_accesses[group];
       if (word >= 16 && word < 16 + NUM_WAYS) return live_hits[group][word-16];
