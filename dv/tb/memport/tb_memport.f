@@ -1,5 +1,6 @@
 -f rtl/memport.f
 +incdir+rtl/include
++incdir+dv/tb/memport
 dv/checkers/hw_l2_axi_chk.sv
 dv/sva/hw_l2_memport_chk.sv
 dv/sva/hw_ram_1r1w_chk.sv

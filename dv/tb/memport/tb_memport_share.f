@@ -1,5 +1,6 @@
 -f rtl/memport.f
 +incdir+rtl/include
++incdir+dv/tb/memport
 dv/checkers/hw_l2_axi_chk.sv
 dv/env/hw_l2_ddr_model.sv
 dv/env/hw_l2_ref_shares.sv
