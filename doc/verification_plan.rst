@@ -688,7 +688,7 @@ measures the line and branch coverage of the RTL and the cover points of
 section 5. One model is built for each file list, top and parameter set
 that the selected tests use, with assertions on and the cover modules of
 ``dv/coverage/`` bound in. Every test runs with its own seed and arguments
-from a random initial state. The coverage files of all runs are merged, an
+from a random initial state, as soon as its model is built. The coverage files of all runs are merged, an
 annotated copy of the sources is written beside them, and the figures are
 taken over ``rtl/`` only.
 

@@ -205,36 +205,39 @@ def run_suite(args, merged):
         key, _ = model_key(test)
         models.setdefault(key, os.path.join(args.build, f"model_{len(models):02d}"))
     print(f"coverage: {len(tests)} tests on {len(models)} models")
-    built = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        futures = {pool.submit(build_model, key, directory, extra_files, args.timeout): key
-                   for key, directory in models.items()}
-        for future in concurrent.futures.as_completed(futures):
-            built[futures[future]] = future.result()
-    broken = [key for key, ok in built.items() if not ok]
-    for key in broken:
-        print(f"BUILD FAIL     {key[1]} {' '.join(key[2])}  ({models[key]}/build.log)")
 
-    # Runs
+    # Each model's tests start as soon as it is built
+    broken = []
     failed = 0
     datfiles = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for test in tests:
-            key, plusargs = model_key(test)
-            if not built[key]:
-                continue
-            rundir = os.path.join(args.build, "run", test["name"])
-            model = os.path.join(models[key], "sim")
-            futures[pool.submit(run_test, test, plusargs, model, rundir, args.timeout)] = test
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            ok, why, datfile = future.result()
-            state = "PASS" if ok else "KNOWN FAILURE" if test["name"] in known else "FAIL"
-            failed += state == "FAIL"
-            if os.path.exists(datfile):
-                datfiles.append(datfile)
-            print(f"{state:14} {test['name']:40} {why}", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as builds, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runs:
+        waiting = {builds.submit(build_model, key, directory, extra_files, args.timeout): key
+                   for key, directory in models.items()}
+        running = {}
+        while waiting or running:
+            done, _ = concurrent.futures.wait([*waiting, *running], return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                if future in waiting:
+                    key = waiting.pop(future)
+                    if not future.result():
+                        broken.append(key)
+                        print(f"BUILD FAIL     {key[1]} {' '.join(key[2])}  ({models[key]}/build.log)", flush=True)
+                        continue
+                    for test in tests:
+                        test_key, plusargs = model_key(test)
+                        if test_key == key:
+                            rundir = os.path.join(args.build, "run", test["name"])
+                            model = os.path.join(models[key], "sim")
+                            running[runs.submit(run_test, test, plusargs, model, rundir, args.timeout)] = test
+                else:
+                    test = running.pop(future)
+                    ok, why, datfile = future.result()
+                    state = "PASS" if ok else "KNOWN FAILURE" if test["name"] in known else "FAIL"
+                    failed += state == "FAIL"
+                    if os.path.exists(datfile):
+                        datfiles.append(datfile)
+                    print(f"{state:14} {test['name']:40} {why}", flush=True)
     if broken or failed:
         sys.exit(f"coverage: {len(broken)} builds and {failed} tests failed")
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// hw_l2_top_cov.sv : cover points of resets under traffic
+// hw_l2_top_cov.sv : cover points at the top-level ports
 // =============================================================================
 
 module hw_l2_top_cov (
@@ -15,6 +15,10 @@ module hw_l2_top_cov (
     input logic m_axi_wvalid,
     input logic m_axi_rvalid,
     input logic m_axi_bvalid,
+    input logic m_axi_rready,
+    input logic m_axi_bready,
+    input logic [1:0] m_axi_rresp,
+    input logic [1:0] m_axi_bresp,
     input logic s_apb_psel
 );
 
@@ -44,6 +48,15 @@ module hw_l2_top_cov (
   cov_first_cycle_apb :
   cover property (@(posedge clk) !rst_n ##1 (rst_n && s_apb_psel));
 
+
+  // ---------------------------------------------------------------------------
+  // Memory error responses
+  // ---------------------------------------------------------------------------
+  cov_memory_read_error :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && m_axi_rready && m_axi_rresp[1]);
+  cov_memory_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && m_axi_bready && m_axi_bresp[1]);
+
 endmodule
 
 bind hw_l2_top hw_l2_top_cov u_top_cov (
@@ -59,5 +72,9 @@ bind hw_l2_top hw_l2_top_cov u_top_cov (
     .m_axi_wvalid (m_axi_wvalid),
     .m_axi_rvalid (m_axi_rvalid),
     .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_axi_bready (m_axi_bready),
+    .m_axi_rresp  (m_axi_rresp),
+    .m_axi_bresp  (m_axi_bresp),
     .s_apb_psel   (s_apb_psel)
 );
