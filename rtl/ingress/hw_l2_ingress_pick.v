@@ -10,6 +10,7 @@ module hw_l2_ingress_pick #(
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire [      ENTRIES-1:0] candidate,
+    input  wire [ENTRIES*KEY_W-1:0] order,
     input  wire [ENTRIES*KEY_W-1:0] key_next,
     input  wire                     fire,
     input  wire [      ENTRY_W-1:0] fire_entry,
@@ -57,6 +58,7 @@ module hw_l2_ingress_pick #(
           .INDEX_W(ENTRY_W)
       ) u_group_tree (
           .valid       (candidate[g*GROUP+:GROUP]),
+          .order       (order[g*GROUP*KEY_W+:GROUP*KEY_W]),
           .key         (key_next[g*GROUP*KEY_W+:GROUP*KEY_W]),
           .first_valid (first_valid[g]),
           .first_index (first_local),

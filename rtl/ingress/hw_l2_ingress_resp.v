@@ -34,6 +34,7 @@ module hw_l2_ingress_resp #(
     input  wire [      REQ_ENTRIES*2-1:0] entry_resp,
     input  wire [  REQ_ENTRIES*KEY_W-1:0] entry_key,
     input  wire [  REQ_ENTRIES*KEY_W-1:0] entry_key_next,
+    input  wire [  REQ_ENTRIES*KEY_W-1:0] entry_order,
     input  wire [        REQ_ENTRIES-1:0] r_candidate,
     input  wire [        REQ_ENTRIES-1:0] b_candidate,
     input  wire [        REQ_ENTRIES-1:0] entry_waiting,
@@ -81,7 +82,6 @@ module hw_l2_ingress_resp #(
   wire [NUM_BANKS*KEY_W-1:0] bank_key;
   wire [      NUM_BANKS-1:0] bank_write;
   wire [      NUM_BANKS-1:0] bank_head;
-  wire [ NUM_BANKS*ID_W-1:0] bank_id;
 
   // Best buffered responses, from the picks below
   wire                       r_best_valid;
@@ -103,7 +103,6 @@ module hw_l2_ingress_resp #(
       assign entry                    = s_rsp_entry[b*ENTRY_W+:ENTRY_W];
       assign bank_key[b*KEY_W+:KEY_W] = entry_key[entry*KEY_W+:KEY_W];
       assign bank_write[b]            = entry_write[entry];
-      assign bank_id[b*ID_W+:ID_W]    = entry_id[entry*ID_W+:ID_W];
 
       assign r_first                  = !r_best_valid || (bank_key[b*KEY_W+:KEY_W] > r_best_key);
       assign b_first                  = !b_best_valid || (bank_key[b*KEY_W+:KEY_W] > b_best_key);
@@ -112,7 +111,10 @@ module hw_l2_ingress_resp #(
   endgenerate
 
   wire               sel_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // A one-bank build needs no select
   wire [ BANK_W-1:0] sel_bank;
+  // verilator lint_on UNUSEDSIGNAL
   // verilator lint_off UNUSEDSIGNAL
   // Only the class bit of the winning key is used past the select
   wire [  KEY_W-1:0] sel_key;
@@ -120,7 +122,6 @@ module hw_l2_ingress_resp #(
   wire [ENTRY_W-1:0] sel_entry;
   wire               sel_write;
   wire               sel_head;
-  wire [   ID_W-1:0] sel_id;
   wire [        1:0] sel_resp;
   wire [ DATA_W-1:0] sel_data;
 
@@ -136,19 +137,41 @@ module hw_l2_ingress_resp #(
       .best_key  (sel_key)
   );
 
+  // The ready outputs compare every pair of banks at once. They are kept
+  // apart from the tree above, whose select drives the wide data muxes, so
+  // the outputs do not wait behind that fanout.
+  wire [NUM_BANKS-1:0] bank_wins;
+
+  genvar o;
+  generate
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank_wins
+      wire [NUM_BANKS-1:0] beaten_by;
+
+      for (o = 0; o < NUM_BANKS; o = o + 1) begin : g_other
+        if (o < b) begin : g_lower
+          assign beaten_by[o] = s_rsp_valid[o] && (bank_key[o*KEY_W+:KEY_W] >= bank_key[b*KEY_W+:KEY_W]);
+        end else if (o > b) begin : g_higher
+          assign beaten_by[o] = s_rsp_valid[o] && (bank_key[o*KEY_W+:KEY_W] > bank_key[b*KEY_W+:KEY_W]);
+        end else begin : g_self
+          assign beaten_by[o] = 1'b0;
+        end
+      end
+
+      assign bank_wins[b] = s_rsp_valid[b] && !(|beaten_by);
+    end
+  endgenerate
+
   generate
     if (NUM_BANKS == 1) begin : g_one_bank
       assign sel_entry = s_rsp_entry;
       assign sel_write = bank_write[0];
       assign sel_head  = bank_head[0];
-      assign sel_id    = bank_id;
       assign sel_resp  = s_rsp_resp;
       assign sel_data  = s_rsp_data;
     end else begin : g_banks
       assign sel_entry = s_rsp_entry[sel_bank*ENTRY_W+:ENTRY_W];
       assign sel_write = bank_write[sel_bank];
       assign sel_head  = bank_head[sel_bank];
-      assign sel_id    = bank_id[sel_bank*ID_W+:ID_W];
       assign sel_resp  = s_rsp_resp[sel_bank*2+:2];
       assign sel_data  = s_rsp_data[sel_bank*DATA_W+:DATA_W];
     end
@@ -156,9 +179,7 @@ module hw_l2_ingress_resp #(
 
   generate
     for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_ready
-      localparam [BANK_W-1:0] BANK = b;
-
-      assign s_rsp_ready[b] = rst_n && sel_valid && (sel_bank == BANK);
+      assign s_rsp_ready[b] = rst_n && bank_wins[b];
     end
   endgenerate
 
@@ -167,8 +188,6 @@ module hw_l2_ingress_resp #(
   // ---------------------------------------------------------------------------
   reg                r_valid_reg;
   reg  [ENTRY_W-1:0] r_entry_reg;
-  reg  [   ID_W-1:0] r_id_reg;
-  reg  [        1:0] r_resp_reg;
   reg  [        7:0] r_beats_reg;
   reg  [ DATA_W-1:0] r_data_reg;
 
@@ -212,6 +231,7 @@ module hw_l2_ingress_resp #(
       .clk       (clk),
       .rst_n     (rst_n),
       .candidate (r_candidate),
+      .order     (entry_order),
       .key_next  (entry_key_next),
       .fire      (r_fire),
       .fire_entry(r_fire_entry),
@@ -282,9 +302,54 @@ module hw_l2_ingress_resp #(
   end
 
   // Read response buffer
-  assign rrb_rd_en   = dq_stall || rq_valid_reg;
-  assign rrb_rd_addr = dq_stall ? dq_entry_reg : rq_entry_reg;
-  assign rrb_wr_en   = sel_valid && !sel_write && !r_bypass;
+  // The buffer is always read at the read stage's entry, and a stalled data
+  // stage keeps its row in a hold register. The stall decision then stays
+  // off the address pins, which are timed well ahead of the clock edge.
+  reg               hold_valid_reg;
+  reg  [DATA_W-1:0] hold_data_reg;
+  wire [DATA_W-1:0] dq_data;
+
+  assign dq_data     = hold_valid_reg ? hold_data_reg : rrb_rd_data;
+  assign rrb_rd_en   = rq_valid_reg;
+  assign rrb_rd_addr = rq_entry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_reg <= 1'b0;
+    end else begin
+      hold_valid_reg <= dq_stall;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dq_stall && !hold_valid_reg) begin
+      hold_data_reg <= rrb_rd_data;
+    end
+  end
+
+  // Buffer writes are registered to keep the bank select off the write pins.
+  // A buffered entry is fired a cycle after its queue event at the earliest
+  // and read a cycle after that, so the late write is always seen.
+  reg               rrb_wr_en_reg;
+  reg [ENTRY_W-1:0] rrb_wr_addr_reg;
+  reg [ DATA_W-1:0] rrb_wr_data_reg;
+
+  assign rrb_wr_en = sel_valid && !sel_write && !r_bypass;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rrb_wr_en_reg <= 1'b0;
+    end else begin
+      rrb_wr_en_reg <= rrb_wr_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rrb_wr_en) begin
+      rrb_wr_addr_reg <= sel_entry;
+      rrb_wr_data_reg <= sel_data;
+    end
+  end
 
   hw_ram_1r1w #(
       .WIDTH     (DATA_W),
@@ -295,9 +360,9 @@ module hw_l2_ingress_resp #(
       .rd_en  (rrb_rd_en),
       .rd_addr(rrb_rd_addr),
       .rd_data(rrb_rd_data),
-      .wr_en  (rrb_wr_en),
-      .wr_addr(sel_entry),
-      .wr_data(sel_data)
+      .wr_en  (rrb_wr_en_reg),
+      .wr_addr(rrb_wr_addr_reg),
+      .wr_data(rrb_wr_data_reg)
   );
 
   // R register load and beat count
@@ -318,25 +383,23 @@ module hw_l2_ingress_resp #(
   always @(posedge clk) begin
     if (r_bypass) begin
       r_entry_reg <= sel_entry;
-      r_id_reg    <= sel_id;
-      r_resp_reg  <= sel_resp;
       r_beats_reg <= 8'd0;
       r_data_reg  <= sel_data;
     end else if (dq_load) begin
       r_entry_reg <= dq_entry_reg;
-      r_id_reg    <= entry_id[dq_entry_reg*ID_W+:ID_W];
-      r_resp_reg  <= entry_resp[dq_entry_reg*2+:2];
       r_beats_reg <= dq_error ? entry_len[dq_entry_reg*8+:8] : 8'd0;
-      r_data_reg  <= dq_error ? {DATA_W{1'b0}} : rrb_rd_data;
+      r_data_reg  <= dq_error ? {DATA_W{1'b0}} : dq_data;
     end else if (r_handshake && !r_last) begin
       r_beats_reg <= r_beats_reg - 8'd1;
     end
   end
 
   assign s_axi_rvalid  = rst_n && r_valid_reg;
-  assign s_axi_rid     = r_id_reg;
+  // ID and response code are looked up from the entry in the R register, which
+  // holds them from the bank response's take onward
+  assign s_axi_rid     = entry_id[r_entry_reg*ID_W+:ID_W];
   assign s_axi_rdata   = r_data_reg;
-  assign s_axi_rresp   = r_resp_reg;
+  assign s_axi_rresp   = entry_resp[r_entry_reg*2+:2];
   assign s_axi_rlast   = r_last;
 
   assign r_pick_valid  = r_fire;
@@ -353,8 +416,6 @@ module hw_l2_ingress_resp #(
   // ---------------------------------------------------------------------------
   reg                b_valid_reg;
   reg  [ENTRY_W-1:0] b_entry_reg;
-  reg  [   ID_W-1:0] b_id_reg;
-  reg  [        1:0] b_resp_reg;
   reg                bq_valid_reg;
   reg  [ENTRY_W-1:0] bq_entry_reg;
 
@@ -379,6 +440,7 @@ module hw_l2_ingress_resp #(
       .clk       (clk),
       .rst_n     (rst_n),
       .candidate (b_candidate),
+      .order     (entry_order),
       .key_next  (entry_key_next),
       .fire      (b_fire),
       .fire_entry(b_fire_entry),
@@ -426,18 +488,14 @@ module hw_l2_ingress_resp #(
   always @(posedge clk) begin
     if (b_bypass) begin
       b_entry_reg <= sel_entry;
-      b_id_reg    <= sel_id;
-      b_resp_reg  <= sel_resp;
     end else if (bq_load) begin
       b_entry_reg <= bq_entry_reg;
-      b_id_reg    <= entry_id[bq_entry_reg*ID_W+:ID_W];
-      b_resp_reg  <= entry_resp[bq_entry_reg*2+:2];
     end
   end
 
   assign s_axi_bvalid  = rst_n && b_valid_reg;
-  assign s_axi_bid     = b_id_reg;
-  assign s_axi_bresp   = b_resp_reg;
+  assign s_axi_bid     = entry_id[b_entry_reg*ID_W+:ID_W];
+  assign s_axi_bresp   = entry_resp[b_entry_reg*2+:2];
 
   assign b_pick_valid  = b_fire;
   assign b_pick_entry  = b_fire_entry;

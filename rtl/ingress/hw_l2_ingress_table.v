@@ -62,6 +62,7 @@ module hw_l2_ingress_table #(
     output wire [      REQ_ENTRIES*2-1:0] entry_resp,
     output wire [  REQ_ENTRIES*KEY_W-1:0] entry_key,
     output wire [  REQ_ENTRIES*KEY_W-1:0] entry_key_next,
+    output wire [  REQ_ENTRIES*KEY_W-1:0] entry_order,
     output wire [        REQ_ENTRIES-1:0] r_candidate,
     output wire [        REQ_ENTRIES-1:0] b_candidate,
     output wire [        REQ_ENTRIES-1:0] entry_waiting,
@@ -129,24 +130,52 @@ module hw_l2_ingress_table #(
   wire    [        REQ_ENTRIES-1:0] drain_notify;
   wire    [        REQ_ENTRIES-1:0] bypass_notify;
 
-  // Successors told that their predecessor has left
-  wire                              r_queue_succ_valid;
-  wire    [            ENTRY_W-1:0] r_queue_succ;
-  wire                              r_send_succ_valid;
-  wire    [            ENTRY_W-1:0] r_send_succ;
-  wire                              b_queue_succ_valid;
-  wire    [            ENTRY_W-1:0] b_queue_succ;
-  wire                              b_send_succ_valid;
-  wire    [            ENTRY_W-1:0] b_send_succ;
+  // Predecessor of each entry in its ID's chain. Every entry compares the
+  // queue and send events with its own predecessor, so no successor lookup
+  // sits behind the bank response select.
+  reg     [        REQ_ENTRIES-1:0] has_pred_reg;
+  reg     [REQ_ENTRIES*ENTRY_W-1:0] pred_reg;
 
-  assign r_queue_succ_valid = r_queue_valid && succ_valid_reg[r_queue_entry];
-  assign r_queue_succ       = succ_reg[r_queue_entry*ENTRY_W+:ENTRY_W];
-  assign r_send_succ_valid  = r_send_valid && succ_valid_reg[r_send_entry];
-  assign r_send_succ        = succ_reg[r_send_entry*ENTRY_W+:ENTRY_W];
-  assign b_queue_succ_valid = b_queue_valid && succ_valid_reg[b_queue_entry];
-  assign b_queue_succ       = succ_reg[b_queue_entry*ENTRY_W+:ENTRY_W];
-  assign b_send_succ_valid  = b_send_valid && succ_valid_reg[b_send_entry];
-  assign b_send_succ        = succ_reg[b_send_entry*ENTRY_W+:ENTRY_W];
+  // The events are registered and compared a cycle later, so the bank response
+  // select stays off the flag registers. The bypass flag of the next cycle
+  // includes the late compare, so a successor may bypass exactly when it could
+  // before. The picks see the drain flag a cycle later, which the same-ID
+  // chain of the drain covers. An event in the cycle of a successor's link
+  // reaches it the same way.
+  reg                               event_r_queue_reg;
+  reg                               event_r_send_reg;
+  reg     [            ENTRY_W-1:0] event_r_queue_entry_reg;
+  reg     [            ENTRY_W-1:0] event_r_send_entry_reg;
+  reg                               event_b_queue_reg;
+  reg                               event_b_send_reg;
+  reg     [            ENTRY_W-1:0] event_b_queue_entry_reg;
+  reg     [            ENTRY_W-1:0] event_b_send_entry_reg;
+  wire    [        REQ_ENTRIES-1:0] late_drain;
+  wire    [        REQ_ENTRIES-1:0] late_bypass;
+  wire    [        REQ_ENTRIES-1:0] head_bypass;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_r_queue_reg <= 1'b0;
+      event_r_send_reg  <= 1'b0;
+      event_b_queue_reg <= 1'b0;
+      event_b_send_reg  <= 1'b0;
+    end else begin
+      event_r_queue_reg <= r_queue_valid;
+      event_r_send_reg  <= r_send_valid;
+      event_b_queue_reg <= b_queue_valid;
+      event_b_send_reg  <= b_send_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    event_r_queue_entry_reg <= r_queue_entry;
+    event_r_send_entry_reg  <= r_send_entry;
+    event_b_queue_entry_reg <= b_queue_entry;
+    event_b_send_entry_reg  <= b_send_entry;
+  end
+
+  assign head_bypass = head_bypass_reg | late_bypass;
 
   // ---------------------------------------------------------------------------
   // Same-ID chain link, one cycle after acceptance
@@ -163,17 +192,16 @@ module hw_l2_ingress_table #(
   wire                   link_found;
   wire                   link_pred_picked;
   wire                   link_pred_sent;
-  wire                   link_pred_sending;
   wire                   link_head_drain;
   wire                   link_head_bypass;
+  wire [REQ_ENTRIES-1:0] link_select;
 
 
-  assign link_found        = |link_match;
-  assign link_pred_picked  = |(link_match & picked_reg);
-  assign link_pred_sent    = |(link_match & sent_reg);
-  assign link_pred_sending = |(link_match & send_hit);
-  assign link_head_drain   = !link_found || link_pred_picked || link_pred_sending;
-  assign link_head_bypass  = !link_found || link_pred_sent || link_pred_sending;
+  assign link_found       = |link_match;
+  assign link_pred_picked = |(link_match & picked_reg);
+  assign link_pred_sent   = |(link_match & sent_reg);
+  assign link_head_drain  = !link_found || link_pred_picked;
+  assign link_head_bypass = !link_found || link_pred_sent;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -189,6 +217,32 @@ module hw_l2_ingress_table #(
     link_id_reg    <= alloc_id;
   end
 
+  reg     [ENTRY_W-1:0] link_pred;
+  integer               link_index;
+  always @* begin
+    link_pred = {ENTRY_W{1'b0}};
+    for (link_index = 0; link_index < REQ_ENTRIES; link_index = link_index + 1) begin
+      if (link_match[link_index]) begin
+        link_pred = link_pred | link_index[ENTRY_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      has_pred_reg <= {REQ_ENTRIES{1'b0}};
+    end else begin
+      has_pred_reg <= (has_pred_reg & ~alloc_hit) |
+          ((link_valid_reg && link_found) ? link_select : {REQ_ENTRIES{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (link_valid_reg) begin
+      pred_reg[link_entry_reg*ENTRY_W+:ENTRY_W] <= link_pred;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Entry state update
   // ---------------------------------------------------------------------------
@@ -201,6 +255,7 @@ module hw_l2_ingress_table #(
           (write_reg[e] == link_write_reg) && (id_reg[e*ID_W+:ID_W] == link_id_reg) &&
           (link_entry_reg != INDEX);
 
+      assign link_select[e] = (link_entry_reg == INDEX);
       assign alloc_hit[e] = alloc_valid && (alloc_entry == INDEX);
       assign take_hit[e] = take_valid && (take_entry == INDEX);
       assign werr_hit[e] = werr_valid && (werr_entry == INDEX);
@@ -210,16 +265,25 @@ module hw_l2_ingress_table #(
           (b_send_valid && (b_send_entry == INDEX));
       assign free_hit[e] = (r_free_valid && (r_free_entry == INDEX)) ||
           (b_free_valid && (b_free_entry == INDEX));
-      assign bypass_notify[e] = (r_send_succ_valid && (r_send_succ == INDEX)) ||
-          (b_send_succ_valid && (b_send_succ == INDEX)) ||
+      wire [ENTRY_W-1:0] my_pred = pred_reg[e*ENTRY_W+:ENTRY_W];
+
+      assign late_bypass[e] = has_pred_reg[e] &&
+          ((event_r_send_reg && (event_r_send_entry_reg == my_pred)) ||
+           (event_b_send_reg && (event_b_send_entry_reg == my_pred)));
+      assign late_drain[e] = late_bypass[e] || (has_pred_reg[e] &&
+          ((event_r_queue_reg && (event_r_queue_entry_reg == my_pred)) ||
+           (event_b_queue_reg && (event_b_queue_entry_reg == my_pred))));
+      assign bypass_notify[e] = late_bypass[e] ||
           (link_valid_reg && link_head_bypass && (link_entry_reg == INDEX));
-      assign drain_notify[e] = bypass_notify[e] ||
-          (r_queue_succ_valid && (r_queue_succ == INDEX)) ||
-          (b_queue_succ_valid && (b_queue_succ == INDEX)) ||
+      assign drain_notify[e] = bypass_notify[e] || late_drain[e] ||
           (link_valid_reg && link_head_drain && (link_entry_reg == INDEX));
 
       assign entry_key[e*KEY_W+:KEY_W] = {lc_reg[e], ~rank_reg[e*ENTRY_W+:ENTRY_W]};
       assign entry_key_next[e*KEY_W+:KEY_W] = {lc_held[e], ~rank_held[e*ENTRY_W+:ENTRY_W]};
+      // Releases keep the order of the remaining entries, so the pick sorts on
+      // the registered ranks and classes. A class change reaches the order
+      // a cycle after the keys.
+      assign entry_order[e*KEY_W+:KEY_W] = {lc_reg[e], ~rank_reg[e*ENTRY_W+:ENTRY_W]};
     end
   endgenerate
 
@@ -442,7 +506,7 @@ module hw_l2_ingress_table #(
   // ---------------------------------------------------------------------------
   assign entry_write      = write_reg;
   assign entry_error      = error_reg;
-  assign entry_head       = head_bypass_reg;
+  assign entry_head       = head_bypass;
   assign entry_id         = id_reg;
   assign entry_len        = len_reg;
   assign entry_resp       = resp_reg;
