@@ -79,6 +79,7 @@ module hw_l2_alloc #(
   localparam [COUNT_W-1:0] WAYS = NUM_WAYS[COUNT_W-1:0];
   localparam [SUM_W-1:0] SUM_WAYS = NUM_WAYS[SUM_W-1:0];
   localparam [INDEX_W:0] PASS_LAST = TOP[INDEX_W:0];
+  localparam [CHUNK_W:0] SUM_END = CHUNKS[CHUNK_W:0];
 
   // ===========================================================================
   // Epoch timer and activity
@@ -163,8 +164,7 @@ module hw_l2_alloc #(
   // ===========================================================================
   // Floor sum, one chunk of partitions per cycle
   // ===========================================================================
-  // The pass reads every chunk index, so the padding up to a power of two of
-  // chunks must read as zero
+  // Padded to a power of two of chunks, so every chunk index reads a row
   localparam integer SLOTS = (1 << CHUNK_W) * CHUNK;
 
   wire    [SLOTS*COUNT_W-1:0] counts_padded;
@@ -532,12 +532,13 @@ module hw_l2_alloc #(
         sum_reg       <= {SUM_W{1'b0}};
       end
 
-      // Each chunk sum is added in the cycle after it is read
+      // Each chunk sum is added in the cycle after it is read, so the pass
+      // ends one cycle after the last chunk
       if (state_reg[S_SUM]) begin
         chunk_sum_reg <= chunk_sum;
         sum_reg       <= sum_reg + chunk_sum_reg;
         chunk_reg     <= chunk_reg + 1'b1;
-        if (chunk_reg[CHUNK_W]) begin
+        if (chunk_reg == SUM_END) begin
           state_reg <= 1 << S_CHECK;
         end
       end
