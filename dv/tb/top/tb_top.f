@@ -6,6 +6,7 @@ dv/sva/hw_arb_rr_chk.sv
 dv/sva/hw_fifo_chk.sv
 dv/sva/hw_l2_admit_chk.sv
 dv/sva/hw_l2_admit_quota_chk.sv
+dv/sva/hw_l2_alloc_chk.sv
 dv/sva/hw_l2_bank_chk.sv
 dv/sva/hw_l2_ctrl_chk.sv
 dv/sva/hw_l2_ingress_chk.sv
