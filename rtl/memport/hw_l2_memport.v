@@ -154,56 +154,30 @@ module hw_l2_memport #(
   assign m_axi_bready  = rst_n;
 
   // ===========================================================================
-  // Regulator
+  // Issue events
   // ===========================================================================
 
   wire [NUM_PARTITIONS-1:0] min_ok;
   wire [NUM_PARTITIONS-1:0] max_ok;
   wire [NUM_PARTITIONS-1:0] rd_backlog;
   wire [NUM_PARTITIONS-1:0] wr_backlog;
-  reg                       rd_charge_min_reg;
-  reg                       wr_charge_min_reg;
   reg                       rd_issue_valid_reg;
   reg                       wr_issue_valid_reg;
   reg  [        PART_W-1:0] charge_rd_partition_reg;
   reg  [        PART_W-1:0] charge_wr_partition_reg;
 
-  // Buckets follow the registered issue events, so the class used at an
-  // issue lacks up to two cycles of charges and debt reaches three lines.
-  hw_l2_memport_regulator #(
-      .NUM_PARTITIONS(NUM_PARTITIONS),
-      .PART_W        (PART_W),
-      .SHARE_W       (SHARE_W),
-      .BURST_W       (BURST_W)
-  ) u_regulator (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg_bw_min     (cfg_bw_min),
-      .cfg_bw_max     (cfg_bw_max),
-      .cfg_burst      (cfg_burst),
-      .s_rd_valid     (rd_issue_valid_reg),
-      .s_rd_partition (charge_rd_partition_reg),
-      .s_rd_charge_min(rd_charge_min_reg),
-      .s_wr_valid     (wr_issue_valid_reg),
-      .s_wr_partition (charge_wr_partition_reg),
-      .s_wr_charge_min(wr_charge_min_reg),
-      .s_backlog      (rd_backlog | wr_backlog),
-      .m_min_ok       (min_ok),
-      .m_max_ok       (max_ok)
-  );
-
   // ===========================================================================
   // Read pick and AR
   // ===========================================================================
 
-  wire              rd_pick_valid;
-  wire              rd_pick_ready;
-  wire [BANK_W-1:0] rd_pick_bank;
-  wire [MSHR_W-1:0] rd_pick_mshr;
-  wire [PART_W-1:0] rd_pick_partition;
-  wire [LINE_W-1:0] rd_pick_line;
-  wire              rd_pick_charge_min;
-  wire              rd_issue;
+  wire                      rd_pick_valid;
+  wire                      rd_pick_ready;
+  wire [        BANK_W-1:0] rd_pick_bank;
+  wire [        MSHR_W-1:0] rd_pick_mshr;
+  wire [        PART_W-1:0] rd_pick_partition;
+  wire [        LINE_W-1:0] rd_pick_line;
+  wire                      rd_pick_charge_min;
+  wire                      rd_issue;
 
   hw_l2_memport_select #(
       .NUM_BANKS     (NUM_BANKS),
@@ -251,7 +225,6 @@ module hw_l2_memport #(
       rd_issue_bank_reg       <= {BANK_W{1'b0}};
       rd_issue_mshr_reg       <= {MSHR_W{1'b0}};
       charge_rd_partition_reg <= {PART_W{1'b0}};
-      rd_charge_min_reg       <= 1'b0;
     end else begin
       rd_issue_valid_reg <= rd_issue;
       if (rd_issue) begin
@@ -261,7 +234,6 @@ module hw_l2_memport #(
         rd_issue_bank_reg       <= rd_pick_bank;
         rd_issue_mshr_reg       <= rd_pick_mshr;
         charge_rd_partition_reg <= rd_pick_partition;
-        rd_charge_min_reg       <= rd_pick_charge_min;
       end else if (m_axi_arready) begin
         arvalid_reg <= 1'b0;
       end
@@ -362,7 +334,6 @@ module hw_l2_memport #(
       wr_issue_bank_reg       <= {BANK_W{1'b0}};
       wr_issue_entry_reg      <= {WBB_W{1'b0}};
       charge_wr_partition_reg <= {PART_W{1'b0}};
-      wr_charge_min_reg       <= 1'b0;
     end else begin
       wr_issue_valid_reg <= wr_issue;
       if (wr_issue) begin
@@ -372,7 +343,6 @@ module hw_l2_memport #(
         wr_issue_bank_reg       <= wr_pick_bank;
         wr_issue_entry_reg      <= wr_pick_entry;
         charge_wr_partition_reg <= wr_pick_partition;
-        wr_charge_min_reg       <= wr_pick_charge_min;
       end else if (m_axi_awready) begin
         awvalid_reg <= 1'b0;
       end
@@ -395,6 +365,34 @@ module hw_l2_memport #(
   assign m_wr_issue_entry      = wr_issue_entry_reg;
   assign m_charge_wr_valid     = wr_issue_valid_reg;
   assign m_charge_wr_partition = charge_wr_partition_reg;
+
+  // ===========================================================================
+  // Regulator
+  // ===========================================================================
+
+  // Charges land a cycle after the issue, so the class read at an issue can
+  // lack two cycles of charges and ordinary debt reaches three lines.
+  hw_l2_memport_regulator #(
+      .NUM_PARTITIONS(NUM_PARTITIONS),
+      .PART_W        (PART_W),
+      .SHARE_W       (SHARE_W),
+      .BURST_W       (BURST_W)
+  ) u_regulator (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_bw_min     (cfg_bw_min),
+      .cfg_bw_max     (cfg_bw_max),
+      .cfg_burst      (cfg_burst),
+      .s_rd_valid     (rd_issue),
+      .s_rd_partition (rd_pick_partition),
+      .s_rd_charge_min(rd_pick_charge_min),
+      .s_wr_valid     (wr_issue),
+      .s_wr_partition (wr_pick_partition),
+      .s_wr_charge_min(wr_pick_charge_min),
+      .s_backlog      (rd_backlog | wr_backlog),
+      .m_min_ok       (min_ok),
+      .m_max_ok       (max_ok)
+  );
 
   // ===========================================================================
   // W data

@@ -35,6 +35,8 @@ module hw_l2_memport_regulator #(
   localparam [BURST_W-1:0] MIN_DEPTH = 4;
   localparam signed [SUM_W-1:0] ONE_LINE = 512;
   localparam signed [SUM_W-1:0] MIN_TOP = 2048;
+  localparam integer IDLE_W = 6;
+  localparam [IDLE_W-1:0] IDLE_FULL = {IDLE_W{1'b1}};
 
   // ===========================================================================
   // Limits
@@ -43,7 +45,8 @@ module hw_l2_memport_regulator #(
   wire       [BURST_W-1:0] depth;
   reg signed [  SUM_W-1:0] top_reg;
   reg signed [  SUM_W-1:0] bottom_reg;
-  wire       [        1:0] issues;
+  reg                      issue_one_reg;
+  reg                      issue_two_reg;
 
   assign depth = (cfg_burst < MIN_DEPTH) ? MIN_DEPTH : cfg_burst;
 
@@ -59,7 +62,16 @@ module hw_l2_memport_regulator #(
     end
   end
 
-  assign issues = {1'b0, s_rd_valid} + {1'b0, s_wr_valid};
+  // Issue events are decoded per partition a cycle ahead of their use
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_one_reg <= 1'b0;
+      issue_two_reg <= 1'b0;
+    end else begin
+      issue_one_reg <= s_rd_valid ^ s_wr_valid;
+      issue_two_reg <= s_rd_valid && s_wr_valid;
+    end
+  end
 
   // ===========================================================================
   // Bucket update
@@ -81,6 +93,7 @@ module hw_l2_memport_regulator #(
       reg signed  [BUCKET_W-1:0] max_next;
       reg signed  [   SUM_W-1:0] min_refill;
       reg signed  [   SUM_W-1:0] min_limit;
+      reg         [  IDLE_W-1:0] idle_count_reg;
 
       wire        [ SHARE_W-1:0] share_min;
       wire        [ SHARE_W-1:0] share_max;
@@ -90,28 +103,61 @@ module hw_l2_memport_regulator #(
       wire        [         1:0] min_lines;
       wire signed [   SUM_W-1:0] min_wide;
       wire signed [   SUM_W-1:0] max_wide;
-      assign min_wide = {{(SUM_W - BUCKET_W) {min_reg[BUCKET_W-1]}}, min_reg};
-      assign max_wide = {{(SUM_W - BUCKET_W) {max_reg[BUCKET_W-1]}}, max_reg};
+      assign min_wide  = {{(SUM_W - BUCKET_W) {min_reg[BUCKET_W-1]}}, min_reg};
+      assign max_wide  = {{(SUM_W - BUCKET_W) {max_reg[BUCKET_W-1]}}, max_reg};
 
       assign share_min = cfg_bw_min[p*SHARE_W+:SHARE_W];
       assign share_max = cfg_bw_max[p*SHARE_W+:SHARE_W];
-      assign rd_hit    = s_rd_valid && (s_rd_partition == THIS_PARTITION);
-      assign wr_hit    = s_wr_valid && (s_wr_partition == THIS_PARTITION);
-      assign max_lines = {1'b0, rd_hit} + {1'b0, wr_hit};
-      assign min_lines = {1'b0, rd_hit && s_rd_charge_min} + {1'b0, wr_hit && s_wr_charge_min};
+      reg rd_hit_reg;
+      reg wr_hit_reg;
+      reg rd_min_reg;
+      reg wr_min_reg;
+
+      assign rd_hit = s_rd_valid && (s_rd_partition == THIS_PARTITION);
+      assign wr_hit = s_wr_valid && (s_wr_partition == THIS_PARTITION);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          rd_hit_reg <= 1'b0;
+          wr_hit_reg <= 1'b0;
+          rd_min_reg <= 1'b0;
+          wr_min_reg <= 1'b0;
+        end else begin
+          rd_hit_reg <= rd_hit;
+          wr_hit_reg <= wr_hit;
+          rd_min_reg <= rd_hit && s_rd_charge_min;
+          wr_min_reg <= wr_hit && s_wr_charge_min;
+        end
+      end
+
+      assign max_lines = {1'b0, rd_hit_reg} + {1'b0, wr_hit_reg};
+      assign min_lines = {1'b0, rd_min_reg} + {1'b0, wr_min_reg};
 
       // Every issue on either channel adds MIN/256 of a line
       always @* begin
-        case (issues)
-          2'd1:    min_refill = $signed({{(SUM_W - SHARE_W - 1) {1'b0}}, share_min, 1'b0});
-          2'd2:    min_refill = $signed({{(SUM_W - SHARE_W - 2) {1'b0}}, share_min, 2'b00});
-          default: min_refill = {SUM_W{1'b0}};
-        endcase
+        if (issue_two_reg) begin
+          min_refill = $signed({{(SUM_W - SHARE_W - 2) {1'b0}}, share_min, 2'b00});
+        end else if (issue_one_reg) begin
+          min_refill = $signed({{(SUM_W - SHARE_W - 1) {1'b0}}, share_min, 1'b0});
+        end else begin
+          min_refill = {SUM_W{1'b0}};
+        end
       end
 
-      // An idle partition keeps one line of guaranteed bytes at most
+      // A partition idle for 64 cycles keeps one line of guaranteed bytes at
+      // most. Shorter gaps, as between one miss and the next, cut nothing.
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          idle_count_reg <= {IDLE_W{1'b0}};
+        end else if (s_backlog[p]) begin
+          idle_count_reg <= {IDLE_W{1'b0}};
+        end else if (idle_count_reg != IDLE_FULL) begin
+          idle_count_reg <= idle_count_reg + 1'b1;
+        end
+      end
+
       always @* begin
-        min_limit = s_backlog[p] ? top_reg : ONE_LINE;
+        min_limit = (idle_count_reg == IDLE_FULL) ? ONE_LINE : top_reg;
         min_sum = min_wide + min_refill -
             $signed({{(SUM_W - LINE_SHIFT - 2) {1'b0}}, min_lines, {LINE_SHIFT{1'b0}}});
         max_sum = max_wide + $signed({{(SUM_W - SHARE_W) {1'b0}}, share_max}) -

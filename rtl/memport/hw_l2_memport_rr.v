@@ -28,10 +28,10 @@ module hw_l2_memport_rr #(
   assign doubled        = {request, request & above_reg};
   assign doubled_prefix = prefix_or(doubled);
   assign doubled_first  = doubled & ~(doubled_prefix << 1);
-  assign masked_any     = doubled_prefix[N-1];
+  assign masked_any     = |(request & above_reg);
 
   assign grant          = doubled_first[N-1:0] | doubled_first[2*N-1:N];
-  assign any            = doubled_prefix[2*N-1];
+  assign any            = |request;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -218,7 +218,7 @@ module hw_l2_memport_select #(
   assign doubled_prefix = prefix_or(doubled);
   assign doubled_first = doubled & ~(doubled_prefix << 1);
   assign candidate_grant = doubled_first[CANDIDATES-1:0] | doubled_first[2*CANDIDATES-1:CANDIDATES];
-  assign found = doubled_prefix[2*CANDIDATES-1];
+  assign found = |match;
 
   always @* begin
     grant_index = {CAND_W{1'b0}};

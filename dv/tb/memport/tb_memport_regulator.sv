@@ -577,7 +577,7 @@ module tb_memport_regulator #(
         expected_lines = window_expected[p] / real'(LINE_BYTES);
         error = (expected_lines > 0.0) ?
             (real'(window_lines[p]) - expected_lines) / expected_lines : 0.0;
-        $display("window %0d partition %0d: %0d lines, expected %0.1f, %+0.2f%%%s", windows_closed,
+        $display("window %0d partition %0d: %0d lines, expected %0.1f, %0.2f%%%s", windows_closed,
                  p, window_lines[p], expected_lines, 100.0 * error,
                  !window_backlog[p] ? " (not backlogged)" : (check ? "" : " (warm-up)"));
         if (check && window_backlog[p]) begin
