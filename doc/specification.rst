@@ -1056,8 +1056,8 @@ is max(``REG_BURST``, 4) lines.
 +================+===========================================+======================+
 | maximum        | B                                         | minus B              |
 +----------------+-------------------------------------------+----------------------+
-| minimum        | B, or one line while the partition has no | minus B              |
-|                | read or write candidate                   |                      |
+| minimum        | B, or one line once the partition has had | minus B              |
+|                | no read or write candidate for 64 cycles  |                      |
 +----------------+-------------------------------------------+----------------------+
 
 The depth bounds what an idle partition saves in its maximum bucket. Both
@@ -1066,8 +1066,11 @@ line of minimum bucket per issue, and the class is read from bucket values
 up to one cycle old (section 8.3), so a bucket of one or two lines that
 sits at the top across an issue it does not win loses refill, and one that
 was refilled for its next issue can still read as empty. A partition
-without candidates keeps at most one line of guaranteed bytes, so one that
-wakes starts at its share rather than ahead of it.
+that has had no candidate for 64 cycles keeps at most one line of
+guaranteed bytes, so one that wakes starts at its share rather than ahead
+of it. Shorter gaps, as between the issue of one miss and the next, leave
+the bucket as it is, because cutting it there would hand a busy
+partition's guaranteed bytes to the excess class.
 
 Ordinary issues never reach the bottom (section 8.3). A forced line can
 (section 8.5), and the part of its charge below the bottom is forgiven, so

@@ -472,9 +472,9 @@ issued in the cycle on AR or AW, whatever its partition, so a cycle with
 ``m_rd_issue_valid`` and ``m_wr_issue_valid`` both high adds 4 x
 ``cfg_bw_min``. Every bucket is updated in every cycle. With B equal to
 max(``cfg_burst``, 4) x 512, the maximum bucket is kept between -B and B,
-and the minimum bucket between -B and B, or 512 while its partition has no
-candidate left to issue (Highworth-L2 Specification, section 8.2). Reset
-clears them.
+and the minimum bucket between -B and B, or 512 once its partition has had
+no candidate left to issue for 64 cycles (Highworth-L2 Specification,
+section 8.2). Reset clears them.
 
 An issued line takes 512 from the buckets of its charged partition as
 listed below. The class is that of the candidate when it was picked, taken
