@@ -1101,12 +1101,14 @@ The memory port issues at most one read on AR and one write on AW per
 cycle, and picks each on its own. A forced entry (section 8.5) goes before
 every other write candidate. Guaranteed candidates go before excess ones,
 round-robin over partitions within each class, and a held candidate is
-issued only when it is forced. Reads and writes draw on the same buckets.
+issued only when it is forced. Within a partition, candidates are taken
+in the order of bank and then MSHR or WBB entry, starting after the one
+the partition issued last. Reads and writes draw on the same buckets.
 An issued line takes from the buckets of its charged partition as listed
 below.
 
 +---------------------------------+------------------+------------------+
-| Class at issue                  | Minimum bucket   | Maximum bucket   |
+| Class charged                   | Minimum bucket   | Maximum bucket   |
 +=================================+==================+==================+
 | guaranteed                      | minus 64 bytes   | minus 64 bytes   |
 +---------------------------------+------------------+------------------+
