@@ -126,9 +126,11 @@ def write_table(rows):
 
 def draw(args):
     rows = read_table()
-    if any(row["unit"] == args.unit for row in rows):
-        sys.exit(f"{args.unit} already has rows; later draws only add rows for new units")
+    held = [row for row in rows if row["unit"] == args.unit]
+    if held and not args.top_up:
+        sys.exit(f"{args.unit} already has rows; later draws only add rows for new units (or --top-up)")
     share = SHARES[args.unit]
+    taken = {f"{row['file']}:{row['line']}" for row in held}
     pools = {"control": [], "data": []}
     for path in unit_files(args.unit):
         with open(path) as handle:
@@ -136,12 +138,21 @@ def draw(args):
                 text = text.rstrip("\n")
                 if not text.strip() or SKIP.match(text) or not applicable(text):
                     continue
+                if f"{path}:{number}" in taken:
+                    continue
                 kind = "control" if CONTROL.search(code_of(text)) else "data"
                 pools[kind].append(f"{path}:{number}")
+    # A top-up replaces rows whose lines are gone, keeping the control half
     wanted = {"control": (share + 1) // 2, "data": share // 2}
-    next_id = len(rows) + 1
+    for row in held:
+        wanted[row["kind"]] -= 1
+    wanted = {kind: max(count, 0) for kind, count in wanted.items()}
+    if not any(wanted.values()):
+        sys.exit(f"{args.unit} holds its full share")
+    seed_suffix = f"-top-up-{len(rows)}" if held else ""
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     for kind in ("control", "data"):
-        picks = shuffled(pools[kind], f"{args.unit}-{kind}")[: wanted[kind]]
+        picks = shuffled(pools[kind], f"{args.unit}-{kind}{seed_suffix}")[: wanted[kind]]
         if len(picks) < wanted[kind]:
             sys.exit(f"{args.unit}: only {len(picks)} {kind} lines")
         for pick in picks:
@@ -165,7 +176,7 @@ def draw(args):
             )
             next_id += 1
     write_table(rows)
-    print(f"drew {share} faults for {args.unit}")
+    print(f"drew {sum(wanted.values())} faults for {args.unit}")
 
 
 def locate(row):
@@ -277,7 +288,7 @@ def builds(root, pattern, command):
     import run_tests
 
     seen = set()
-    for test in run_tests.read_lists(os.path.join(root, "dv/tb/*/tests.txt")):
+    for test in run_tests.read_lists(os.path.join(root, "dv/tb/*/tests*.txt")):
         key = (test["filelist"], test["top"])
         if not run_tests.matches(test["name"], pattern) or key in seen:
             continue
@@ -296,6 +307,7 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("unit", choices=sorted(SHARES))
     draw_parser.add_argument("--test", required=True, help="test name or glob that must catch each fault")
+    draw_parser.add_argument("--top-up", action="store_true", help="replace rows of the unit whose lines are gone")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("units", nargs="+")
     run_parser.add_argument("--command", default=os.environ.get("SIM_TEST_CMD", ""))

@@ -105,7 +105,7 @@ def run_one(test, command, logdir, timeout):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--lists", default="dv/tb/*/tests.txt")
+    parser.add_argument("--lists", default="dv/tb/*/tests*.txt")
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--filter", default="*", help="comma-separated globs over test names")
     parser.add_argument("--logdir", default="build/test")
