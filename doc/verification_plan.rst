@@ -694,7 +694,9 @@ taken over ``rtl/`` only.
 
 A line counts as covered when every coverage point that spans it was hit.
 Each arm of an ``if``, a ``case`` and a conditional operator counts as one
-branch. Code that a parameter set does not elaborate has no coverage point
+branch. Verilator places line points in procedural blocks only, so a
+continuous assignment is measured through the branches of its conditional
+operators. Code that a parameter set does not elaborate has no coverage point
 in that build, so the small build is run as well as the default one.
 
 The run passes only when all of the conditions below hold.
@@ -763,7 +765,11 @@ reason. The testbench, checkers, models and cover modules under ``dv/`` are
 excluded because they are not part of the design, and their line coverage
 is turned off in the coverage builds. The two RAM tilings over the SRAM
 macros (``hw_ram_1p_macro`` and ``hw_ram_1r1w_macro``) are read only by
-synthesis and are excluded whole. No other RTL line is excluded.
+synthesis and are excluded whole. One RTL line is excluded as unreachable,
+the default arm of the maintenance job state machine in ``hw_l2_ctrl_maint``,
+whose register is reset and only ever takes its five named states. A line
+exclusion quotes the text of its line, so it fails the run once that line
+moves or changes.
 
 8.3 Cover Points
 ----------------
@@ -773,6 +779,49 @@ the cover properties that hit it, split where a row names several cases.
 Properties that no checker holds sit in the cover modules of
 ``dv/coverage/``, which only the coverage builds compile. A row without a
 property fails the run.
+
+8.4 Status
+----------
+
+At this revision ``make coverage`` fails and is not part of ``make ci``.
+The top testbench does not build in Verilator. It stops on an impure task
+in the latency-class feed of the top-level performance tests, and with that
+one task rewritten in a local copy, verilation took about 13 minutes on the
+shared machine and wrote a single C++ function of about 1.5 million lines,
+because every test task is inlined into the one ``initial`` block that
+dispatches the tests. That function did not compile within the time
+available. No top-level test has therefore been run in Verilator, and the
+bank, miss handling, admission, monitor and allocation engine RTL has no
+figure yet.
+
+The shared RTL, control unit, ingress and memory port tests of the default
+builds were run through the script on their own. All of them passed except
+``memport_backpressure_b4_p64``, which is in the known-issues list and
+stops before writing its coverage file. The next table gives the figures
+over the files those builds elaborate, with the exclusions above.
+
++-----------------------------------+----------------------+----------------------+
+| Files                             | Lines                | Branches             |
++===================================+======================+======================+
+| ``rtl/common`` (elaborated part)  | 69 of 69             | 32 of 32             |
++-----------------------------------+----------------------+----------------------+
+| ``rtl/ctrl``                      | 518 of 521           | 149 of 150           |
++-----------------------------------+----------------------+----------------------+
+| ``rtl/ingress``                   | 265 of 267           | 146 of 146           |
++-----------------------------------+----------------------+----------------------+
+| ``rtl/memport``                   | 323 of 323           | 97 of 98             |
++-----------------------------------+----------------------+----------------------+
+| total                             | 1,175 of 1,180       | 424 of 426           |
+|                                   | (99.6%)              | (99.5%)              |
++-----------------------------------+----------------------+----------------------+
+
+The lines missed are the carry into the upper half of a control unit
+counter, which no control unit test reaches, and the refill of the ingress
+free-entry register from a B release alone. The branches missed are the
+same counter carry and the clamp of a regulator burst depth below its
+minimum. Of the 42 cover point entries, the two that these builds hold
+(the in-order bypass and a full request table) are hit. The other 40 are
+either in the top-level builds or have no cover property written yet.
 
 9 Mutants
 =========

@@ -131,11 +131,22 @@ def span(text):
 def read_exclusions(path):
     rules = []
     for number, line in read_words(path):
-        target, _, reason = line.partition(" ")
+        target, _, rest = line.partition(" ")
+        text, reason = None, rest.strip()
+        if reason.startswith('"'):
+            text, _, reason = reason[1:].partition('"')
         if not reason.strip():
             sys.exit(f"{path}:{number}: exclusion without a reason")
         name, _, lines = target.partition(":")
         rules.append({"name": name, "lines": span(lines) if lines else None, "used": False})
+
+        # A line exclusion names the text it expects, so that it fails once the line moves
+        if lines:
+            with open(name) as source:
+                numbered = source.read().splitlines()
+            for line_number in rules[-1]["lines"]:
+                if text is None or line_number > len(numbered) or text not in numbered[line_number - 1]:
+                    sys.exit(f"{path}:{number}: {name}:{line_number} does not hold the quoted text")
     return rules
 
 
