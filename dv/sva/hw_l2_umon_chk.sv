@@ -97,7 +97,7 @@ module hw_l2_umon_chk #(
 
   a_read_data_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_counter_rd_valid |=> !$isunknown(s_counter_rd_data))
+      s_counter_rd_valid |=> ##1 !$isunknown(s_counter_rd_data))
   else $error("umon: unknown counter read data");
 
   // ===========================================================================

@@ -468,13 +468,16 @@ module hw_l2_ctrl #(
   // cycle and returned from a register in the second, so the register read
   // mux has a whole cycle and none of it reaches the APB outputs. Counters
   // and monitor registers sit in umon, which is asked from a register in the
-  // first access cycle and answers in the second, so their reads take two.
+  // first access cycle, so their reads take two. Umon registers the request
+  // and holds the value from the third cycle, and PRDATA takes it from there
+  // to give umon's select a whole cycle.
   wire [DATA_W-1:0] rd_data = part_hit_reg ? part_rd_data :
       (global_rd_data | errlog_rd_data | maint_rd_data | alloc_rd_data);
 
   reg read_done_reg;
   reg read_error_reg;
   reg counter_wait_reg;
+  reg counter_done_reg;
   reg [DATA_W-1:0] read_data_reg;
 
   always @(posedge clk) begin
@@ -482,12 +485,14 @@ module hw_l2_ctrl #(
       read_done_reg    <= 1'b0;
       read_error_reg   <= 1'b0;
       counter_wait_reg <= 1'b0;
+      counter_done_reg <= 1'b0;
       read_data_reg    <= {DATA_W{1'b0}};
     end else begin
       read_done_reg <= (access && !write_reg && !counter_read_reg) || counter_wait_reg;
       read_error_reg <= error_reg && !counter_wait_reg;
       counter_wait_reg <= access && counter_read_reg;
-      read_data_reg <= counter_wait_reg ? m_counter_rd_data : error_reg ? {DATA_W{1'b0}} : rd_data;
+      counter_done_reg <= counter_wait_reg;
+      read_data_reg <= error_reg ? {DATA_W{1'b0}} : rd_data;
     end
   end
 
@@ -501,7 +506,8 @@ module hw_l2_ctrl #(
   assign s_apb_pready = rst_n && (write_done || mshr_done_reg || read_done_reg);
   assign s_apb_pslverr = rst_n && ((write_done && error) || (mshr_done_reg && mshr_error_reg) ||
                                    (read_done_reg && read_error_reg));
-  assign s_apb_prdata = read_done_reg ? read_data_reg : {DATA_W{1'b0}};
+  assign s_apb_prdata = !read_done_reg ? {DATA_W{1'b0}} :
+      counter_done_reg ? m_counter_rd_data : read_data_reg;
   assign irq = rst_n && irq_out;
 
 endmodule

@@ -185,9 +185,8 @@ module hw_l2_umon #(
   reg  [     ROW_W-1:0] s3_data_reg;
   reg                   s4_valid_reg;
   reg  [ROW_ADDR_W-1:0] s4_row_reg;
-  reg  [   GROUP_W-1:0] s4_group_reg;
-  reg                   s4_hit_reg;
-  reg  [     POS_W-1:0] s4_position_reg;
+  reg  [NUM_GROUPS-1:0] s4_access_reg;
+  reg  [  NUM_WAYS-1:0] s4_hit_position_reg;
   reg  [     ROW_W-1:0] s4_data_reg;
   reg  [     ROW_W-1:0] s5_data_reg;
 
@@ -330,20 +329,35 @@ module hw_l2_umon #(
       .hit_position(lookup_position)
   );
 
+  // Counter steps are decoded here, so each group counter steps from two
+  // register bits
+  wire [NUM_GROUPS-1:0] s3_group_onehot;
+  wire [  NUM_WAYS-1:0] lookup_position_onehot;
+
+  genvar d;
+  generate
+    for (d = 0; d < NUM_GROUPS; d = d + 1) begin : g_group_decode
+      localparam [GROUP_W-1:0] GROUP = d;
+      assign s3_group_onehot[d] = (s3_group_reg == GROUP);
+    end
+    for (d = 0; d < NUM_WAYS; d = d + 1) begin : g_position_decode
+      localparam [POS_W-1:0] POSITION = d;
+      assign lookup_position_onehot[d] = lookup_hit && (lookup_position == POSITION);
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      s4_valid_reg    <= 1'b0;
-      s4_row_reg      <= {ROW_ADDR_W{1'b0}};
-      s4_group_reg    <= {GROUP_W{1'b0}};
-      s4_hit_reg      <= 1'b0;
-      s4_position_reg <= {POS_W{1'b0}};
+      s4_valid_reg        <= 1'b0;
+      s4_row_reg          <= {ROW_ADDR_W{1'b0}};
+      s4_access_reg       <= {NUM_GROUPS{1'b0}};
+      s4_hit_position_reg <= {NUM_WAYS{1'b0}};
     end else begin
-      s4_valid_reg <= s3_valid_reg;
+      s4_valid_reg  <= s3_valid_reg;
+      s4_access_reg <= {NUM_GROUPS{s3_valid_reg}} & s3_group_onehot;
       if (s3_valid_reg) begin
-        s4_row_reg      <= s3_row_reg;
-        s4_group_reg    <= s3_group_reg;
-        s4_hit_reg      <= lookup_hit;
-        s4_position_reg <= lookup_position;
+        s4_row_reg          <= s3_row_reg;
+        s4_hit_position_reg <= lookup_position_onehot;
       end
     end
   end
@@ -448,6 +462,65 @@ module hw_l2_umon #(
   end
 
   // ===========================================================================
+  // Counter read request
+  // ===========================================================================
+  // The request is registered and the word selected in the next cycle,
+  // because the select over every counter does not fit behind the request.
+  // The selects are registered one-hot, so no address bit fans out to every
+  // counter. The value is held until the next read.
+  localparam integer GROUP_WORDS = 1 << GROUP_WORD_W;
+
+  // Partition rows at word 0x000 to 0x0FF, group rows of 0x40 words at 0x400
+  wire part_region = (s_counter_rd_addr[COUNTER_ADDR_W-1:PART_W+2] ==
+                      {(COUNTER_ADDR_W - PART_W - 2) {1'b0}});
+  wire group_region = (s_counter_rd_addr[COUNTER_ADDR_W-1:GROUP_WORD_W+GROUP_W] ==
+                       MONITOR_BASE[COUNTER_ADDR_W-1:GROUP_WORD_W+GROUP_W]);
+
+  reg rd_valid_reg;
+  reg [GROUP_W-1:0] rd_group_reg;
+  reg [1:0] rd_part_word_reg;
+  reg rd_part_region_reg;
+  reg rd_group_region_reg;
+  reg [NUM_PARTITIONS-1:0] rd_part_select_reg;
+  reg [GROUP_WORDS-1:0] rd_word_select_reg;
+  wire [NUM_PARTITIONS-1:0] part_select;
+  wire [GROUP_WORDS-1:0] word_select;
+
+  genvar r;
+  generate
+    for (r = 0; r < NUM_PARTITIONS; r = r + 1) begin : g_part_select
+      localparam [PART_W-1:0] PART = r;
+      assign part_select[r] = (s_counter_rd_addr[PART_W+1:2] == PART);
+    end
+    for (r = 0; r < GROUP_WORDS; r = r + 1) begin : g_word_select
+      localparam [GROUP_WORD_W-1:0] WORD = r;
+      assign word_select[r] = (s_counter_rd_addr[GROUP_WORD_W-1:0] == WORD);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_reg        <= 1'b0;
+      rd_group_reg        <= {GROUP_W{1'b0}};
+      rd_part_word_reg    <= 2'b00;
+      rd_part_region_reg  <= 1'b0;
+      rd_group_region_reg <= 1'b0;
+      rd_part_select_reg  <= {NUM_PARTITIONS{1'b0}};
+      rd_word_select_reg  <= {GROUP_WORDS{1'b0}};
+    end else begin
+      rd_valid_reg <= s_counter_rd_valid;
+      if (s_counter_rd_valid) begin
+        rd_group_reg        <= s_counter_rd_addr[GROUP_WORD_W+:GROUP_W];
+        rd_part_word_reg    <= s_counter_rd_addr[1:0];
+        rd_part_region_reg  <= part_region;
+        rd_group_region_reg <= group_region;
+        rd_part_select_reg  <= part_select;
+        rd_word_select_reg  <= word_select;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Stage 4: group counters and snapshot
   // ===========================================================================
   localparam integer GROUP_HITS_W = NUM_WAYS * COUNT_W;
@@ -455,19 +528,15 @@ module hw_l2_umon #(
   reg  [ NUM_GROUPS*PART_W-1:0] snap_partition_reg;
   reg  [        NUM_GROUPS-1:0] snap_enable_reg;
   reg                           snap_valid_reg;
-  wire [      GROUP_WORD_W-1:0] group_word;
   wire [NUM_GROUPS*COUNT_W-1:0] group_values;
   wire [        NUM_GROUPS-1:0] clear_pending;
 
   assign clear_pending = s_group_clear | clear_d1_reg | clear_d2_reg | clear_d3_reg | clear_d4_reg;
 
-  assign group_word = s_counter_rd_addr[GROUP_WORD_W-1:0];
 
   genvar g;
   generate
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin : g_group
-      localparam [GROUP_W-1:0] GROUP = g;
-
       hw_l2_umon_group #(
           .NUM_WAYS(NUM_WAYS),
           .COUNT_W (COUNT_W),
@@ -475,14 +544,13 @@ module hw_l2_umon #(
       ) u_group (
           .clk          (clk),
           .rst_n        (rst_n),
-          .access       (s4_valid_reg && (s4_group_reg == GROUP)),
-          .hit          (s4_hit_reg),
-          .hit_position (s4_position_reg),
+          .access       (s4_access_reg[g]),
+          .hit_position (s4_hit_position_reg),
           .snapshot     (epoch_d4_reg),
           .clear        (clear_d4_reg[g]),
           .clear_pending(clear_pending[g]),
           .snap_hits    (m_snap_hits[g*GROUP_HITS_W+:GROUP_HITS_W]),
-          .rd_word      (group_word),
+          .rd_select    (rd_word_select_reg),
           .rd_value     (group_values[g*COUNT_W+:COUNT_W])
       );
     end
@@ -532,27 +600,21 @@ module hw_l2_umon #(
       .s_charge_rd_partition(s_charge_rd_partition),
       .s_charge_wr_valid    (s_charge_wr_valid),
       .s_charge_wr_partition(s_charge_wr_partition),
-      .rd_partition         (s_counter_rd_addr[PART_W+1:2]),
-      .rd_word              (s_counter_rd_addr[1:0]),
+      .rd_select            (rd_part_select_reg),
+      .rd_word              (rd_part_word_reg),
       .rd_value             (part_value)
   );
 
   // ===========================================================================
   // Counter read port
   // ===========================================================================
-  // Partition rows at word 0x000 to 0x0FF, group rows of 0x40 words at 0x400
-  wire                  part_region;
-  wire                  group_region;
   wire    [GROUP_W-1:0] read_group;
   reg     [COUNT_W-1:0] group_selected;
   reg     [GROUP_W-1:0] group_index;
   reg     [COUNT_W-1:0] rd_data_reg;
   integer               h;
 
-  assign part_region = (s_counter_rd_addr[COUNTER_ADDR_W-1:PART_W+2] == {(COUNTER_ADDR_W - PART_W - 2) {1'b0}});
-  assign group_region = (s_counter_rd_addr[COUNTER_ADDR_W-1:GROUP_WORD_W+GROUP_W] ==
-                         MONITOR_BASE[COUNTER_ADDR_W-1:GROUP_WORD_W+GROUP_W]);
-  assign read_group = s_counter_rd_addr[GROUP_WORD_W+:GROUP_W];
+  assign read_group = rd_group_reg;
 
   always @* begin
     group_selected = {COUNT_W{1'b0}};
@@ -567,8 +629,9 @@ module hw_l2_umon #(
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_data_reg <= {COUNT_W{1'b0}};
-    end else if (s_counter_rd_valid) begin
-      rd_data_reg <= ({COUNT_W{part_region}} & part_value) | ({COUNT_W{group_region}} & group_selected);
+    end else if (rd_valid_reg) begin
+      rd_data_reg <= ({COUNT_W{rd_part_region_reg}} & part_value) |
+          ({COUNT_W{rd_group_region_reg}} & group_selected);
     end
   end
 

@@ -4,8 +4,6 @@
 
 module hw_l2_umon_group #(
     parameter integer NUM_WAYS = 16,
-    // Derived widths
-    parameter integer POS_W    = $clog2(NUM_WAYS),
     parameter integer COUNT_W  = 32,
     parameter integer WORD_W   = 6
 ) (
@@ -13,8 +11,7 @@ module hw_l2_umon_group #(
     input  wire                        rst_n,
     // Counted access
     input  wire                        access,
-    input  wire                        hit,
-    input  wire [           POS_W-1:0] hit_position,
+    input  wire [        NUM_WAYS-1:0] hit_position,
     // Epoch end and rebinding clear
     input  wire                        snapshot,
     input  wire                        clear,
@@ -22,7 +19,10 @@ module hw_l2_umon_group #(
     // Snapshot hits for the allocator
     output wire [NUM_WAYS*COUNT_W-1:0] snap_hits,
     // Counter read
-    input  wire [          WORD_W-1:0] rd_word,
+    // verilator lint_off UNUSEDSIGNAL
+    // One-hot word select over the whole row, of which only counter words are used
+    input  wire [   (1 << WORD_W)-1:0] rd_select,
+    // verilator lint_on UNUSEDSIGNAL
     output reg  [         COUNT_W-1:0] rd_value
 );
 
@@ -69,8 +69,6 @@ module hw_l2_umon_group #(
   genvar k;
   generate
     for (k = 0; k < NUM_WAYS; k = k + 1) begin : g_position
-      localparam [POS_W-1:0] POSITION = k;
-
       wire [COUNT_W-1:0] hits_plus;
       reg  [COUNT_W-1:0] hits_snap_reg;
 
@@ -81,7 +79,7 @@ module hw_l2_umon_group #(
       ) u_hits (
           .clk       (clk),
           .rst_n     (rst_n),
-          .step      (access && hit && (hit_position == POSITION)),
+          .step      (access && hit_position[k]),
           .clear     (snapshot || clear),
           .value     (hits_flat[k*COUNT_W+:COUNT_W]),
           .value_next(hits_plus)
@@ -102,7 +100,6 @@ module hw_l2_umon_group #(
   // ===========================================================================
   // Read select
   // ===========================================================================
-  reg     [ WORD_W-1:0] word;
   integer               k2;
 
   // Live words read as zero from the rebinding write until the delayed clear
@@ -111,21 +108,17 @@ module hw_l2_umon_group #(
 
   always @* begin
     rd_value = {COUNT_W{1'b0}};
-    word     = WORD_ACCESSES[WORD_W-1:0];
-    if (rd_word == word) begin
+    if (rd_select[WORD_ACCESSES]) begin
       rd_value = rd_value | (accesses_value & live_mask);
     end
-    word = WORD_ACCESSES_SNAP[WORD_W-1:0];
-    if (rd_word == word) begin
+    if (rd_select[WORD_ACCESSES_SNAP]) begin
       rd_value = rd_value | accesses_snap_reg;
     end
     for (k2 = 0; k2 < NUM_WAYS; k2 = k2 + 1) begin
-      word = WORD_HITS[WORD_W-1:0] + k2[WORD_W-1:0];
-      if (rd_word == word) begin
+      if (rd_select[WORD_HITS+k2]) begin
         rd_value = rd_value | (hits_flat[k2*COUNT_W+:COUNT_W] & live_mask);
       end
-      word = WORD_HITS_SNAP[WORD_W-1:0] + k2[WORD_W-1:0];
-      if (rd_word == word) begin
+      if (rd_select[WORD_HITS_SNAP+k2]) begin
         rd_value = rd_value | snap_hits[k2*COUNT_W+:COUNT_W];
       end
     end

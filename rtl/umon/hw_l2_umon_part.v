@@ -31,7 +31,7 @@ module hw_l2_umon_part #(
     input  wire                        s_charge_wr_valid,
     input  wire [          PART_W-1:0] s_charge_wr_partition,
     // Counter read
-    input  wire [          PART_W-1:0] rd_partition,
+    input  wire [  NUM_PARTITIONS-1:0] rd_select,
     input  wire [                 1:0] rd_word,
     output reg  [         COUNT_W-1:0] rd_value
 );
@@ -183,7 +183,6 @@ module hw_l2_umon_part #(
   reg     [COUNT_W-1:0] accesses_selected;
   reg     [COUNT_W-1:0] misses_selected;
   reg     [COUNT_W-1:0] bytes_selected;
-  reg     [ PART_W-1:0] index;
   integer               q;
 
   always @* begin
@@ -192,8 +191,7 @@ module hw_l2_umon_part #(
     misses_selected    = {COUNT_W{1'b0}};
     bytes_selected     = {COUNT_W{1'b0}};
     for (q = 0; q < NUM_PARTITIONS; q = q + 1) begin
-      index = q[PART_W-1:0];
-      if (rd_partition == index) begin
+      if (rd_select[q]) begin
         occupancy_selected = occupancy_selected | occupancy_words[q*COUNT_W+:COUNT_W];
         accesses_selected  = accesses_selected | accesses_words[q*COUNT_W+:COUNT_W];
         misses_selected    = misses_selected | misses_words[q*COUNT_W+:COUNT_W];

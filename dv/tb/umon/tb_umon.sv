@@ -336,6 +336,8 @@ module tb_umon #(
   // ===========================================================================
   // Monitor of the DUT outputs against the model
   // ===========================================================================
+  bit          request_pending = 0;
+  logic [10:0] request_address;
   bit          read_pending = 0;
   logic [10:0] read_address;
   longint      read_expected;
@@ -353,7 +355,8 @@ module tb_umon #(
 
     if (!rst_n) begin
       model_reset();
-      read_pending = 0;
+      request_pending = 0;
+      read_pending    = 0;
       epoch_age    = -1;
       // Outputs are low from the first edge of a reset
       if (in_reset) begin
@@ -363,7 +366,7 @@ module tb_umon #(
       in_reset = 1;
     end else begin
       in_reset = 0;
-      // Read issued in the previous cycle
+      // Read taken by umon in the previous cycle
       if (read_pending) begin
         check(s_counter_rd_data === read_expected[31:0],
               $sformatf("read 0x%03h: got 0x%08h, expected 0x%08h", read_address,
@@ -402,12 +405,15 @@ module tb_umon #(
       // Lookup counts and charges of two cycles ago
       if (count_line.size() == COUNT_LAG) model_counts(count_line.pop_front());
 
-      // Read issued now, checked in the next cycle
-      if (s_counter_rd_valid) begin
+      // Umon takes the request of the previous cycle now, and its value is
+      // checked in the next cycle
+      if (request_pending) begin
         read_pending  = 1;
-        read_address  = s_counter_rd_addr;
-        read_expected = expected_word(s_counter_rd_addr);
+        read_address  = request_address;
+        read_expected = expected_word(request_address);
       end
+      request_pending = s_counter_rd_valid;
+      request_address = s_counter_rd_addr;
 
       // Occupancy events of this cycle
       for (int b = 0; b < NUM_BANKS; b++) begin
