@@ -1666,11 +1666,15 @@ value until the next ``m_snap_valid``.
 The control unit reads the counters held in umon for the APB through one
 read port. The address is the word offset from 0x2000, which covers the
 partition counter table and the monitor group rows (APB address bits 12:2
-of 0x2000 to 0x3FFF), and the value returns in the next cycle. Words of
+of 0x2000 to 0x3FFF). Umon registers the request, and the value is valid
+from the second cycle after it and held until the next read. Words of
 that range that hold no counter read as zero, and ``MON_CTRL`` is held by the
 control unit. A read in cycle r returns counts that include every access
-reported on ``m_mon_valid`` up to cycle r - 5, every lookup count and charge
-up to cycle r - 2 and every occupancy event up to cycle r - 1.
+reported on ``m_mon_valid`` up to cycle r - 4, every lookup count and charge
+up to cycle r - 1 and every occupancy event up to cycle r. The live words of
+a group read as zero from its ``s_group_clear`` pulse until the clear has
+reached its counters, so a read after a rebinding write never returns
+counts of the old binding.
 
 .. list-table:: Counter read (control unit to umon)
    :header-rows: 1
@@ -1686,7 +1690,7 @@ up to cycle r - 2 and every occupancy event up to cycle r - 1.
      - word offset, ``PADDR[12:2]``
    * - ``m_counter_rd_data``
      - 32
-     - counter value, in the next cycle
+     - counter value, from the second cycle after the request
 
 7.5 Allocator Results
 ---------------------
