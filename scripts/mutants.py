@@ -115,9 +115,22 @@ def read_table():
     return rows
 
 
+def removed_lines():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return [line for line in handle if line.startswith("# Left the table:")]
+
+
+def removed_ids():
+    return [int(number) for line in removed_lines() for number in re.findall(r"\bM(\d+)\b", line)]
+
+
 def write_table(rows):
+    removed = removed_lines()
     with open(TABLE, "w", newline="") as handle:
         handle.write("# Deliberate test bugs: one-line faults applied to a copy of the RTL, never to the product.\n")
+        handle.writelines(removed)
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         for row in rows:
@@ -150,7 +163,7 @@ def draw(args):
     if not any(wanted.values()):
         sys.exit(f"{args.unit} holds its full share")
     seed_suffix = f"-top-up-{len(rows)}" if held else ""
-    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    next_id = max([int(row["id"][1:]) for row in rows] + removed_ids() + [0]) + 1
     for kind in ("control", "data"):
         picks = shuffled(pools[kind], f"{args.unit}-{kind}{seed_suffix}")[: wanted[kind]]
         if len(picks) < wanted[kind]:
