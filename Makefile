@@ -63,7 +63,7 @@ MUTANT_UNITS := ingress memport ctrl admit bank miss alloc umon
 
 MODELS := model/hw_l2_msgs.m model/hw_l2_pipe.m
 
-.PHONY: all ci lint test elab model mutants coverage synth clean
+.PHONY: all ci lint test elab model mutants coverage formal synth clean
 
 all: lint elab test
 
@@ -126,6 +126,28 @@ mutants:
 # -----------------------------------------------------------------------------
 coverage:
 	$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/coverage
+
+# -----------------------------------------------------------------------------
+# Formal proofs at the formal build, in parallel (outside CI)
+# -----------------------------------------------------------------------------
+FORMAL_TASKS := \
+  fv_alloc_masks:prove \
+  fv_alloc_masks:cover \
+  fv_ingress_order:bmc \
+  fv_ingress_order:cover \
+  fv_bank_place:bmc \
+  fv_bank_place:cover \
+  fv_bank_window:bmc \
+  fv_bank_window:cover
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@printf '%s\n' $(FORMAL_TASKS) | xargs -P $(JOBS) -n 1 bash -c ' \
+	  name=$${0%:*}; task=$${0#*:}; run=$(BUILD)/formal/$$name-$$task; \
+	  if sby -f -d $$run dv/formal/$$name.sby $$task > $$run.log 2>&1; \
+	  then echo "formal $$name $$task: pass"; \
+	  else echo "formal $$name $$task: FAIL, see $$run.log"; exit 1; fi'
+	@echo "formal: every proof passes"
 
 # -----------------------------------------------------------------------------
 # Synthesis at 425 MHz, ASAP7 slow corner, each unit and the full top (outside CI)

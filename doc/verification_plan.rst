@@ -868,38 +868,82 @@ SymbiYosys proves the properties below on the formal build (1 bank, 4 ways,
 4 sets, 4 partitions, 4 MSHRs, 8 request entries). Each property is a
 clocked assertion of one expression and is also written as concurrent SVA
 that runs in simulation. A proof is either complete (induction or PDR) or
-bounded, and a bounded proof states its depth. An undecided proof is a
-failure.
+bounded, and a bounded proof states its depth in cycles from reset. An
+undecided proof is a failure. ``make formal`` runs every proof and its
+cover task in parallel, and it stays outside CI until every row below is
+proved. The properties and their results are listed below.
 
-+------------------------+--------------+------------------------------------------------------------------------+
-| Property               | Unit         | Statement                                                              |
-+========================+==============+========================================================================+
-| placement              | bank         | a tag write that installs a line with owner p writes a way of p's live |
-|                        |              | mask                                                                   |
-+------------------------+--------------+------------------------------------------------------------------------+
-| quota                  | admit        | a grant never takes held plus granted above the maximum, and needs an  |
-|                        |              | MSHR free after all grants                                             |
-+------------------------+--------------+------------------------------------------------------------------------+
-| occupancy              | bank, umon   | every occupancy counter equals the valid ways it owns, one cycle       |
-|                        |              | behind the tag writes                                                  |
-+------------------------+--------------+------------------------------------------------------------------------+
-| ID order               | ingress      | R and B of one ID leave in acceptance order                            |
-+------------------------+--------------+------------------------------------------------------------------------+
-| no loss or duplicate   | ingress      | every accepted request gets exactly one last response beat, and no     |
-|                        |              | response is sent for a free entry                                      |
-+------------------------+--------------+------------------------------------------------------------------------+
-| request table          | ingress      | with a sender that obeys ``s_axi_part_full``, no partition holds more  |
-|                        |              | than its limit and a non-latency-class partition never takes the       |
-|                        |              | reserve                                                                |
-+------------------------+--------------+------------------------------------------------------------------------+
-| same-set window        | bank         | no op is taken at the bank input while an op of its set is in the      |
-|                        |              | window                                                                 |
-+------------------------+--------------+------------------------------------------------------------------------+
-| progress               | admit, bank  | a miss within its reserved minimum enters an MSHR within 16 cycles     |
-|                        |              | under the specification's conditions                                   |
-+------------------------+--------------+------------------------------------------------------------------------+
-| disjoint masks         | alloc        | the mask layout gives disjoint masks from any old masks                |
-+------------------------+--------------+------------------------------------------------------------------------+
++------------------------+--------------+------------------------------------------------------+----------+------------------+
+| Property               | Unit         | Statement                                            | Depth    | Status           |
++========================+==============+======================================================+==========+==================+
+| placement              | bank         | a tag write that installs a line with owner p writes | 16       | bounded pass     |
+|                        |              | a way of p's live mask                               |          |                  |
++------------------------+--------------+------------------------------------------------------+----------+------------------+
+| quota                  | admit        | a grant never takes held plus granted above the      |          | not proved       |
+|                        |              | maximum, and needs an MSHR free after all grants     |          |                  |
++------------------------+--------------+------------------------------------------------------+----------+------------------+
+| occupancy              | bank, umon   | every occupancy counter equals the valid ways it     |          | not proved       |
+|                        |              | owns, one cycle behind the tag writes                |          |                  |
++------------------------+--------------+------------------------------------------------------+----------+------------------+
+| ID order               | ingress      | R and B of one ID leave in acceptance order          | 11       | bounded pass     |
++------------------------+--------------+------------------------------------------------------+----------+------------------+
+| no loss or duplicate   | ingress      | every accepted request gets exactly one last         | 11       | bounded pass,    |
+|                        |              | response beat, and no response is sent for a free    |          | safety part only |
+|                        |              | entry                                                |          |                  |
++------------------------+--------------+------------------------------------------------------+----------+------------------+
+| request table          | ingress      | with a sender that obeys ``s_axi_part_full``, no     |          | not proved       |
+|                        |              | partition holds more than its limit and a            |          |                  |
+|                        |              | non-latency-class partition never takes the reserve  |          |                  |
++------------------------+--------------+------------------------------------------------------+----------+------------------+
+| same-set window        | bank         | no op is taken at the bank input while an op of its  | 16       | bounded pass     |
+|                        |              | set is in the window                                 |          |                  |
++------------------------+--------------+------------------------------------------------------+----------+------------------+
+| progress               | admit, bank  | a miss within its reserved minimum enters an MSHR    |          | not proved       |
+|                        |              | within 16 cycles under the specification's           |          |                  |
+|                        |              | conditions                                           |          |                  |
++------------------------+--------------+------------------------------------------------------+----------+------------------+
+| disjoint masks         | alloc        | the mask layout gives disjoint masks from any old    | complete | proved (PDR)     |
+|                        |              | masks                                                |          |                  |
++------------------------+--------------+------------------------------------------------------+----------+------------------+
+
+Each harness in ``dv/formal/`` leaves every input of the unit free except
+for the legal-input rules listed below, and holds reset in the first cycle.
+Each also has a cover task that must reach the property's trigger, so a
+proof cannot pass on an unreachable condition. The harnesses and the
+concurrent assertions that state the same rules in simulation are listed
+below.
+
++------------------------+----------------------+---------------------------------------------+----------------------------------------------+
+| Property               | Harness              | Legal inputs assumed                        | Concurrent assertion                         |
++========================+======================+=============================================+==============================================+
+| placement              | ``fv_bank_place``    | masks change only in the cycle after a      | ``a_install_in_mask`` (bank checker)         |
+|                        |                      | drained commit hold                         |                                              |
++------------------------+----------------------+---------------------------------------------+----------------------------------------------+
+| ID order, no loss or   | ``fv_ingress_order`` | requests of the watched ID pass the         | ``a_r_send_in_order``, ``a_b_send_in_order``,|
+| duplicate              |                      | protocol checks, and a bank answers only a  | ``a_r_channel_match`` (ingress checker)      |
+|                        |                      | presented entry, a write after its data     |                                              |
++------------------------+----------------------+---------------------------------------------+----------------------------------------------+
+| same-set window        | ``fv_bank_window``   | admission sends lookup and move codes only, | ``a_window``, ``a_one_take`` (bank checker)  |
+|                        |                      | one walker op is out at a time, and a       |                                              |
+|                        |                      | commit hold stays up until drained          |                                              |
++------------------------+----------------------+---------------------------------------------+----------------------------------------------+
+| disjoint masks         | ``fv_alloc_masks``   | none                                        | ``a_result_disjoint`` (allocator checker)    |
++------------------------+----------------------+---------------------------------------------+----------------------------------------------+
+
+The ingress harness watches one free ID and numbers its requests in
+acceptance order. The bank model returns that number in the read data, and
+it answers the write whose number equals a second free value with SLVERR
+and every other watched write with OKAY. Watched reads are answered with
+OKAY. A response of the watched ID out of
+order, twice or without an outstanding request then fails an assertion for
+some choice of the two free values. That a response is eventually sent is a
+liveness rule and is not proved. Requests of the watched ID that fail the
+protocol checks are excluded, and their order is checked in simulation
+only. PDR was run on the ingress and placement harnesses and had not decided
+after three to five minutes, so these properties and the window are proved
+to a bound. Quota, occupancy, request table and
+progress have no harness at this revision and are checked in simulation
+only, by the admission, placement, occupancy and ingress checkers.
 
 11 Continuous Integration
 =========================
