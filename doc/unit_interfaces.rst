@@ -107,9 +107,8 @@ may arrive later, and its arrival is reported separately.
 
 Admission reads a write's data and strobes when it dispatches the write or
 the write's data movement. The port is always ready and returns the row in
-the next cycle. The row is written at the end of the cycle in which its W
-beat is reported, so a read of the entry issued in that cycle or earlier
-gives undefined data.
+the next cycle. Reading an entry whose W beat has not been reported gives
+undefined data.
 
 .. list-table:: Write data buffer read port
    :header-rows: 1

@@ -465,27 +465,6 @@ module hw_l2_ingress #(
 
   assign wdb_wr_en = w_handshake && !w_error;
 
-  // The row write is registered to keep the order and error lookups off the
-  // buffer pins
-  reg               wdb_wr_en_reg;
-  reg [ENTRY_W-1:0] wdb_wr_entry_reg;
-  reg [  ROW_W-1:0] wdb_wr_row_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wdb_wr_en_reg <= 1'b0;
-    end else begin
-      wdb_wr_en_reg <= wdb_wr_en;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (wdb_wr_en) begin
-      wdb_wr_entry_reg <= w_entry;
-      wdb_wr_row_reg   <= {s_axi_wstrb, s_axi_wdata};
-    end
-  end
-
   hw_ram_1r1w #(
       .WIDTH     (ROW_W),
       .DEPTH     (REQ_ENTRIES),
@@ -495,16 +474,15 @@ module hw_l2_ingress #(
       .rd_en  (s_wdb_rd_en),
       .rd_addr(s_wdb_rd_entry),
       .rd_data(wdb_rd_row),
-      .wr_en  (wdb_wr_en_reg),
-      .wr_addr(wdb_wr_entry_reg),
-      .wr_data(wdb_wr_row_reg)
+      .wr_en  (wdb_wr_en),
+      .wr_addr(w_entry),
+      .wr_data({s_axi_wstrb, s_axi_wdata})
   );
 
   assign s_wdb_rd_data = wdb_rd_row[DATA_W-1:0];
   assign s_wdb_rd_strb = wdb_rd_row[ROW_W-1:DATA_W];
 
-  // The beat is reported in the cycle its row is written. Admission reads a
-  // row three cycles after the report at the earliest.
+  // The beat is reported once it can be read back
   always @(posedge clk) begin
     if (!rst_n) begin
       wdata_valid_reg <= 1'b0;

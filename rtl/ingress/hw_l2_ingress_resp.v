@@ -302,54 +302,9 @@ module hw_l2_ingress_resp #(
   end
 
   // Read response buffer
-  // The buffer is always read at the read stage's entry, and a stalled data
-  // stage keeps its row in a hold register. The stall decision then stays
-  // off the address pins, which are timed well ahead of the clock edge.
-  reg               hold_valid_reg;
-  reg  [DATA_W-1:0] hold_data_reg;
-  wire [DATA_W-1:0] dq_data;
-
-  assign dq_data     = hold_valid_reg ? hold_data_reg : rrb_rd_data;
-  assign rrb_rd_en   = rq_valid_reg;
-  assign rrb_rd_addr = rq_entry_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hold_valid_reg <= 1'b0;
-    end else begin
-      hold_valid_reg <= dq_stall;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dq_stall && !hold_valid_reg) begin
-      hold_data_reg <= rrb_rd_data;
-    end
-  end
-
-  // Buffer writes are registered to keep the bank select off the write pins.
-  // A buffered entry is fired a cycle after its queue event at the earliest
-  // and read a cycle after that, so the late write is always seen.
-  reg               rrb_wr_en_reg;
-  reg [ENTRY_W-1:0] rrb_wr_addr_reg;
-  reg [ DATA_W-1:0] rrb_wr_data_reg;
-
-  assign rrb_wr_en = sel_valid && !sel_write && !r_bypass;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rrb_wr_en_reg <= 1'b0;
-    end else begin
-      rrb_wr_en_reg <= rrb_wr_en;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rrb_wr_en) begin
-      rrb_wr_addr_reg <= sel_entry;
-      rrb_wr_data_reg <= sel_data;
-    end
-  end
+  assign rrb_rd_en   = dq_stall || rq_valid_reg;
+  assign rrb_rd_addr = dq_stall ? dq_entry_reg : rq_entry_reg;
+  assign rrb_wr_en   = sel_valid && !sel_write && !r_bypass;
 
   hw_ram_1r1w #(
       .WIDTH     (DATA_W),
@@ -360,9 +315,9 @@ module hw_l2_ingress_resp #(
       .rd_en  (rrb_rd_en),
       .rd_addr(rrb_rd_addr),
       .rd_data(rrb_rd_data),
-      .wr_en  (rrb_wr_en_reg),
-      .wr_addr(rrb_wr_addr_reg),
-      .wr_data(rrb_wr_data_reg)
+      .wr_en  (rrb_wr_en),
+      .wr_addr(sel_entry),
+      .wr_data(sel_data)
   );
 
   // R register load and beat count
@@ -388,7 +343,7 @@ module hw_l2_ingress_resp #(
     end else if (dq_load) begin
       r_entry_reg <= dq_entry_reg;
       r_beats_reg <= dq_error ? entry_len[dq_entry_reg*8+:8] : 8'd0;
-      r_data_reg  <= dq_error ? {DATA_W{1'b0}} : dq_data;
+      r_data_reg  <= dq_error ? {DATA_W{1'b0}} : rrb_rd_data;
     end else if (r_handshake && !r_last) begin
       r_beats_reg <= r_beats_reg - 8'd1;
     end
