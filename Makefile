@@ -67,7 +67,7 @@ MODELS := model/hw_l2_msgs.m model/hw_l2_pipe.m
 
 all: lint elab test
 
-ci: lint elab test mutants
+ci: lint elab test mutants formal
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang, every build
@@ -128,7 +128,7 @@ coverage:
 	$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/coverage
 
 # -----------------------------------------------------------------------------
-# Formal proofs at the formal build, in parallel (outside CI)
+# Formal proofs at the formal build, in parallel
 # -----------------------------------------------------------------------------
 FORMAL_TASKS := \
   fv_alloc_masks:prove \

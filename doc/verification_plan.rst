@@ -870,8 +870,9 @@ clocked assertion of one expression and is also written as concurrent SVA
 that runs in simulation. A proof is either complete (induction or PDR) or
 bounded, and a bounded proof states its depth in cycles from reset. An
 undecided proof is a failure. ``make formal`` runs every proof and its
-cover task in parallel, and it stays outside CI until every row below is
-proved. The properties and their results are listed below.
+cover task in parallel. It is part of CI, and it fails when any proof or
+cover task fails or runs past its limit of 540 seconds. The properties and
+their results are listed below.
 
 +------------------------+--------------+------------------------------------------------------+----------+------------------+
 | Property               | Unit         | Statement                                            | Depth    | Status           |
@@ -934,16 +935,22 @@ The ingress harness watches one free ID and numbers its requests in
 acceptance order. The bank model returns that number in the read data, and
 it answers the write whose number equals a second free value with SLVERR
 and every other watched write with OKAY. Watched reads are answered with
-OKAY. A response of the watched ID out of
-order, twice or without an outstanding request then fails an assertion for
-some choice of the two free values. That a response is eventually sent is a
-liveness rule and is not proved. Requests of the watched ID that fail the
-protocol checks are excluded, and their order is checked in simulation
-only. PDR was run on the ingress and placement harnesses and had not decided
+OKAY. A response of the watched ID out of order, twice or without an
+outstanding request then fails an assertion for some choice of the two free
+values. That a response is eventually sent is a liveness rule and is not
+proved. Requests of the watched ID that fail the protocol checks are
+excluded, and their order is checked in simulation only.
+
+PDR was run on the ingress and placement harnesses and had not decided
 after three to five minutes, so these properties and the window are proved
-to a bound. Quota, occupancy, request table and
-progress have no harness at this revision and are checked in simulation
-only, by the admission, placement, occupancy and ingress checkers.
+to a bound. Each harness was also run on a copy of the RTL with one planted
+fault (a response that bypasses the buffer without being the oldest of its
+ID, a fill installed without the mask check, a fill taken without the
+window check, a mask layout that forgets the ways taken earlier), and each
+proof failed with a counterexample. Quota,
+occupancy, request table and progress have no harness at this revision and
+are checked in simulation only, by the admission, placement, occupancy and
+ingress checkers.
 
 11 Continuous Integration
 =========================

@@ -3,6 +3,7 @@ bmc
 cover
 
 [options]
+timeout 540
 bmc: mode bmc
 bmc: depth 11
 cover: mode cover
