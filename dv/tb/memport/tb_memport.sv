@@ -39,6 +39,13 @@ module tb_memport #(
   localparam int FORCE_PIPE = 3;
   localparam int STUCK_LIMIT = 4000;
 
+  // Writes are served round-robin over partitions, and within a partition in
+  // turn, so a write waits at most one lap of its own partition's candidates
+  // (at most ENTRIES issues of that partition). Its wait in cycles grows with
+  // the active partitions and the AW and W backpressure, so the cycle limit of
+  // a write only catches a hang: ENTRIES x NUM_PARTITIONS issues at 16 cycles.
+  localparam int WRITE_STUCK_LIMIT = ENTRIES * NUM_PARTITIONS * 16;
+
   // ===========================================================================
   // Clock, reset and DUT
   // ===========================================================================
@@ -114,6 +121,7 @@ module tb_memport #(
   logic            [     ROW_W-1:0] wr_data      [ENTRIES];
   logic            [ROW_STRB_W-1:0] wr_strb      [ENTRIES];
   bit                               wr_issued    [ENTRIES];
+  int unsigned                      wr_passed    [ENTRIES];
   bit                               wr_aw_seen   [ENTRIES];
   int unsigned                      wr_w_beats   [ENTRIES];
   int unsigned                      wr_data_reqs [ENTRIES];
@@ -383,6 +391,20 @@ module tb_memport #(
         ));
     wr_issued[index]  = 1;
     wr_drop_at[index] = (drop_late != 0 && ($urandom % 2) == 1) ? 2 : 1;
+
+    // Every other waiting candidate of the partition is passed over once more
+    for (int j = 0; j < ENTRIES; j++) begin
+      if (j != index && wr_state[j] == WR_PENDING && !wr_issued[j] && s_wr_pending[j]
+          && wr_part[j] == wr_part[index]) begin
+        wr_passed[j]++;
+        check(wr_passed[j] <= ENTRIES, $sformatf(
+              "write of bank %0d entry %0d passed over by %0d writes of its own partition",
+              j / WBB_ENTRIES,
+              j % WBB_ENTRIES,
+              wr_passed[j]
+              ));
+      end
+    end
     charge_wr_issue.push_back(int'(wr_part[index]));
 
     // Forced drains go ahead of every other write. A pick made before a force
@@ -740,6 +762,7 @@ module tb_memport #(
     for (int w = 0; w < ROW_W / 32; w++) wr_data[index][w*32+:32] = $urandom;
     wr_strb[index] = fixed ? fixed_strobes : random_strobes();
     wr_issued[index] = 0;
+    wr_passed[index] = 0;
     wr_aw_seen[index] = 0;
     wr_w_beats[index] = 0;
     wr_data_reqs[index] = 0;
@@ -793,7 +816,7 @@ module tb_memport #(
         if (just_out_of_reset && first_cycle && i == 0 && wr_state[i] == WR_PENDING)
           first_cycle_raises++;
       end
-      if (wr_state[i] == WR_PENDING && cycle > wr_raised_at[i] + 64'(STUCK_LIMIT))
+      if (wr_state[i] == WR_PENDING && cycle > wr_raised_at[i] + 64'(WRITE_STUCK_LIMIT))
         fail($sformatf(
              "write of bank %0d entry %0d raised at cycle %0d never completed",
              i / WBB_ENTRIES,
