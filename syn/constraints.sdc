@@ -5,6 +5,11 @@
 # Clock
 create_clock -name clk -period 2353 [get_ports clk]
 
+# Before placement, 235 ps (10% of the period) of every setup path is held
+# back for wire delay and clock skew. Synthesis trades any slack it is given
+# for area, so the margin must be asked for here to be kept.
+set_clock_uncertainty -setup 235 [get_clocks clk]
+
 # Ports
 # Data pins only: the reset is unbuffered until placement.
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
