@@ -823,6 +823,16 @@ minimum. Of the 42 cover point entries, the two that these builds hold
 (the in-order bypass and a full request table) are hit. The other 40 are
 either in the top-level builds or have no cover property written yet.
 
+A second, partial measurement merged the runs above with the small-corner
+unit tests, the admission, allocation engine and ``ctrl_regs_min`` tests,
+and 15 top-level tests that passed in a top model built by hand from the
+patched copy of the testbench, with its C++ compiled unoptimized. It gave
+3,542 of 3,659 lines (96.8%) and 1,292 of 1,344 branches (96.1%), with the
+bank decision, bank input, write-back buffer and monitor top files below
+90%. ``top_wbb_victim_read`` and ``top_write_bounce`` failed in that model
+and are not in the figure. Eight of the 42 cover point entries were fully
+hit. This does not replace a run of ``make coverage``.
+
 9 Mutants
 =========
 

@@ -270,8 +270,9 @@ def report(args, merged):
     rules = read_exclusions(args.exclusions)
     line_state, branches = figures(points, rules)
     compiled = {name for name, _ in line_state}
+    # Only procedural code carries line points, so a file of wiring alone has none
     missing = [name for name in sorted(glob.glob("rtl/**/*.v", recursive=True))
-               if name not in compiled and not excluded(rules, name, 0)]
+               if name not in compiled and not excluded(rules, name, 0) and "always" in open(name).read()]
     stale = [rule["name"] for rule in rules if rule["name"].startswith("rtl/") and not rule["used"]]
 
     per_file = collections.defaultdict(lambda: [0, 0, 0, 0])
