@@ -616,7 +616,7 @@ function automatic bit urgent_ahead(input int bank, input longint handshake);
 endfunction
 
 // Resident reads of the latency-class partition at a moderate rate
-task automatic feed_latency_hits(input int core, input int partition, ref logic [63:0] lines[$]);
+task automatic feed_latency_hits(input int core, input int partition, input logic [63:0] lines[$]);
   int unsigned n;
   n = 0;
   while (feeding) begin
