@@ -22,7 +22,8 @@ the architecture's protocol, found the faults DR-31 to DR-33 and four more
 already listed (DR-13 to DR-16). Their rules are stated in the
 specification. The refill rule of the regulator was later rewritten so that
 the minimum buckets follow the delivered rate, and a review of the changed
-rules found DR-34 to DR-39.
+rules found DR-34 to DR-39. DR-40 was found by the top-level share tests
+and reviewed in the same way.
 
 2 Findings
 ==========
@@ -387,6 +388,16 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | interfaces still described a       |              |                                    |                                |
 |       | memory port without the regulator. |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-40 | Eight backlogged partitions with   | share target | Among the guaranteed candidates,   | ``top_share_8p_rate5_mixed``:  |
+|       | MIN equal to MAX at 48, 40, 32,    |              | partitions whose minimum bucket is | worst window 1.5%.             |
+|       | 28, 28, 28, 26 and 26 on a memory  |              | more than B less one line go first |                                |
+|       | taking one line every five cycles. |              | (Highworth-L2 Specification,       |                                |
+|       | The guaranteed round-robin gave    |              | section 8.3).                      |                                |
+|       | each partition equal turns, so the |              |                                    |                                |
+|       | bucket of the 48/256 partition     |              |                                    |                                |
+|       | stayed at its top and lost refill, |              |                                    |                                |
+|       | and it got 16.2% against 18.75%.   |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 3 Status of the Covering Tests
 ==============================
@@ -418,6 +429,8 @@ no row, is a listed known failure.
 |                                            | from ``memport_reg_small_share``, the          |
 |                                            | whole-line case of DR-36, which is a listed    |
 |                                            | known failure                                  |
++--------------------------------------------+------------------------------------------------+
+| DR-40                                      | ``top_share_8p_rate5_mixed`` built and passing |
 +--------------------------------------------+------------------------------------------------+
 | DR-17                                      | the allocation engine's unit tests lay out     |
 |                                            | masks from overlapping old masks               |

@@ -1101,7 +1101,9 @@ The memory port issues at most one read on AR and one write on AW per
 cycle, and picks each on its own. A forced entry (section 8.5) goes before
 every other write candidate. Guaranteed candidates go before excess ones,
 round-robin over partitions within each class, and a held candidate is
-issued only when it is forced. Within a partition, candidates are taken
+issued only when it is forced. Among the guaranteed candidates, those of
+partitions whose minimum bucket is more than B less one line go first,
+round-robin among themselves. Within a partition, candidates are taken
 in the order of bank and then MSHR or WBB entry, starting after the one
 the partition issued last. Reads and writes draw on the same buckets.
 An issued line takes from the buckets of its charged partition as listed
@@ -1117,6 +1119,15 @@ below.
 | held, issued because it is      | minus 64 bytes   | minus 64 bytes   |
 | forced                          |                  |                  |
 +---------------------------------+------------------+------------------+
+
+The near-full rule keeps the refill of a backlogged partition with a
+large minimum from being lost. With equal turns, each of eight guaranteed
+partitions wins one issue in eight, or 0.125 of a line per issue, while a
+partition with ``MIN`` 48 gains 0.1875 of a line per issue.
+Its bucket then reaches the top of four lines within about 64 issues, and
+the refill above the top returns as excess, split equally, which pulls
+every share toward equal. Serving a bucket near its top first spends that
+refill while it is still held.
 
 An excess issue uses bandwidth that no guaranteed candidate wanted, so it
 leaves the minimum bucket alone. A partition that has used an idle port

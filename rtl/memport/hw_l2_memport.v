@@ -159,6 +159,7 @@ module hw_l2_memport #(
 
   wire [NUM_PARTITIONS-1:0] min_ok;
   wire [NUM_PARTITIONS-1:0] max_ok;
+  wire [NUM_PARTITIONS-1:0] min_full;
   wire [NUM_PARTITIONS-1:0] rd_backlog;
   wire [NUM_PARTITIONS-1:0] wr_backlog;
   reg                       rd_issue_valid_reg;
@@ -196,6 +197,7 @@ module hw_l2_memport #(
       .s_forced    ({READS{1'b0}}),
       .s_min_ok    (min_ok),
       .s_max_ok    (max_ok),
+      .s_min_full  (min_full),
       .m_valid     (rd_pick_valid),
       .m_ready     (rd_pick_ready),
       .m_bank      (rd_pick_bank),
@@ -304,6 +306,7 @@ module hw_l2_memport #(
       .s_forced    (wr_forced),
       .s_min_ok    (min_ok),
       .s_max_ok    (max_ok),
+      .s_min_full  (min_full),
       .m_valid     (wr_pick_valid),
       .m_ready     (wr_pick_ready),
       .m_bank      (wr_pick_bank),
@@ -391,7 +394,8 @@ module hw_l2_memport #(
       .s_wr_charge_min(wr_pick_charge_min),
       .s_backlog      (rd_backlog | wr_backlog),
       .m_min_ok       (min_ok),
-      .m_max_ok       (max_ok)
+      .m_max_ok       (max_ok),
+      .m_min_full     (min_full)
   );
 
   // ===========================================================================

@@ -25,7 +25,8 @@ module hw_l2_memport_regulator #(
     input  wire [        NUM_PARTITIONS-1:0] s_backlog,
     // Buckets holding at least one line
     output wire [        NUM_PARTITIONS-1:0] m_min_ok,
-    output wire [        NUM_PARTITIONS-1:0] m_max_ok
+    output wire [        NUM_PARTITIONS-1:0] m_max_ok,
+    output wire [        NUM_PARTITIONS-1:0] m_min_full
 );
 
   // Buckets count eighths of a byte, 512 to a line
@@ -79,6 +80,7 @@ module hw_l2_memport_regulator #(
 
   reg [NUM_PARTITIONS-1:0] min_ok_reg;
   reg [NUM_PARTITIONS-1:0] max_ok_reg;
+  reg [NUM_PARTITIONS-1:0] min_full_reg;
 
   genvar p;
   generate
@@ -166,27 +168,28 @@ module hw_l2_memport_regulator #(
         max_next = clamp(max_sum, bottom_reg, top_reg);
       end
 
-      // Every top is at least one line and every bottom is below zero, so the
-      // clamp never changes whether a bucket holds a line. The class bits are
-      // taken from the sums to keep the clamp off their path.
+      // Class bits come from the sums, because the clamp never moves a bucket across a line
       always @(posedge clk) begin
         if (!rst_n) begin
-          min_reg       <= {BUCKET_W{1'b0}};
-          max_reg       <= {BUCKET_W{1'b0}};
-          min_ok_reg[p] <= 1'b0;
-          max_ok_reg[p] <= 1'b0;
+          min_reg         <= {BUCKET_W{1'b0}};
+          max_reg         <= {BUCKET_W{1'b0}};
+          min_ok_reg[p]   <= 1'b0;
+          max_ok_reg[p]   <= 1'b0;
+          min_full_reg[p] <= 1'b0;
         end else begin
-          min_reg       <= min_next;
-          max_reg       <= max_next;
-          min_ok_reg[p] <= (min_sum >= ONE_LINE);
-          max_ok_reg[p] <= (max_sum >= ONE_LINE);
+          min_reg         <= min_next;
+          max_reg         <= max_next;
+          min_ok_reg[p]   <= (min_sum >= ONE_LINE);
+          max_ok_reg[p]   <= (max_sum >= ONE_LINE);
+          min_full_reg[p] <= (min_sum > top_reg - ONE_LINE);
         end
       end
     end
   endgenerate
 
-  assign m_min_ok = min_ok_reg;
-  assign m_max_ok = max_ok_reg;
+  assign m_min_ok   = min_ok_reg;
+  assign m_max_ok   = max_ok_reg;
+  assign m_min_full = min_full_reg;
 
   // ===========================================================================
   // Functions

@@ -21,6 +21,7 @@ module hw_l2_memport_select #(
     // Bucket state
     input  wire [             NUM_PARTITIONS-1:0] s_min_ok,
     input  wire [             NUM_PARTITIONS-1:0] s_max_ok,
+    input  wire [             NUM_PARTITIONS-1:0] s_min_full,
     // Pick
     output wire                                   m_valid,
     input  wire                                   m_ready,
@@ -75,6 +76,8 @@ module hw_l2_memport_select #(
   assign m_backlog = backlog_reg;
 
   wire [           CANDIDATES-1:0] forced_request;
+  wire [       NUM_PARTITIONS-1:0] guaranteed_ready;
+  wire [       NUM_PARTITIONS-1:0] guaranteed_full;
   wire [       NUM_PARTITIONS-1:0] guaranteed_request;
   wire [       NUM_PARTITIONS-1:0] excess_request;
   wire [           CANDIDATES-1:0] forced_grant;
@@ -98,7 +101,14 @@ module hw_l2_memport_select #(
   reg  [NUM_PARTITIONS*CAND_W-1:0] last_issued_reg;
 
   assign forced_request = eligible & s_forced;
-  assign guaranteed_request = has_candidate & s_min_ok & s_max_ok;
+  assign guaranteed_ready = has_candidate & s_min_ok & s_max_ok;
+  assign guaranteed_full = guaranteed_ready & s_min_full;
+
+  // A partition whose minimum bucket is within a line of its top goes first
+  // among the guaranteed candidates. A plain round-robin gives every
+  // guaranteed partition the same turns, so a large share overflows its
+  // shallow bucket and its lost refill comes back as excess split equally.
+  assign guaranteed_request = (|guaranteed_full) ? guaranteed_full : guaranteed_ready;
   assign excess_request = has_candidate & ~s_min_ok & s_max_ok;
   assign class_grant = guaranteed_any ? guaranteed_grant : excess_grant;
   assign pick_any = forced_any || guaranteed_any || excess_any;
