@@ -986,9 +986,10 @@ regulator's own tests (``memport_shares_*``, ``memport_late_start``,
 ``memport_forced_own`` and ``memport_burst_cap``) pass, as do
 ``top_share_90_10``, ``top_share_2p_rate3``, ``top_share_4p_rate2_write``,
 ``top_share_4p_rate3_minmax``, ``top_isolation_shares`` and
-``top_min_entry_loaded``. The share tests at eight partitions or at one
-line every five cycles miss the 5% figure and are listed with their
-figures. The monitor curve tests (``top_monitor_curve_*``) pass, with the
+``top_min_entry_loaded``. ``top_share_8p_rate5_mixed`` passes with the
+near-full rule of DR-40. The other share tests at eight partitions or at
+one line every five cycles miss the 5% figure and are listed with their
+figures and measured causes. The monitor curve tests (``top_monitor_curve_*``) pass, with the
 live and snapshot counters exact on the sampled sets and the scaled curves
 equal to the full-cache figure, because their traffic gives every set the
 same sequence.
