@@ -499,9 +499,9 @@ both charged.
 
 Forced write candidates go first, then guaranteed and then excess
 candidates, round-robin over partitions within each class. Among the
-guaranteed candidates, a partition whose minimum bucket was above B - 512
-in the previous cycle goes first. Held candidates that are not forced
-wait. Reads and writes are selected separately and
+guaranteed candidates, a partition whose minimum bucket is above B - 512
+goes first, read from the same bucket values as the class. Held
+candidates that are not forced wait. Reads and writes are selected separately and
 draw on the same buckets. The settings below come from the control unit
 (section 8.1).
 
