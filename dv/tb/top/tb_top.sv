@@ -891,16 +891,24 @@ module tb_top
   // Handshake time of each read, by line, for entry-time measurements
   longint          read_handshake    [logic [63:0]][$];
 
-  // Cycles a read of the watched partition waited at AR
-  int              watch_partition;
-  int unsigned     ar_wait;
-  int unsigned     worst_ar_wait;
+  localparam int REQ_RESERVE_RESET = 8;
+
+  // Cycles a read of the watched partition waited at AR while that partition
+  // held fewer entries than the reset REQ_RESERVE. A latency-class read beyond
+  // the reserve waits for an entry like any other, so those cycles are not
+  // counted.
+  int          watch_partition;
+  int unsigned watch_held;
+  bit          ar_watched      [256][$];
+  int unsigned ar_wait;
+  int unsigned worst_ar_wait;
 
   initial begin
     collect_latency = 0;
     latency_partition = -1;
     s_r_beats = 0;
     watch_partition = -1;
+    watch_held = 0;
     ar_wait = 0;
     worst_ar_wait = 0;
   end
@@ -910,14 +918,18 @@ module tb_top
       foreach (ar_time_queue[id]) begin
         ar_time_queue[id].delete();
         ar_sampled[id].delete();
+        ar_watched[id].delete();
         r_in_burst[id] = 0;
       end
+      watch_held = 0;
     end else begin
-      if (s_axi_arvalid && !s_axi_arready) ar_wait++;
+      if (s_axi_arvalid && !s_axi_arready && watch_held < REQ_RESERVE_RESET) ar_wait++;
       if (s_axi_arvalid && s_axi_arready) begin
         if (int'(s_axi_aruser[5:0]) == watch_partition && ar_wait > worst_ar_wait)
           worst_ar_wait = ar_wait;
         ar_wait = 0;
+        ar_watched[s_axi_arid].push_back(int'(s_axi_aruser[5:0]) == watch_partition);
+        if (int'(s_axi_aruser[5:0]) == watch_partition) watch_held++;
         // Decided at the handshake, so reads already in flight when the
         // collection starts (of any partition) never count
         ar_sampled[s_axi_arid].push_back(
@@ -931,6 +943,9 @@ module tb_top
         s_r_beats++;
         if (!r_in_burst[s_axi_rid]) first_beat_time[s_axi_rid] = cycle;
         r_in_burst[s_axi_rid] = !s_axi_rlast;
+        if (s_axi_rlast && ar_watched[s_axi_rid].size() != 0) begin
+          if (ar_watched[s_axi_rid].pop_front()) watch_held--;
+        end
         if (s_axi_rlast && ar_time_queue[s_axi_rid].size() != 0) begin
           longint start;
           bit sampled;
