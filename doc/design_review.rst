@@ -419,11 +419,18 @@ no row, is a listed known failure.
 +--------------------------------------------+------------------------------------------------+
 | DR-30                                      | the window assertion of the bank checker runs  |
 |                                            | in every top-level test, and the formal proof  |
-|                                            | is not built yet                               |
+|                                            | passes to depth 16                             |
 +--------------------------------------------+------------------------------------------------+
 | DR-7, DR-16, DR-25, DR-26, DR-28, DR-31    | covering tests built and passing               |
 +--------------------------------------------+------------------------------------------------+
-| DR-12, DR-21 to DR-23                      | come with the bandwidth regulator              |
+| DR-12, DR-21, DR-23                        | ``top_share_90_10``, ``memport_forced_own``    |
+|                                            | and ``memport_late_start`` built and passing   |
++--------------------------------------------+------------------------------------------------+
+| DR-22                                      | ``top_forced_waits`` not built yet. Forced     |
+|                                            | drains for full write-back buffers and waiting |
+|                                            | reads run in the random and stress tests, with |
+|                                            | the forced-order rule of the memory port       |
+|                                            | checker, but no test builds the row's case     |
 +--------------------------------------------+------------------------------------------------+
 | DR-34 to DR-39                             | ``memport_reg_*`` built and passing, apart     |
 |                                            | from ``memport_reg_small_share``, the          |

@@ -976,29 +976,26 @@ reported in the README.
 =========
 
 At this revision ``make test`` runs the unit tests of the shared RTL, the
-testbenches of ingress, admission, the memory port and the control unit's
-registers, the reference model's self-test, and the top-level tests of
-the main path, including the target measurements. The mutant shares of
-ingress, admission, the bank, the miss unit, the memory port and the
-control unit run in ``make mutants``. Tests that fail are listed with their
-reason in ``dv/known_failures.txt`` and run without failing CI. The
-regulator's own tests (``memport_shares_*``, ``memport_late_start``,
-``memport_forced_own`` and ``memport_burst_cap``) pass, as do
-``top_share_90_10``, ``top_share_2p_rate3``, ``top_share_4p_rate2_write``,
-``top_share_4p_rate3_minmax``, ``top_isolation_shares`` and
-``top_min_entry_loaded``. ``top_share_8p_rate5_mixed`` passes with the
-near-full rule of DR-40. The other share tests at eight partitions or at
-one line every five cycles miss the 5% figure and are listed with their
-figures and measured causes. The monitor curve tests (``top_monitor_curve_*``) pass, with the
-live and snapshot counters exact on the sampled sets and the scaled curves
-equal to the full-cache figure, because their traffic gives every set the
-same sequence.
-The tests of the maintenance walker, the sweeper, the allocator, monitor
-rebinding and the register header are written (``top_maint_*``,
-``top_clean_*``, ``top_model_clean_*``, ``top_walk_dirty_set``,
-``top_shrink_sweep``, ``top_sweep_*``, ``top_isolation_commit``,
-``top_alloc_*``, ``top_umon_rebind`` and ``top_regs_header``). Those of the
-walker, the sweeper, the allocator and the register header pass.
-``top_umon_rebind`` fails, because a ``MON_CTRL`` write that changes the
-binding leaves the live counters uncleared. The formal properties are not
-written yet.
+testbenches of ingress, admission, the memory port (with its regulator),
+the control unit, the utility monitors and the allocation engine, the
+checker and reference model self-tests, and every top-level test of this
+plan, including the target measurements. The mutant shares of every unit
+run in ``make mutants``, and ``make formal`` runs the proofs of section 10.
+Tests that fail are listed with their reason in ``dv/known_failures.txt``
+and run without failing CI.
+
+The tests of the regulator, the maintenance walker, the sweeper, the
+allocator, monitor rebinding and the register header pass. Of the share
+tests, ``top_share_90_10``, ``top_share_2p_rate3``,
+``top_share_4p_rate2_write``, ``top_share_4p_rate3_minmax`` and
+``top_share_8p_rate5_mixed`` pass, and the four others miss the 5% figure
+and are listed with their measured causes. The monitor curve tests pass
+with the live and snapshot counters exact on the sampled sets, but their
+traffic gives every set the same sequence, so they do not exercise the
+sampling error. The latency-class tail and the admission ordering test are
+listed failures.
+
+``make coverage`` is built and runs outside CI, because the top-level
+testbench does not yet build in Verilator in reasonable time (section 8.4).
+Four of the nine formal properties are proved, one completely and three to
+the depths of section 10, and the others are checked in simulation only.
