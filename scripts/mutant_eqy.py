@@ -52,7 +52,8 @@ def prove(fault, module, builds):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     gate = "\n".join(lines) + "\n"
-    ok = True
+    # The parameter builds are proved side by side
+    runs = []
     for number, build in enumerate(builds):
         folder = os.path.abspath(os.path.join("build", "mutant_eqy", f"{fault}_{number}"))
         os.makedirs(folder, exist_ok=True)
@@ -63,10 +64,14 @@ def prove(fault, module, builds):
         params = " ".join(f"-set {item.replace('=', ' ')}" for item in build.split(",") if item)
         with open(os.path.join(folder, "proof.eqy"), "w") as handle:
             handle.write(EQY_TEMPLATE.format(root=os.getcwd(), module=module, params=params))
-        result = subprocess.run(
+        process = subprocess.Popen(
             ["eqy", "-f", "proof.eqy"], cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True
         )
-        passed = result.returncode == 0 and "DONE (PASS" in result.stdout
+        runs.append((build, process))
+    ok = True
+    for build, process in runs:
+        output, _ = process.communicate()
+        passed = process.returncode == 0 and "DONE (PASS" in output
         print(f"{fault}  {'PROVED' if passed else 'NOT PROVED'}  {module} {build}")
         ok = ok and passed
     return ok
