@@ -6,12 +6,12 @@ way masks, miss-slot quotas, memory bandwidth shares and a share of the
 request table, and sizes the partitions from hardware utility monitors. The
 RTL is Verilog-2005 and the checkers and testbenches are SystemVerilog.
 
-The main path is built: ingress, admission, the bank pipelines, miss
-handling, the memory port (without its bandwidth regulator) and the control
-unit's registers, wired in `hw_l2_top` and tested at the top level against a
-transaction-level reference model. The bandwidth regulator, the utility
-monitors, the allocation engine, the maintenance walker and the sweeper are
-specified and not yet built (see the known issues below).
+Every unit is built and runs at the top level: ingress, admission, the bank
+pipelines, miss handling, the memory port with its bandwidth regulator, the
+utility monitors, the allocation engine and the control unit with its
+maintenance walker and sweeper. The block is tested at the top level
+against a transaction-level reference model. Some targets are still missed
+and are listed under the known issues below.
 
 ## Block diagram
 
@@ -42,15 +42,14 @@ specified and not yet built (see the known issues below).
 |------|--------|--------|
 | Ingress: AXI4 slave (512-bit data, 8-bit IDs, 8-bit AxUSER), 128-entry request table, write data and read response buffers, per-ID R and B order with the in-order bypass, latency-class priority, protocol errors, request-table flow control (`s_axi_part_full`) | `hw_l2_ingress` | built, own testbench |
 | Admission and bank arbiter: both dependency chains, two-stage pick over 128 entries, urgent class oldest first, weighted round-robin, same-set window, miss-slot grants with reserved minima, caps and the signed pool, retries and early wake | `hw_l2_admit` | built, own testbench |
-| Bank pipeline: tag, replacement and data arrays behind the RAM wrappers, init walk, way compare against tags, MSHRs and WBB, SRRIP within the mask with supersede, owner field, SECDED with correction, response queue with latency-class priority | `hw_l2_bank` | built, tested at the top level; the walker input is tied off |
-| Miss handling: 16 MSHRs with read and write targets, all line sources, bypass, victim records, line buffers, 16-entry write-back buffer with forwarding and forced drain | `hw_l2_miss` | built, tested at the top level |
-| Memory port: AXI4 master (256-bit, two beats a line), two-stage pick over every MSHR read and WBB write, R and B routing by ID, error routing and write error log, forced drain | `hw_l2_memport` | built without the token-bucket regulator, own testbench |
-| Control registers: APB3 slave, the complete register map decoded, masks with shadow table and commit drain, latency class, weights, MSHR quotas with the sum check, request-table limits, error logs, status and interrupt | `hw_l2_ctrl` | register part built, own testbench; maintenance, allocator and counter registers read their reset values |
+| Bank pipeline: tag, replacement and data arrays behind the RAM wrappers, init walk, way compare against tags, MSHRs and WBB, SRRIP within the mask with supersede, owner field, SECDED with correction, walker set ops, response queue with latency-class priority | `hw_l2_bank` | built, tested at the top level |
+| Miss handling: 16 MSHRs with read and write targets, all line sources, bypass, victim records, line buffers, 16-entry write-back buffer with forwarding, forced drain and completion marks | `hw_l2_miss` | built, tested at the top level |
+| Memory port: AXI4 master (256-bit, two beats a line), two-stage pick over every MSHR read and WBB write, R and B routing by ID, error routing and write error log; token-bucket regulator with minimum buckets refilled per issued line and maximum buckets per cycle, guaranteed before excess class, forced drain with bounded debt | `hw_l2_memport` | built, own testbenches |
+| Utility monitors: four groups bound by `MON_CTRL`, sampled sets, shadow tags in a 1R1W RAM with true LRU and same-set forwarding, per-position hit counters, epoch snapshots; per-partition occupancy, access, miss and memory byte counters | `hw_l2_umon` | built, own testbench |
+| Allocation engine: epoch timer, active partitions, feasibility, floors and ceilings, greedy hand-out of ways by marginal hits, disjoint layout moving only lost and gained ways, automatic apply through the commit drain or software mode | `hw_l2_alloc` | built, own testbench |
+| Control unit: APB3 slave, the complete register map, masks with shadow table and commit drain, quotas, request-table limits, shares, error logs, counter reads; maintenance walker (clean, invalidate, both, by set and way, range or partition) with completion marks and interrupt; sweeper under strict isolation | `hw_l2_ctrl` | built, own testbench |
 | Top level with the final ports | `hw_l2_top` | built, top-level testbench |
-| Shared RTL: one-port and 1R1W RAM wrappers, SECDED (72,64), FIFO, round-robin and age arbiters, address map with the XOR-folded bank index | `rtl/common` | built, unit tests |
-| Utility monitors | `hw_l2_umon` | specified, not built |
-| Allocation engine | `hw_l2_alloc` | specified, not built |
-| Bandwidth regulator, maintenance walker, sweeper | in `hw_l2_memport`, `hw_l2_ctrl` | specified, not built |
+| Shared RTL: one-port and 1R1W RAM wrappers tiled over the ASAP7 macros in synthesis, SECDED (72,64), FIFO, round-robin and age arbiters, address map with the XOR-folded bank index | `rtl/common` | built, unit tests |
 
 ## Documents
 
@@ -66,7 +65,7 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs the targets below that are marked as CI, in about 20 minutes on
+It runs the targets below that are marked as CI, in about 32 minutes on
 eight cores. The tools each target uses, with their versions, are listed in
 `tools/README.rst`.
 
@@ -74,8 +73,10 @@ eight cores. The tools each target uses, with their versions, are listed in
 |--------|--------------|----|
 | `make lint` | Verilator `-Wall` and slang on every unit build and parameter corner | yes |
 | `make elab` | elaboration check: no latch, combinational loop, undriven or multiply driven net | yes |
-| `make test` | every registered unit test (`dv/tb/*/tests.txt`), random initial state, assertions on | yes |
-| `make mutants` | the planted faults of the landed units (`dv/mutants.tsv`) against their tests | yes |
+| `make test` | every registered test (`dv/tb/*/tests*.txt`), random initial state, assertions on | yes |
+| `make mutants` | the 30 planted faults (`dv/mutants.tsv`) against their tests | yes |
+| `make formal` | SymbiYosys proofs of the formal build (`dv/formal/`) | yes |
+| `make coverage` | line, branch and cover-point figures in Verilator (`dv/coverage/`) | no, see known issues |
 | `make model` | the two Murphi protocol models | no |
 | `make synth` | synthesis of each unit and of the full top at 425 MHz, ASAP7 slow corner, with the RAM macros (needs `FLOW_HOME`) | no |
 
@@ -89,57 +90,60 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 |-------------|--------|--------|--------------------|
 | Unloaded read hit, AR handshake to first R beat | 10 cycles | worst 9 cycles over 1,000 hits | `make test` (`top_hit_latency`) |
 | Hits spread over the banks | 0.9 lines per cycle | 1.000 lines per cycle over 20,000 cycles | `make test` (`top_hit_throughput`) |
-| Latency-class hits, other partitions saturating every bank, 99th percentile | 16 cycles | 17 cycles over 10,017 hits (missed, see known issues) | `make test` (`top_latency_class`) |
-| Miss streams at 64, 128, 256 and 1,024-byte strides, clean victims, memory port busy (R beats per cycle) | 85% | 86.9%, 86.8%, 86.6%, 85.5% | `make test` (`top_miss_stride_*_clean`) |
-| The same streams with dirty victims, R plus W beats per cycle | 85% | 163.3%, 163.3%, 161.3%, 155.5% (R alone 82.8% to 78.9%) | `make test` (`top_miss_stride_*_dirty`) |
-| Miss within its partition's reserved minimum, handshake to MSHR entry | 16 cycles | worst 14 cycles (13 with fills and quota pressure) | `make test` (`top_min_entry`, `top_min_entry_stress`) |
+| Latency-class hits, other partitions saturating every bank, 99th percentile | 16 cycles | 17 cycles over 10,017 hits, 19 at two banks (missed, see known issues) | `make test` (`top_latency_class`, `top_latency_class_b2`) |
+| Miss streams at 64, 128, 256 and 1,024-byte strides, clean victims, memory port busy | 85% | 86.7%, 86.5%, 86.3%, 85.5% | `make test` (`top_miss_stride_*_clean`) |
+| The same streams with dirty victims, R plus W beats per cycle | 85% | 100.0% at every stride, the regulator's cap at its reset shares | `make test` (`top_miss_stride_*_dirty`) |
+| Miss within its partition's reserved minimum, handshake to MSHR entry | 16 cycles | worst 13 cycles (13 with fills and quota pressure, 12 with every bank saturated and a streaming tenant holding the spare MSHRs) | `make test` (`top_min_entry`, `top_min_entry_stress`, `top_min_entry_loaded`) |
+| Bandwidth shares, memory oversubscribed, worst 8,192-cycle window against the expected share | 5% | 0.6% (90/10, DR-12), 0.1% (two partitions, one line every 3 cycles), 2.6% (four, every 2 cycles, writes), 0.2% (four, MIN below MAX), 1.5% (eight, every 5 cycles); four other cases missed, see known issues | `make test` (`top_share_*`) |
+| Monitor miss curves against the full-cache LRU figure, every way count with 1,000 misses | 10% | 0.0% for loops, Zipf reuse and streams at 1 in 128, 16 and 4 sampling (traffic that repeats every set, see known issues) | `make test` (`top_monitor_curve_*`) |
+| Address-range clean with other partitions' reserved minima holding every miss slot | | done in 805 cycles | `make test` (`top_clean_min_hold`) |
 | Memory port alone, 64 MSHRs recycling, 128-cycle latency | | 88.9% busy | `make test` (`memport_busy_b4_p64`) |
-| Unit and top-level tests | | 149 passed, 0 failed, 2 listed known failures | `make test` |
-| Planted faults (deliberate test bugs) of ingress, admission, bank, miss unit, memory port and control unit | | 25 drawn: 22 killed, 1 proved equivalent, 2 waived with reasons | `make mutants` |
+| Unit and top-level tests | | 249 passed, 0 failed, 8 listed known failures | `make test` |
+| Planted faults (deliberate test bugs), 30 over the eight units | | 30 in the table: 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
+| Formal properties of the formal build | | allocator masks disjoint proved by PDR; bank placement and same-set window to depth 16 and ingress per-ID order with no loss or duplicate to depth 11, each bounded | `make formal` |
 | Message protocol model (two request entries, one set, two ways, three lines, two partitions, two MSHRs, one WBB entry) | | no error, 8,306,157 states | `make model` |
 | Bank pipeline protocol model, cycle by cycle | | no error, 3,561,672 states | `make model` |
 
 The specification counts the memory port as busy by the R and W bytes it
-carries, which is why the dirty-victim streams exceed 100%. With dirty
-victims the R channel alone stays between 78.9% and 82.8%.
+carries. With dirty victims the reads and write-backs together fill the
+port at its nominal 32 bytes per cycle, which the regulator's reset shares
+allow every partition.
 
-Synthesis at 425 MHz against the ASAP7 slow corner (RVT cells) gives the
-figures below (`make synth`, HEAD c170798). Arrays over 4,096 bits are tiled
-over the PDK's SRAM and register-file macros, as Highworth-L2 Specification
-section 4.3 describes. Each unit is first synthesized on its own with 400 ps
-budgets at its ports. The full top is then synthesized once with every unit
-kept whole, which gives the cells and macros of each unit in place. The slack
-is the synthesis estimate of the layout before placement.
+Synthesis at 425 MHz against the ASAP7 slow corner (RVT cells), with the RAM
+wrappers tiled over the fakeram and fakeregfile macros, gives the figures
+below. The constraints hold back 235 ps (10% of the period) of every setup
+path for wire delay, so a slack of 0 ps or more keeps that margin. The
+slack is the synthesis tool's estimate before placement.
 
-| Unit | Cells alone | Registers alone | Macros | Worst setup slack alone | Cells in the full top |
-|------|-------------|-----------------|--------|-------------------------|-----------------------|
-| `hw_l2_ingress` | 85,898 | 10,470 | 17 | +17 ps | 86,787 |
-| `hw_l2_admit` | 419,538 | 20,756 | 0 | 0 ps | 414,819 |
-| `hw_l2_bank` (one bank) | 49,422 | 12,266 | 136 | +25 ps | 194,338 (four banks) |
-| `hw_l2_miss` (one bank) | 88,806 | 19,881 | 24 | +32 ps | 359,156 (four banks) |
-| `hw_l2_memport` | 25,863 | 5,975 | 0 | +3 ps | 26,345 |
-| `hw_l2_umon` | 63,507 | 14,245 | 7 | +96 ps | 54,286 |
-| `hw_l2_ctrl` | 25,714 | 6,262 | 0 | +266 ps | 21,976 |
-| `hw_l2_top` (default build) | 1,158,633 | 183,854 | 664 | -132 ps | |
-
-The full top misses the clock by 132 ps. Its four latest paths run from the
-miss unit's freed-slot register (`m_free_partition`) through the admission
-quota and pick logic. The bank and miss units keep less than the 235 ps
-(10% of the clock) set for every unit (see the known issues).
+| Unit | Cells | Registers | Macros | Worst setup slack after the 235 ps margin | Make target |
+|------|-------|-----------|--------|-------------------------------------------|-------------|
+| `hw_l2_ingress` | 92,504 | 11,506 | 17 | +2 ps | `make synth` |
+| `hw_l2_admit` | 419,163 | 20,756 | 0 | -206 ps (29 ps of margin) | `make synth` |
+| `hw_l2_bank` (one bank) | 50,173 | 12,266 | 136 | +7 ps | `make synth` |
+| `hw_l2_miss` (one bank) | 88,825 | 19,881 | 24 | +14 ps | `make synth` |
+| `hw_l2_memport` | 63,977 | 9,884 | 0 | +24 ps | `make synth` |
+| `hw_l2_umon` | 63,396 | 14,347 | 7 | +68 ps | `make synth` |
+| `hw_l2_alloc` | 16,605 | 3,280 | 0 | +278 ps | `make synth` |
+| `hw_l2_ctrl` | 25,653 | 6,264 | 0 | +108 ps | `make synth` |
+| `hw_l2_top`, the default 4 MiB build, units kept whole | 1,240,491 | 194,538 | 664 | -320 ps (the clock itself missed by 85 ps) | `make synth` |
 
 ## Known issues
 
-Each line below is a feature not yet built, a check not yet run, a missed
-target or a weakness found and left open.
+Each line below is a check not yet run, a missed target or a weakness found
+and left open.
 
-- Not built: the bandwidth regulator (token buckets, shares, debt), the utility monitors and per-partition counters, the allocation engine, the maintenance walker and the sweeper. Their registers are decoded and read their reset values. The bank's walker input and the miss units' completion-mark inputs are tied off at the top level.
-- `top_latency_class` misses its target by one cycle: the 99th-percentile latency-class hit latency is 17 cycles against 16. The tail comes from reads that follow an older read of the same partition to the same line, whose release in admission takes one cycle more than the same-set window requires. It is listed in `dv/known_failures.txt`.
-- `admit_quota_b4_p64_e128` fails: urgent lookups are passed over in three cases. A group's first urgent winner that has lost its grant or urgency since the first pick stage hides the younger urgent entries of its group, a second such winner can hide a third, and an urgent write blocked by the single write slot holds older urgent reads back. A fix that cleared most of the reports missed timing by 45 ps and was not kept. It is listed in `dv/known_failures.txt`.
-- Timing misses or is thin. The full top misses 425 MHz by 132 ps in the admission quota and pick logic behind the freed-slot input. Alone, admission meets it with 0 ps of estimated slack, memory port with 3 ps, ingress with 17 ps, bank with 25 ps and miss handling with 32 ps, against the 235 ps (10% of the clock) that every unit should keep. The bank's latest paths run through the walker's way choice at stage 2, the hit way into the data macro address (120 macros per bank) and the victim choice into the tag row at stage 3. The miss unit's run from the MSHR source state through the WBB fill reservation grant. Admission is also large (about 415,000 cells), mostly its per-entry ordering and pick logic, and should be reduced.
-- Coverage, formal proofs, layout (`make pnr`) and equivalence checking of netlists are not set up yet. The macro tiling of the RAM wrappers is used only in synthesis, and no test or equivalence check covers it in the repository.
-- The message protocol model runs with two request table entries, because three did not finish within five minutes. Neither model checks liveness beyond stuck states, and three rules of the specification (write merges into a pending MSHR, released writes merging into a non-installing MSHR, the match-again allocation) are not modelled. The protocol models document lists what else they leave out.
-- Planted fault M08 (memory port) is waived as equivalent by reading, with no proof run, and M18 (bank walker input) is waived as unreachable until the walker exists. M09 is proved equivalent with eqy.
-- The reference model and the testbench handle only 40-bit addresses, and the reference model loosens its checks (counted in each log) when more than 16 requests to one line are in flight or a line's possible write orders pass 128.
-- The handshake checkers do not check the cycle right after a reset, because a reset pulse released at the same clock edge is not seen by `disable iff`.
-- The C register header lacks reset-value macros for the error log, counter and monitor registers, whose reset value is 0.
-- The testbenches repeat some per-channel check code (AR against AW, R against B), which a later clean-up could share.
+- `top_latency_class` misses its target by one cycle: the 99th-percentile latency-class hit latency is 17 cycles against 16 (19 at two banks, `top_latency_class_b2`). The tail comes from reads that follow an older read of the same partition to the same line, whose release in admission takes one cycle more than the same-set window requires. Releasing in the outcome's cycle gives 15 cycles but left admission 100 ps short of the clock. Both tests are listed in `dv/known_failures.txt`.
+- `admit_quota_b4_p64_e128` fails: urgent lookups are passed over in three cases. A group's first urgent winner that has lost its grant or urgency since the first pick stage hides the younger urgent entries of its group, a second such winner can hide a third, and an urgent write blocked by the single write slot holds older urgent reads back. Offering both urgent winners of every group cut the reports from 19 to 3 or 4 but broke other admission tests and timing, so it was not kept.
+- The reserved-minimum bound of the specification excludes every request with an older urgent request of its bank not yet taken. With the bank input rules as they stand, a narrower exclusion costs up to 6 cycles per older urgent lookup, so the bound was not narrowed, and under heavy urgent load it covers few requests.
+- Four bandwidth share cases miss 5%: eight partitions at one line every 2 cycles (`top_share_8p_rate2`, 24.9%; every partition holds about two MSHRs per bank whatever its share, and the pool is empty in about half the cycles, so the large share has a read candidate only 40% of the time), eight partitions with writes at one line every 3 cycles (`top_share_8p_rate3_write`, 16.6%), two partitions with dirty victims at one line every 5 cycles (`top_share_2p_rate5_write`, 12.0%; the write excess follows the partition with more dirty victims, while the expected-share rule splits it equally) and four partitions at one line every 5 cycles (`top_share_4p_rate5_mixed`, 5.2%, one window 13 lines over). All are listed in `dv/known_failures.txt`. The regulator's own tests pass apart from `memport_reg_small_share`, where a 2/256 share gets 12 lines of a window against 12.8 (6.2%), a whole-line limit.
+- The monitor curve tests lay their traffic out so that every set sees the same sequence, so they measure the monitors' counting exactly but not the sampling error of 1 in 128 sampling.
+- Timing: admission keeps only 29 ps of the 235 ps margin (its table and group logic, about 420,000 cells). The full top synthesized with its units kept whole misses 425 MHz by 85 ps (-320 ps after the margin): its worst paths run from the miss units' freed-slot registers and admission's own picked partition through the quota sums into the request table's pick, and ingress's R outputs miss the margin by 15 ps. Bank, miss, ingress and memory port meet the margin by under 25 ps.
+- `make coverage` is built but runs outside CI: the top-level testbench takes about 13 minutes to convert in Verilator and produces one very large function, so no full coverage run has finished. A partial merge of the unit tests and 15 top-level tests gave 96.8% of lines and 96.1% of branches, and 24 of the 42 cover-point rows have no cover property yet.
+- `make formal` proves four of the nine properties of the verification plan (one completely, three to a bound). The quota, exact occupancy, request table and progress properties are checked in simulation only.
+- Layout (`make pnr`) and equivalence checking of netlists are not set up.
+- The reference model still loosens its checks (counted in each random test's log) on deep overlaps of one line; directed tests fail on any loosening.
+- Design review row DR-22 has no covering test of its own (`top_forced_waits`).
+- The ctrl share of the planted faults was drawn before the maintenance walker and sweeper existed, so none of the 30 faults sits on their lines. The memory port's share was topped up after the regulator removed two of its lines.
+- The message protocol model runs with two request table entries, because three did not finish within five minutes. Neither model checks liveness beyond stuck states, and three rules of the specification (write merges into a pending MSHR, released writes merging into a non-installing MSHR, the match-again allocation) are not modelled.
+- The reference model and the testbench handle only 40-bit addresses.
+- `duplicates` reports repeated port lists between units, checkers and formal harnesses, per-channel check code in the testbenches, and small helper functions (oldest-first pick, one-hot encode) repeated in the write-back buffer's modules; they are left as they are.
