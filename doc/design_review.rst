@@ -426,11 +426,10 @@ no row, is a listed known failure.
 | DR-12, DR-21, DR-23                        | ``top_share_90_10``, ``memport_forced_own``    |
 |                                            | and ``memport_late_start`` built and passing   |
 +--------------------------------------------+------------------------------------------------+
-| DR-22                                      | ``top_forced_waits`` not built yet. Forced     |
-|                                            | drains for full write-back buffers and waiting |
-|                                            | reads run in the random and stress tests, with |
-|                                            | the forced-order rule of the memory port       |
-|                                            | checker, but no test builds the row's case     |
+| DR-22                                      | ``top_forced_waits_alone`` built and passing.  |
+|                                            | ``top_forced_waits``, in which the zero-token  |
+|                                            | partition's own fills also wait for entries,   |
+|                                            | is a listed known failure                      |
 +--------------------------------------------+------------------------------------------------+
 | DR-34 to DR-39                             | ``memport_reg_*`` built and passing, apart     |
 |                                            | from ``memport_reg_small_share``, the          |

@@ -434,9 +434,14 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | misses, bytes per window against the share and the repaid     |
 |                                      |         | debt                                                          |
 +--------------------------------------+---------+---------------------------------------------------------------+
-| ``top_forced_waits``                 | DR-22   | a partition at zero tokens holding a full WBB while a clean   |
-|                                      |         | completes, a write-around waits for space and a read waits    |
-|                                      |         | for a partial entry's B, each within 1,000 cycles             |
+| ``top_forced_waits``                 | DR-22   | a partition at zero tokens holding a full WBB, with fills of  |
+|                                      |         | its own waiting for entries, while a clean completes, two     |
+|                                      |         | fills, a write-around and a walker set op of others wait for  |
+|                                      |         | space and a read waits for a partial entry's B, each within   |
+|                                      |         | 1,000 cycles and each ended by a forced line                  |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_forced_waits_alone``           | DR-22   | the same with the zero-token partition writing one line at a  |
+|                                      |         | time, so none of its own fills waits for an entry             |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_min_entry_stress``             | DR-24   | misses within a reserved minimum during back-to-back fills of |
 |                                      |         | another partition to other sets and to their own set, walker  |
@@ -498,10 +503,18 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | partition, at the default build and at both ends of           |
 |                                      |         | ``SAMPLED_SETS``                                              |
 +--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_monitor_curve_uneven``         |         | Zipf reuse over lines placed on random sets, so the sampled   |
+|                                      |         | sets see sequences of their own, at the default build         |
++--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_min_entry``                    |         | misses within reserved minima under saturation                |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_min_entry_loaded``             |         | the same beside a latency-class partition hitting and a       |
 |                                      |         | streaming tenant holding every MSHR above the minima          |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_min_entry_bound``              |         | the same load with the measured partition issuing reads and   |
+|                                      |         | writes at random intervals, each condition of the bound       |
+|                                      |         | decided from port events and at least half the misses         |
+|                                      |         | qualifying                                                    |
 +--------------------------------------+---------+---------------------------------------------------------------+
 
 There is one clock and one reset, so the reset tests reset the whole block
@@ -671,13 +684,14 @@ result.
 |                    |                        | misses of the bound partition over the same  | model has 1,000 misses |
 |                    |                        | epoch, traffic spread evenly over the global | or more, and the       |
 |                    |                        | sets (every set holds the same loop lines,   | snapshot equal to the  |
-|                    |                        | Zipf ranks or stream lines)                  | sampled-set stacks     |
+|                    |                        | Zipf ranks or stream lines), and unevenly in | sampled-set stacks     |
+|                    |                        | ``top_monitor_curve_uneven``                 |                        |
 +--------------------+------------------------+----------------------------------------------+------------------------+
 | reserved minimum   | ``top_min_entry``, the | cycles from the AR handshake, or the later   | every sample 16 or     |
-|                    | stress variant of      | of the AW and W handshakes, to the MSHR      | less                   |
-|                    | DR-24 and the loaded   | allocation of a miss that meets the          |                        |
-|                    | variant                | conditions of the specification's            |                        |
-|                    |                        | reserved-minimum bound                       |                        |
+|                    | stress variant of      | of the AW and W handshakes, to the MSHR      | less, and at least     |
+|                    | DR-24, the loaded      | allocation of a miss that meets the          | half the misses of     |
+|                    | variant and            | conditions of the specification's            | ``top_min_entry_bound``|
+|                    | ``top_min_entry_bound``| reserved-minimum bound                       | qualifying             |
 +--------------------+------------------------+----------------------------------------------+------------------------+
 
 8 Coverage

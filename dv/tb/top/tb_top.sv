@@ -1314,6 +1314,7 @@ module tb_top
   `include "tb_top_tests.svh"
   `include "tb_top_tests_maint.svh"
   `include "tb_top_tests_perf.svh"
+  `include "tb_top_tests_bound.svh"
 
   // ===========================================================================
   // Main
@@ -1336,6 +1337,7 @@ module tb_top
     init_seen = 0;
     if (is_perf_test(test_name)) run_perf_test(test_name);
     else if (is_maint_test(test_name)) run_maint_test(test_name);
+    else if (is_bound_test(test_name)) run_bound_test(test_name);
     else run_test(test_name);
     finish_test();
   end
