@@ -199,6 +199,8 @@ task automatic test_min_entry_bound();
   int                         worst_excluded;
   int                         urgent_allowed;
   int unsigned                failed_condition[7];
+  int unsigned                ahead_count     [4];
+  int                         ahead_worst     [4];
   longint                     entry_cycle     [$];
   longint                     settled;
   logic        [        63:0] fast_lines      [$];
@@ -290,6 +292,10 @@ task automatic test_min_entry_bound();
   worst          = 0;
   worst_excluded = 0;
   foreach (failed_condition[k]) failed_condition[k] = 0;
+  foreach (ahead_count[k]) begin
+    ahead_count[k] = 0;
+    ahead_worst[k] = 0;
+  end
   foreach (bound_reqs[l]) begin
     bound_req_t miss;
     longint     dispatch_limit;
@@ -349,6 +355,15 @@ task automatic test_min_entry_bound();
     ok[3] = waiting <= urgent_allowed;
     ok[6] = init_seen;
 
+    // Misses held out by older urgent requests alone, by how many may wait
+    if (ok[0] && ok[1] && ok[2] && !ok[3] && ok[4] && ok[5] && ok[6] && entry_cycle[l] >= 0) begin
+      int level;
+      level = waiting > 3 ? 3 : waiting;
+      ahead_count[level]++;
+      if (int'(entry_cycle[l] - miss.handshake) > ahead_worst[level])
+        ahead_worst[level] = int'(entry_cycle[l] - miss.handshake);
+    end
+
     if (!(ok[0] && ok[1] && ok[2] && ok[3] && ok[4] && ok[5] && ok[6])) begin
       foreach (ok[k]) if (!ok[k]) failed_condition[k]++;
       if (entry_cycle[l] >= 0 && int'(entry_cycle[l] - miss.handshake) > worst_excluded)
@@ -389,6 +404,10 @@ task automatic test_min_entry_bound();
       "tb_top: bound conditions failed: start %0d, minimum %0d, set or chain %0d, older urgent %0d, urgent write %0d, set taken %0d, INIT_DONE %0d, slowest entry of those held out %0d cycles",
       failed_condition[0], failed_condition[1], failed_condition[2], failed_condition[3],
       failed_condition[4], failed_condition[5], failed_condition[6], worst_excluded);
+  $display(
+      "tb_top: held out by older urgent requests only, by the number possibly waiting: 1: %0d (slowest %0d cycles), 2: %0d (%0d), 3 or more: %0d (%0d)",
+      ahead_count[1], ahead_worst[1], ahead_count[2], ahead_worst[2], ahead_count[3],
+      ahead_worst[3]);
   $display(
       "tb_top: TARGET reserved minimum, conditions checked: %0d of %0d misses qualify (%0.1f%%), slowest MSHR entry %0d cycles (target 16), tenant up to %0d reads in a bank",
       qualified, issued_count,
