@@ -3,6 +3,7 @@
 # synth.sh : synthesize one top and summarize its timing
 # =============================================================================
 # Usage: tools/synth.sh TOP FILELIST OUTDIR "LIBS" SDC "MACRO_LISTS" ["UNITS"]
+#        ["PARAMS"] [STAGES]
 # Prints the totals, the cells of each module of UNITS and the latest paths.
 set -euo pipefail
 
@@ -13,12 +14,14 @@ libs=$4
 sdc=$5
 macro_lists=$6
 units=${7:-}
+params=${8:-}
+stages=${9:-}
 
 mkdir -p "$outdir"
 log=$outdir/$top.log
 
 gatesyn tools/synth.tcl "$top" "$outdir" "$sdc" "${SYNTH_THREADS:-2}" \
-  "$macro_lists $filelist" "$libs" "$units" > "$log" 2>&1 || {
+  "$macro_lists $filelist" "$libs" "$units" "$params" "$stages" > "$log" 2>&1 || {
   tail -n 20 "$log" >&2
   echo "$top synthesis failed" >&2
   exit 1

@@ -1,10 +1,12 @@
 # =============================================================================
 # synth.tcl : gatesyn run with cell table and latest paths
 # =============================================================================
-# gatesyn tools/synth.tcl TOP OUTDIR SDC THREADS "FILELISTS" "LIBS" "UNITS"
+# gatesyn tools/synth.tcl TOP OUTDIR SDC THREADS "FILELISTS" "LIBS" "UNITS" ["PARAMS"] [STAGES]
 # UNITS names the modules kept whole, so that their cells can be counted.
+# PARAMS overrides top parameters (NAME=VALUE), and STAGES keeps the
+# intermediate netlists that the equivalence checker takes as hints.
 
-lassign $argv top outdir sdc threads filelists libs units
+lassign $argv top outdir sdc threads filelists libs units params stages
 
 # -----------------------------------------------------------------------------
 # File lists
@@ -53,6 +55,9 @@ foreach dir [lsort -unique $includes] {
 foreach name [lsort -unique $defines] {
   lappend options -define $name
 }
+foreach setting $params {
+  lappend options -parameter $setting
+}
 
 set seen {}
 set sources {}
@@ -75,7 +80,11 @@ read_sdc $sdc
 # -----------------------------------------------------------------------------
 # Synthesis and netlist
 # -----------------------------------------------------------------------------
-synthesize
+if {$stages ne ""} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 write_netlist $outdir/$top.v
 report_results
 stat
