@@ -128,13 +128,23 @@ always @(posedge clk) begin
   end
 end
 
-// Latest cycle in which a watched request can still have been waiting to be
-// taken at its bank input. A lookup is taken before it allocates and before
-// any response, so the allocation cycle bounds a miss and the first R beat a
-// hit. A request with neither is open to the end of the run.
+// Latest cycle in which a watched request can still have been taken at its
+// bank input. A miss writes its way pending four cycles after its take, and a
+// read hit has its first R beat six cycles after its take at the earliest
+// (reserved-minimum and hit pipeline tables of the specification). A request
+// with neither bound is open until its response, or to the end of the run.
 function automatic longint bound_take_limit(input int index, input longint entry_cycle[$]);
+  if (entry_cycle[index] >= 0) return entry_cycle[index] - 4;
+  if (!bound_reqs[index].write && bound_reqs[index].first_beat >= 0)
+    return bound_reqs[index].first_beat - 6;
+  if (bound_reqs[index].done >= 0) return bound_reqs[index].done;
+  return cycle;
+endfunction
+
+// Latest cycle in which a request of the measured partition can still be
+// waiting to take effect: its allocation, or its response
+function automatic longint bound_effect_limit(input int index, input longint entry_cycle[$]);
   if (entry_cycle[index] >= 0) return entry_cycle[index];
-  if (bound_reqs[index].first_beat >= 0) return bound_reqs[index].first_beat;
   if (bound_reqs[index].done >= 0) return bound_reqs[index].done;
   return cycle;
 endfunction
@@ -157,8 +167,11 @@ endfunction
 // Misses of the measured partition at a modest rate, each to a line of its
 // own that no request has named before. No set receives more lines than the
 // partition has ways, so its fills never evict and never wait for the WBB.
+// One miss in three follows a latency-class hit of its bank by a cycle, so
+// that hit is still on its way to the bank input at the handshake.
 task automatic feed_bound_misses(input int core, input int partition, input int unsigned count,
-                                 input int unsigned ways, ref int unsigned issued_count);
+                                 input int unsigned ways, input int fast,
+                                 input logic [63:0] fast_lines[$], ref int unsigned issued_count);
   int unsigned per_set[int];
   for (int n = 0; n < int'(count); n++) begin
     int          bank;
@@ -175,6 +188,9 @@ task automatic feed_bound_misses(input int core, input int partition, input int 
     addr = line_addr(bank, set, part_tag(partition, 3000 + n));
     check(!line_part.exists(line_of(addr)), $sformatf(
           "measured line %h was requested before, so it is no certain miss", line_of(addr)));
+    if ($urandom % 3 == 0)
+      read_req(core, (n + 8) % 16,
+               fast_lines[NUM_BANKS*($urandom%(fast_lines.size()/NUM_BANKS))+bank], fast);
     case ($urandom % 8)
       0: write_req(core, n % 16, addr, partition, '1);
       1: write_req(core, n % 16, addr, partition, random_strobes());
@@ -197,10 +213,11 @@ task automatic test_min_entry_bound();
   int unsigned                entered;
   int unsigned                worst;
   int                         worst_excluded;
-  int                         urgent_allowed;
   int unsigned                failed_condition[7];
   int unsigned                ahead_count     [4];
   int                         ahead_worst     [4];
+  int unsigned                behind_recent;
+  int                         behind_worst;
   longint                     entry_cycle     [$];
   longint                     settled;
   logic        [        63:0] fast_lines      [$];
@@ -211,7 +228,6 @@ task automatic test_min_entry_bound();
   fast            = 3;
   tenant          = 1;
   minimum         = 4;
-  urgent_allowed  = 0;
   part_ways_count = 4;
   wait_init_done();
 
@@ -266,7 +282,7 @@ task automatic test_min_entry_bound();
 
   samples      = plusarg_int("samples", 300);
   issued_count = 0;
-  feed_bound_misses(0, p, samples, part_ways_count, issued_count);
+  feed_bound_misses(0, p, samples, part_ways_count, fast, fast_lines, issued_count);
   drain_core(0, 100000);
   wait_cycles(200);
   feeding                  = 0;
@@ -292,6 +308,8 @@ task automatic test_min_entry_bound();
   worst          = 0;
   worst_excluded = 0;
   foreach (failed_condition[k]) failed_condition[k] = 0;
+  behind_recent = 0;
+  behind_worst  = 0;
   foreach (ahead_count[k]) begin
     ahead_count[k] = 0;
     ahead_worst[k] = 0;
@@ -301,6 +319,7 @@ task automatic test_min_entry_bound();
     longint     dispatch_limit;
     int         holding;
     int         waiting;
+    int         recent;
     int         wait_time;
     bit         ok             [7];
     if (bound_reqs[l].partition != p) continue;
@@ -314,6 +333,7 @@ task automatic test_min_entry_bound();
 
     holding = 0;
     waiting = 0;
+    recent  = 0;
     foreach (bound_reqs[r]) begin
       bound_req_t other;
       bit         own;
@@ -336,26 +356,29 @@ task automatic test_min_entry_bound();
         if (bound_hold_limit(r) >= miss.handshake) holding++;
 
       // Older requests of the partition to the set, and the line-and-ID chain
-      if (own && older && same_set && taken_by > miss.handshake) ok[2] = 0;
+      if (own && older && same_set && bound_effect_limit(r, entry_cycle) > miss.handshake)
+        ok[2] = 0;
       if (own && older && same_line && other.write == miss.write && other.id == miss.id)
         if (other.done < 0 || other.done >= miss.handshake) ok[2] = 0;
 
-      // Older urgent requests of the bank not yet taken two cycles before
-      if (urgent && older && other.bank == miss.bank && taken_by > miss.handshake - 2) waiting++;
+      // Older urgent lookups of the bank not yet taken by the second cycle
+      if (urgent && older && other.bank == miss.bank && taken_by > miss.handshake + 2) waiting++;
+      if (urgent && older && other.bank == miss.bank && taken_by > miss.handshake - 2) recent++;
 
       // An urgent write of another bank waiting while a write waits
       if (miss.write && urgent && other.write && other.bank != miss.bank)
         if (other.handshake <= dispatch_limit && taken_by >= miss.handshake) ok[4] = 0;
 
-      // Another urgent lookup of the set taken in the 24 cycles before
-      if (urgent && same_set && other.handshake < miss.handshake && taken_by >= miss.handshake - 24)
-        ok[5] = 0;
+      // Another urgent lookup of the set taken from 24 cycles before the
+      // handshake until the miss itself is taken
+      if (urgent && same_set && other.handshake <= dispatch_limit)
+        if (taken_by >= miss.handshake - 24) ok[5] = 0;
     end
     ok[1] = holding < minimum;
-    ok[3] = waiting <= urgent_allowed;
+    ok[3] = waiting == 0;
     ok[6] = init_seen;
 
-    // Misses held out by older urgent requests alone, by how many may wait
+    // Misses held out by older urgent lookups alone, by how many may wait
     if (ok[0] && ok[1] && ok[2] && !ok[3] && ok[4] && ok[5] && ok[6] && entry_cycle[l] >= 0) begin
       int level;
       level = waiting > 3 ? 3 : waiting;
@@ -378,6 +401,10 @@ task automatic test_min_entry_bound();
     end
     wait_time = int'(entry_cycle[l] - miss.handshake);
     if (wait_time > int'(worst)) worst = wait_time;
+    if (recent != 0) begin
+      behind_recent++;
+      if (wait_time > behind_worst) behind_worst = wait_time;
+    end
     check(wait_time <= 16, $sformatf(
           "qualifying %s miss of line %h (bank %0d, set %0d) entered an MSHR %0d cycles after its handshake",
           miss.write ? "write" : "read",
@@ -405,9 +432,12 @@ task automatic test_min_entry_bound();
       failed_condition[0], failed_condition[1], failed_condition[2], failed_condition[3],
       failed_condition[4], failed_condition[5], failed_condition[6], worst_excluded);
   $display(
-      "tb_top: held out by older urgent requests only, by the number possibly waiting: 1: %0d (slowest %0d cycles), 2: %0d (%0d), 3 or more: %0d (%0d)",
+      "tb_top: held out by older urgent lookups only, by the number possibly untaken at cycle 2: 1: %0d (slowest %0d cycles), 2: %0d (%0d), 3 or more: %0d (%0d)",
       ahead_count[1], ahead_worst[1], ahead_count[2], ahead_worst[2], ahead_count[3],
       ahead_worst[3]);
+  $display(
+      "tb_top: qualifying misses behind an older urgent lookup taken after cycle -2: %0d (slowest %0d cycles)",
+      behind_recent, behind_worst);
   $display(
       "tb_top: TARGET reserved minimum, conditions checked: %0d of %0d misses qualify (%0.1f%%), slowest MSHR entry %0d cycles (target 16), tenant up to %0d reads in a bank",
       qualified, issued_count,
