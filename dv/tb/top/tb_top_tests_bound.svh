@@ -30,63 +30,44 @@ int                bound_by_rid    [256]          [$];
 int                bound_by_bid    [256]          [$];
 bit                bound_r_burst   [256];
 int                bound_aw_order  [  $];
-longint            bound_w_early   [  $];
-longint            bound_w_early_t [  $];
+int                bound_w_ahead;
 longint            bound_mem_done  [logic [63:0]];
 logic       [63:0] bound_mem_line  [ 64];
 
+// Log a request of a watched partition and return its index, or -1
+function automatic int bound_log(input int partition, input bit write, input int id,
+                                 input logic [63:0] addr);
+  bound_req_t entry;
+  if (!(partition inside {bound_fast, bound_part})) return -1;
+  entry.partition      = partition;
+  entry.write          = write;
+  entry.id             = id;
+  entry.addr           = addr;
+  entry.bank           = bank_of(addr);
+  entry.set            = set_of(addr);
+  entry.accept         = cycle;
+  entry.handshake      = cycle;
+  entry.handshake_time = longint'($time);
+  entry.first_beat     = -1;
+  entry.done           = -1;
+  bound_reqs.push_back(entry);
+  return bound_reqs.size() - 1;
+endfunction
+
 always @(posedge clk) begin
   if (rst_n && bound_watch) begin
-    // Reads and writes of the two watched partitions, a place holder otherwise
-    if (s_axi_arvalid && s_axi_arready) begin
-      int index;
-      index = -1;
-      if (int'(s_axi_aruser[5:0]) inside {bound_fast, bound_part}) begin
-        bound_req_t entry;
-        entry.partition      = int'(s_axi_aruser[5:0]);
-        entry.write          = 0;
-        entry.id             = int'(s_axi_arid);
-        entry.addr           = 64'(s_axi_araddr);
-        entry.bank           = bank_of(64'(s_axi_araddr));
-        entry.set            = set_of(64'(s_axi_araddr));
-        entry.accept         = cycle;
-        entry.handshake      = cycle;
-        entry.handshake_time = longint'($time);
-        entry.first_beat     = -1;
-        entry.done           = -1;
-        index                = bound_reqs.size();
-        bound_reqs.push_back(entry);
-      end
-      bound_by_rid[s_axi_arid].push_back(index);
-    end
+    // Every AR and AW, with a place holder for the partitions not watched
+    if (s_axi_arvalid && s_axi_arready)
+      bound_by_rid[s_axi_arid].push_back(
+          bound_log(int'(s_axi_aruser[5:0]), 0, int'(s_axi_arid), 64'(s_axi_araddr)));
     if (s_axi_awvalid && s_axi_awready) begin
       int index;
-      index = -1;
-      if (int'(s_axi_awuser[5:0]) inside {bound_fast, bound_part}) begin
-        bound_req_t entry;
-        entry.partition      = int'(s_axi_awuser[5:0]);
-        entry.write          = 1;
-        entry.id             = int'(s_axi_awid);
-        entry.addr           = 64'(s_axi_awaddr);
-        entry.bank           = bank_of(64'(s_axi_awaddr));
-        entry.set            = set_of(64'(s_axi_awaddr));
-        entry.accept         = cycle;
-        entry.handshake      = cycle;
-        entry.handshake_time = longint'($time);
-        entry.first_beat     = -1;
-        entry.done           = -1;
-        index                = bound_reqs.size();
-        bound_reqs.push_back(entry);
-      end
+      index = bound_log(int'(s_axi_awuser[5:0]), 1, int'(s_axi_awid), 64'(s_axi_awaddr));
       bound_by_bid[s_axi_awid].push_back(index);
 
       // A W beat that came before its AW leaves the AW handshake as the later
-      if (bound_w_early.size() != 0) begin
-        void'(bound_w_early.pop_front());
-        void'(bound_w_early_t.pop_front());
-      end else begin
-        bound_aw_order.push_back(index);
-      end
+      if (bound_w_ahead != 0) bound_w_ahead--;
+      else bound_aw_order.push_back(index);
     end
 
     // W beats pair with the AWs in order, and a write's handshake is the later
@@ -99,8 +80,7 @@ always @(posedge clk) begin
           bound_reqs[index].handshake_time = longint'($time);
         end
       end else begin
-        bound_w_early.push_back(cycle);
-        bound_w_early_t.push_back(longint'($time));
+        bound_w_ahead++;
       end
     end
 
@@ -251,8 +231,10 @@ task automatic test_min_entry_bound();
 
   // Watch from an idle block, so every response pairs with a logged request
   bound_reqs.delete();
-  bound_fast  = fast;
-  bound_part  = p;
+  bound_aw_order.delete();
+  bound_w_ahead = 0;
+  bound_fast = fast;
+  bound_part = p;
   bound_watch = 1;
 
   // Load: hits and misses of five partitions on every bank, latency-class
