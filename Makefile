@@ -3,7 +3,9 @@
 # =============================================================================
 
 include tools/tools.mk
+include tools/pnr.mk
 include syn/asap7.mk
+include pnr/pnr.mk
 
 .DEFAULT_GOAL := all
 
@@ -63,7 +65,7 @@ MUTANT_UNITS := ingress memport ctrl admit bank miss alloc umon
 
 MODELS := model/hw_l2_msgs.m model/hw_l2_pipe.m
 
-.PHONY: all ci lint test elab model mutants coverage formal synth clean
+.PHONY: all ci lint test elab model mutants coverage formal synth pnr clean
 
 all: lint elab test
 
@@ -162,6 +164,15 @@ synth:
 	done
 	@if grep -q 'slack_ps=-' $(BUILD)/synth/summary.txt; then echo "synth: negative slack"; exit 1; fi
 	@echo "synth: every unit and the full top meet the clock"
+
+# -----------------------------------------------------------------------------
+# Layout of each block at both corners, equivalence and gate-level runs
+# (outside CI)
+# -----------------------------------------------------------------------------
+pnr: pnr-tool-check
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@$(MAKE) --no-print-directory -k pnr-blocks || true
+	@$(MAKE) --no-print-directory pnr-check
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,126 @@
+# =============================================================================
+# pnr.mk : layout, sign-off and equivalence of each block
+# =============================================================================
+
+PNR_OUT   = $(BUILD)/pnr
+PNR_CORES ?= 2
+
+# -----------------------------------------------------------------------------
+# Blocks: name, top, file list and parameters of the build
+# -----------------------------------------------------------------------------
+# Units at the layout build of the specification. Ingress keeps 64 request
+# table entries, because at 128 it passes 90,000 cells.
+PNR_BLOCKS := \
+  alloc:hw_l2_alloc:rtl/alloc.f: \
+  ctrl:hw_l2_ctrl:rtl/ctrl.f:SETS_PER_BANK=64,SAMPLED_SETS=16 \
+  umon:hw_l2_umon:rtl/umon.f:SETS_PER_BANK=64,SAMPLED_SETS=16 \
+  memport:hw_l2_memport:rtl/memport.f: \
+  ingress:hw_l2_ingress:rtl/ingress.f:SETS_PER_BANK=64,REQ_ENTRIES=64
+
+PNR_NAMES := $(foreach block,$(PNR_BLOCKS),$(word 1,$(subst :, ,$(block))))
+
+# -----------------------------------------------------------------------------
+# Gate-level runs
+# -----------------------------------------------------------------------------
+# The testbench sets parameters that a netlist no longer has, so the copy
+# under test declares them, unused, at the build's values.
+PNR_GATE_BLOCK  := alloc
+PNR_GATE_HEADER := parameter integer NUM_WAYS = 16, parameter integer NUM_PARTITIONS = 64
+PNR_GATE_TEST   := dv/tb/alloc/tb_alloc.sv
+PNR_GATE_TOP    := tb_alloc
+PNR_GATE_ARGS   := +epochs=60
+PNR_GATE_RESET  := pnr/gate/tb_alloc_reset.sv
+
+ASAP7_CELL_MODELS = $(wildcard $(ASAP7_PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
+                    $(ASAP7_PLATFORM_DIR)/verilog/stdcell/empty.v
+
+# -----------------------------------------------------------------------------
+# One block: synthesis, layout, sign-off and equivalence
+# -----------------------------------------------------------------------------
+# $(call pnr_flow,NAME,TOP,TARGETS): the stock flow on the block's folder
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/pnr/config.mk PNR_HOME=$(CURDIR)/pnr \
+  PNR_BLOCK=$(1) PNR_TOP=$(2) \
+  PNR_NETLIST=$(CURDIR)/$(PNR_OUT)/$(1)/synth/$(2).v \
+  WORK_HOME=$(CURDIR)/$(PNR_OUT)/$(1)/flow NUM_CORES=$(PNR_CORES) \
+  $(PNR_FLOW_ARGS) $(3)
+
+pnr_field = $(word $(1),$(subst :, ,$(2)))
+pnr_list  = $(subst $(comma),$(space),$(1))
+
+comma := ,
+space := $(empty) $(empty)
+
+define pnr_block
+$(PNR_OUT)/$(1)/summary.txt:
+	@rm -rf $(PNR_OUT)/$(1) && mkdir -p $(PNR_OUT)/$(1)
+	@echo "pnr $(1): synthesis"
+	@$(call synth_netlist_cmd,$(2),$(3),$(PNR_OUT)/$(1)/synth,$(call pnr_list,$(4)),$(PNR_OUT)/$(1)/stages) \
+	  > $(PNR_OUT)/$(1)/synth.txt || echo "synthesis failed" > $(PNR_OUT)/$(1)/failed
+	@echo "pnr $(1): layout"
+	@test -e $(PNR_OUT)/$(1)/failed || $(call pnr_flow,$(1),$(2)) > $(PNR_OUT)/$(1)/flow.log 2>&1 \
+	  || echo "layout failed" > $(PNR_OUT)/$(1)/failed
+	@test -e $(PNR_OUT)/$(1)/failed || $(call pnr_flow,$(1),$(2),run RUN_SCRIPT=$(CURDIR)/pnr/signoff.tcl) \
+	  > $(PNR_OUT)/$(1)/signoff.log 2>&1 || echo "sign-off failed" > $(PNR_OUT)/$(1)/failed
+	@echo "pnr $(1): equivalence"
+	@test -e $(PNR_OUT)/$(1)/failed || $(call equiv_cmd,$(2),$(PNR_OUT)/$(1)/equiv,$(PNR_OUT)/$(1)/flow/results/asap7/$(1)/base/6_final.v,$(PNR_OUT)/$(1)/stages,$(SYNTH_MACRO_LIST) $(3),$(call pnr_list,$(4))) \
+	  > $(PNR_OUT)/$(1)/equiv.txt 2>&1 || true
+	@pnr/summary.sh $(1) "$(or $(4),layout build)" $(PNR_OUT)/$(1) > $$@
+	@cat $$@
+endef
+
+$(foreach block,$(PNR_BLOCKS),$(eval $(call pnr_block,$(call pnr_field,1,$(block)),$(call pnr_field,2,$(block)),$(call pnr_field,3,$(block)),$(call pnr_field,4,$(block)))))
+
+# -----------------------------------------------------------------------------
+# Gate-level runs of one block
+# -----------------------------------------------------------------------------
+# Both netlists, synthesized and routed, run the unit test and the start
+# from X.
+PNR_GATE_TOP_MODULE = $(call pnr_field,2,$(filter $(PNR_GATE_BLOCK):%,$(PNR_BLOCKS)))
+
+# $(call pnr_gate_run,KIND,NETLIST)
+define pnr_gate_run
+	@sed -E '0,/^module $(PNR_GATE_TOP_MODULE) ?\(/s//module $(PNR_GATE_TOP_MODULE) #($(PNR_GATE_HEADER)) (/' \
+	  $(2) > $(PNR_OUT)/gate/$(1).v
+	@printf '%s\n' +incdir+rtl/include $(ASAP7_CELL_MODELS) $(PNR_OUT)/gate/$(1).v $(PNR_GATE_TEST) \
+	  > $(PNR_OUT)/gate/$(1)_test.f
+	@printf '%s\n' +incdir+rtl/include $(ASAP7_CELL_MODELS) $(PNR_OUT)/gate/$(1).v $(PNR_GATE_RESET) \
+	  > $(PNR_OUT)/gate/$(1)_reset.f
+	@if $(call gate_test_cmd,$(PNR_OUT)/gate/$(1)_test.f,$(PNR_GATE_TOP),$(PNR_GATE_TOP_MODULE),1,$(PNR_GATE_ARGS)) \
+	  > $(PNR_OUT)/gate/$(1)_test.log 2>&1; then result=pass; else result=FAIL; fi; \
+	  echo "gate     $(PNR_GATE_BLOCK) $(1) netlist, $(PNR_GATE_TOP) seed 1: $$$$result" >> $$@
+	@if $(call gate_reset_cmd,$(PNR_OUT)/gate/$(1)_reset.f,$(basename $(notdir $(PNR_GATE_RESET)))) \
+	  > $(PNR_OUT)/gate/$(1)_reset.log 2>&1 && grep -q '^PASS' $(PNR_OUT)/gate/$(1)_reset.log; \
+	  then result=pass; else result=FAIL; fi; \
+	  echo "gate     $(PNR_GATE_BLOCK) $(1) netlist, start from X: $$$$result" >> $$@
+endef
+
+define pnr_gate
+$(PNR_OUT)/gate/summary.txt: $(PNR_OUT)/$(PNR_GATE_BLOCK)/summary.txt
+	@rm -rf $(PNR_OUT)/gate && mkdir -p $(PNR_OUT)/gate
+	@echo "pnr gate-level runs"
+$(call pnr_gate_run,synthesized,$(PNR_OUT)/$(PNR_GATE_BLOCK)/synth/$(PNR_GATE_TOP_MODULE).v)
+$(call pnr_gate_run,routed,$(PNR_OUT)/$(PNR_GATE_BLOCK)/flow/results/asap7/$(PNR_GATE_BLOCK)/base/6_final.v)
+	@cat $$@
+endef
+
+$(eval $(pnr_gate))
+
+# -----------------------------------------------------------------------------
+# Every block, then the check
+# -----------------------------------------------------------------------------
+PNR_SUMMARIES = $(foreach name,$(PNR_NAMES),$(PNR_OUT)/$(name)/summary.txt) $(PNR_OUT)/gate/summary.txt
+
+.PHONY: pnr-blocks pnr-check $(PNR_SUMMARIES)
+
+pnr-blocks: $(PNR_SUMMARIES)
+
+pnr-check:
+	@cat $(PNR_SUMMARIES) > $(PNR_OUT)/summary.txt 2> /dev/null || true
+	@echo "pnr summary ($(PNR_OUT)/summary.txt):"
+	@cat $(PNR_OUT)/summary.txt
+	@for file in $(PNR_SUMMARIES); do \
+	  test -s $$file || { echo "pnr: $$file is missing"; exit 1; }; \
+	done
+	@if grep -q 'FAIL' $(PNR_OUT)/summary.txt; then echo "pnr: failed"; exit 1; fi
+	@echo "pnr: every block routed, clean and equal to its RTL"
