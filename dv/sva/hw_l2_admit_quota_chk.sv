@@ -21,6 +21,9 @@ module hw_l2_admit_quota_chk #(
     input logic                                     min_change_valid,
     input logic        [NUM_PARTITIONS*COUNT_W-1:0] cfg_mshr_max,
     input logic        [        NUM_PARTITIONS-1:0] port_waiting,
+    input logic        [        NUM_PARTITIONS-1:0] cfg_latency_class,
+    input logic        [        NUM_PARTITIONS-1:0] urgent,
+    input logic        [        NUM_PARTITIONS-1:0] grant_now,
     input logic        [NUM_PARTITIONS*COUNT_W-1:0] held_reg,
     input logic        [NUM_PARTITIONS*COUNT_W-1:0] granted_reg,
     input logic        [               COUNT_W-1:0] total_reg,
@@ -125,6 +128,74 @@ module hw_l2_admit_quota_chk #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Concurrent forms of the grant and pool rules
+  // ---------------------------------------------------------------------------
+  logic [NUM_PARTITIONS-1:0] latency_q;
+  always_ff @(posedge clk) latency_q <= cfg_latency_class;
+
+  // Terms as signals, so the assertions see sampled values. The urgency
+  // check skips the first cycle after reset, whose urgency was still reset.
+  int                        take_used;
+  int                        take_max;
+  int                        take_min;
+  logic                      take_waiting;
+  int                        pool_expected;
+  logic [NUM_PARTITIONS-1:0] urgent_expected;
+  logic [NUM_PARTITIONS-1:0] reserved_room;
+
+  always_comb begin
+    automatic int p = int'(take_partition);
+    automatic int reserved = 0;
+    take_used    = 0;
+    take_max     = 0;
+    take_min     = 0;
+    take_waiting = 1'b0;
+    if (p < NUM_PARTITIONS) begin
+      take_used    = used(p);
+      take_max     = int'(max_q[p*COUNT_W+:COUNT_W]);
+      take_min     = int'(min_q[p*COUNT_W+:COUNT_W]);
+      take_waiting = waiting_q[p];
+    end
+    for (int q = 0; q < NUM_PARTITIONS; q++) begin
+      automatic int minimum = int'(min_applied[q*COUNT_W+:COUNT_W]);
+      reserved += (used(q) > minimum) ? used(q) : minimum;
+      urgent_expected[q] = latency_q[q] || (used(q) < minimum);
+      reserved_room[q] = (used(q) < minimum) && (used(q) < int'(cfg_mshr_max[q*COUNT_W+:COUNT_W]));
+    end
+    pool_expected = MSHRS_PER_BANK - reserved;
+  end
+
+  a_grant_slot :
+  assert property (@(posedge clk) disable iff (rules_off) take_grant |-> int'(total_reg) < MSHRS_PER_BANK)
+  else $error("admit: grant with every MSHR held or granted");
+
+  a_grant_max :
+  assert property (@(posedge clk) disable iff (rules_off) take_grant |-> take_used < take_max)
+  else $error("admit: grant at the maximum of partition %0d", take_partition);
+
+  a_grant_pool :
+  assert property (@(posedge clk) disable iff (rules_off)
+      take_grant && !min_change_q && take_used >= take_min |-> pool_reg > 0 && !take_waiting)
+  else $error("admit: grant above the minimum of partition %0d without pool", take_partition);
+
+  a_pool_definition :
+  assert property (@(posedge clk) disable iff (rules_off) int'(pool_reg) == pool_expected)
+  else $error("admit: pool %0d, definition gives %0d", pool_reg, pool_expected);
+
+  a_urgent_class :
+  assert property (@(posedge clk) disable iff (rules_off) rst_n_q |-> urgent == urgent_expected)
+  else $error("admit: urgent %b, latency class and minima give %b", urgent, urgent_expected);
+
+  // A partition below its minimum has a grant while the pool is not negative,
+  // unless a take or free of the same cycle moves the counts
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_reserved
+    a_reserved_grant :
+    assert property (@(posedge clk) disable iff (rules_off)
+        !take_grant && !free_valid && pool_expected >= 0 && reserved_room[p] |-> grant_now[p])
+    else $error("admit: partition %0d below its minimum has no grant", p);
+  end
+
 endmodule
 
 bind hw_l2_admit_quota hw_l2_admit_quota_chk #(
@@ -133,21 +204,24 @@ bind hw_l2_admit_quota hw_l2_admit_quota_chk #(
     .COUNT_W       (COUNT_W),
     .POOL_W        (POOL_W)
 ) u_hw_l2_admit_quota_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .take_grant      (take_grant),
-    .take_partition  (take_partition),
-    .out_grant       (out_grant),
-    .out_alloc       (out_alloc),
-    .out_partition   (out_partition),
-    .free_valid      (free_valid),
-    .free_partition  (free_partition),
-    .min_applied     (min_applied),
-    .min_change_valid(min_change_valid),
-    .cfg_mshr_max    (cfg_mshr_max),
-    .port_waiting    (port_waiting),
-    .held_reg        (held_reg),
-    .granted_reg     (granted_reg),
-    .total_reg       (total_reg),
-    .pool_reg        (pool_reg)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .take_grant       (take_grant),
+    .take_partition   (take_partition),
+    .out_grant        (out_grant),
+    .out_alloc        (out_alloc),
+    .out_partition    (out_partition),
+    .free_valid       (free_valid),
+    .free_partition   (free_partition),
+    .min_applied      (min_applied),
+    .min_change_valid (min_change_valid),
+    .cfg_mshr_max     (cfg_mshr_max),
+    .port_waiting     (port_waiting),
+    .cfg_latency_class(cfg_latency_class),
+    .urgent           (urgent),
+    .grant_now        (grant_now),
+    .held_reg         (held_reg),
+    .granted_reg      (granted_reg),
+    .total_reg        (total_reg),
+    .pool_reg         (pool_reg)
 );

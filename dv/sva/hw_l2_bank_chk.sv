@@ -46,6 +46,7 @@ module hw_l2_bank_chk #(
     input logic                               occ_old_valid,
     input logic                               occ_new_valid,
     input logic [                 PART_W-1:0] occ_new_owner,
+    input logic [                 PART_W-1:0] occ_old_owner,
     input logic                               data_en,
     input logic                               data_we,
     input logic [                      575:0] data_wdata,
@@ -211,6 +212,46 @@ module hw_l2_bank_chk #(
   else $error("hw_l2_bank: line installed outside its owner's mask");
 
   // ===========================================================================
+  // Occupancy event describes the tag write
+  // ===========================================================================
+  // The monitor counts lines from these events alone, so an event must carry
+  // the valid bit and owner of the changed way before and after the write.
+  localparam int OWN_W = ENT_W - TAG_W - 2;
+
+  logic              old_line_valid;
+  logic              new_line_valid;
+  logic [PART_W-1:0] old_line_owner;
+  logic [PART_W-1:0] new_line_owner;
+
+  always_comb begin
+    old_line_valid = 1'b0;
+    new_line_valid = 1'b0;
+    old_line_owner = '0;
+    new_line_owner = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (tag_changed[w]) begin
+        old_line_valid = tag_old[w*ENT_W+TAG_W+1];
+        new_line_valid = tag_new[w*ENT_W+TAG_W+1];
+        old_line_owner = PART_W'(tag_old[w*ENT_W+TAG_W+2+:OWN_W]);
+        new_line_owner = PART_W'(tag_new[w*ENT_W+TAG_W+2+:OWN_W]);
+      end
+    end
+  end
+
+  a_occ_event_exact :
+  assert property (@(posedge clk) disable iff (rules_off) (tag_we && !init_busy && |tag_changed) |->
+      (occ_valid && occ_old_valid == old_line_valid && occ_new_valid == new_line_valid &&
+       (!old_line_valid || occ_old_owner == old_line_owner) &&
+       (!new_line_valid || occ_new_owner == new_line_owner)))
+  else $error("hw_l2_bank: occupancy event does not match the tag write");
+
+  a_occ_event_quiet :
+  assert property (@(posedge clk) disable iff (rules_off)
+      (occ_valid && !(tag_we && !init_busy && |tag_changed)) |->
+      (occ_old_valid == occ_new_valid && (!occ_old_valid || occ_old_owner == occ_new_owner)))
+  else $error("hw_l2_bank: occupancy event without a change of any way");
+
+  // ===========================================================================
   // SECDED: every data write is encoded
   // ===========================================================================
   `include "hw_secded_columns.vh"
@@ -324,6 +365,7 @@ bind hw_l2_bank hw_l2_bank_chk #(
     .occ_old_valid (m_occ_old_valid),
     .occ_new_valid (m_occ_new_valid),
     .occ_new_owner (m_occ_new_owner),
+    .occ_old_owner (m_occ_old_owner),
     .data_en       (u_data_ram.en),
     .data_we       (u_data_ram.we),
     .data_wdata    (u_data_ram.wdata),

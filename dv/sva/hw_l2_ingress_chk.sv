@@ -16,6 +16,8 @@ module hw_l2_ingress_chk #(
     input logic                           s_axi_arready,
     input logic                           s_axi_awvalid,
     input logic                           s_axi_awready,
+    input logic [                    5:0] s_axi_ar_partition,
+    input logic [                    5:0] s_axi_aw_partition,
     input logic                           s_axi_wvalid,
     input logic                           s_axi_wready,
     input logic                           s_axi_rvalid,
@@ -443,6 +445,73 @@ module hw_l2_ingress_chk #(
   else $error("ingress: s_axi_part_full %h, expected %h", s_axi_part_full, full_expected);
 
   // ---------------------------------------------------------------------------
+  // Request table limits under a sender that keeps the flag rule
+  // ---------------------------------------------------------------------------
+  // The limits hold only while every new request has waited for its flag and
+  // the configuration has not changed since reset, so the checks stop after a
+  // break of either.
+  logic       ar_presented;
+  logic       aw_presented;
+  logic       rule_kept;
+  logic [5:0] ar_part;
+  logic [5:0] aw_part;
+  logic       ar_breaks;
+  logic       aw_breaks;
+
+  assign ar_part = s_axi_ar_partition;
+  assign aw_part = s_axi_aw_partition;
+  assign ar_breaks = s_axi_arvalid && !ar_presented && int'(ar_part) < NUM_PARTITIONS &&
+      s_axi_part_full[ar_part];
+  assign aw_breaks = s_axi_awvalid && !aw_presented && int'(aw_part) < NUM_PARTITIONS &&
+      s_axi_part_full[aw_part];
+
+  logic [  NUM_PARTITIONS-1:0] latency_q;
+  logic [8*NUM_PARTITIONS-1:0] limit_q;
+  logic [                 7:0] reserve_q;
+
+  always_ff @(posedge clk) begin
+    latency_q <= cfg_latency_class;
+    limit_q   <= cfg_req_limit;
+    reserve_q <= cfg_req_reserve;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_presented <= 1'b0;
+      aw_presented <= 1'b0;
+      rule_kept    <= 1'b1;
+    end else begin
+      ar_presented <= s_axi_arvalid && !s_axi_arready;
+      aw_presented <= s_axi_awvalid && !s_axi_awready;
+      if (ar_breaks || aw_breaks || cfg_latency_class != latency_q || cfg_req_limit != limit_q ||
+          cfg_req_reserve != reserve_q)
+        rule_kept <= 1'b0;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_limit
+    a_part_limit :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        rule_kept |-> part_count[p] <= int'(cfg_req_limit[p*8+:8]))
+    else
+      $error(
+          "ingress: partition %0d holds %0d entries, limit %0d",
+          p,
+          part_count[p],
+          cfg_req_limit[p*8+:8]
+      );
+  end
+
+  a_reserve_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      rule_kept && accept && acc_counted && !cfg_latency_class[acc_partition] |->
+      REQ_ENTRIES - used_next >= int'(cfg_req_reserve))
+  else $error("ingress: partition %0d took a reserved entry", acc_partition);
+
+  c_rule_kept_full :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) rule_kept && s_axi_part_full != '0);
+
+  // ---------------------------------------------------------------------------
   // Coverage
   // ---------------------------------------------------------------------------
   c_table_full :
@@ -473,66 +542,68 @@ bind hw_l2_ingress hw_l2_ingress_chk #(
     .ENTRY_W       (ENTRY_W),
     .KEY_W         (ENTRY_W + 1)
 ) u_hw_l2_ingress_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .s_axi_arvalid    (s_axi_arvalid),
-    .s_axi_arready    (s_axi_arready),
-    .s_axi_awvalid    (s_axi_awvalid),
-    .s_axi_awready    (s_axi_awready),
-    .s_axi_wvalid     (s_axi_wvalid),
-    .s_axi_wready     (s_axi_wready),
-    .s_axi_rvalid     (s_axi_rvalid),
-    .s_axi_rready     (s_axi_rready),
-    .s_axi_rid        (s_axi_rid),
-    .s_axi_rdata      (s_axi_rdata),
-    .s_axi_rresp      (s_axi_rresp),
-    .s_axi_rlast      (s_axi_rlast),
-    .s_axi_bvalid     (s_axi_bvalid),
-    .s_axi_bready     (s_axi_bready),
-    .s_axi_bid        (s_axi_bid),
-    .s_axi_bresp      (s_axi_bresp),
-    .s_axi_part_full  (s_axi_part_full),
-    .m_req_valid      (m_req_valid),
-    .m_req_entry      (m_req_entry),
-    .m_req_write      (m_req_write),
-    .m_wdata_valid    (m_wdata_valid),
-    .m_wdata_entry    (m_wdata_entry),
-    .s_rsp_valid      (s_rsp_valid),
-    .s_rsp_ready      (s_rsp_ready),
-    .s_rsp_entry      (s_rsp_entry),
-    .m_done_valid     (m_done_valid),
-    .m_done_entry     (m_done_entry),
-    .m_act_valid      (m_act_valid),
-    .m_mon_valid      (m_mon_valid),
-    .cfg_latency_class(cfg_latency_class),
-    .cfg_req_limit    (cfg_req_limit),
-    .cfg_req_reserve  (cfg_req_reserve),
-    .accept           (accept),
-    .aw_handshake     (aw_handshake),
-    .alloc_entry      (alloc_entry),
-    .acc_id           (acc_id),
-    .acc_partition    (acc_partition),
-    .acc_counted      (acc_counted),
-    .acc_error        (acc_error),
-    .w_order_ready    (w_order_ready),
-    .take_valid       (take_valid),
-    .take_entry       (take_entry),
-    .take_sent        (take_sent),
-    .r_send_valid     (r_send_valid),
-    .r_send_entry     (r_send_entry),
-    .b_send_valid     (b_send_valid),
-    .b_send_entry     (b_send_entry),
-    .r_free_valid     (r_free_valid),
-    .r_free_entry     (r_free_entry),
-    .b_free_valid     (b_free_valid),
-    .b_free_entry     (b_free_entry),
-    .entry_key        (entry_key),
-    .table_valid      (u_table.valid_reg),
-    .table_used       (u_table.used_reg),
-    .table_free       (u_table.free_reg),
-    .table_alloc_ready(u_table.alloc_ready_reg),
-    .table_rank       (u_table.rank_reg),
-    .link_valid       (u_table.link_valid_reg),
-    .link_match       (u_table.link_match),
-    .r_entry          (u_resp.r_entry_reg)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_axi_arvalid     (s_axi_arvalid),
+    .s_axi_arready     (s_axi_arready),
+    .s_axi_awvalid     (s_axi_awvalid),
+    .s_axi_ar_partition(s_axi_aruser[`HW_L2_USER_PART_LSB+:6]),
+    .s_axi_aw_partition(s_axi_awuser[`HW_L2_USER_PART_LSB+:6]),
+    .s_axi_awready     (s_axi_awready),
+    .s_axi_wvalid      (s_axi_wvalid),
+    .s_axi_wready      (s_axi_wready),
+    .s_axi_rvalid      (s_axi_rvalid),
+    .s_axi_rready      (s_axi_rready),
+    .s_axi_rid         (s_axi_rid),
+    .s_axi_rdata       (s_axi_rdata),
+    .s_axi_rresp       (s_axi_rresp),
+    .s_axi_rlast       (s_axi_rlast),
+    .s_axi_bvalid      (s_axi_bvalid),
+    .s_axi_bready      (s_axi_bready),
+    .s_axi_bid         (s_axi_bid),
+    .s_axi_bresp       (s_axi_bresp),
+    .s_axi_part_full   (s_axi_part_full),
+    .m_req_valid       (m_req_valid),
+    .m_req_entry       (m_req_entry),
+    .m_req_write       (m_req_write),
+    .m_wdata_valid     (m_wdata_valid),
+    .m_wdata_entry     (m_wdata_entry),
+    .s_rsp_valid       (s_rsp_valid),
+    .s_rsp_ready       (s_rsp_ready),
+    .s_rsp_entry       (s_rsp_entry),
+    .m_done_valid      (m_done_valid),
+    .m_done_entry      (m_done_entry),
+    .m_act_valid       (m_act_valid),
+    .m_mon_valid       (m_mon_valid),
+    .cfg_latency_class (cfg_latency_class),
+    .cfg_req_limit     (cfg_req_limit),
+    .cfg_req_reserve   (cfg_req_reserve),
+    .accept            (accept),
+    .aw_handshake      (aw_handshake),
+    .alloc_entry       (alloc_entry),
+    .acc_id            (acc_id),
+    .acc_partition     (acc_partition),
+    .acc_counted       (acc_counted),
+    .acc_error         (acc_error),
+    .w_order_ready     (w_order_ready),
+    .take_valid        (take_valid),
+    .take_entry        (take_entry),
+    .take_sent         (take_sent),
+    .r_send_valid      (r_send_valid),
+    .r_send_entry      (r_send_entry),
+    .b_send_valid      (b_send_valid),
+    .b_send_entry      (b_send_entry),
+    .r_free_valid      (r_free_valid),
+    .r_free_entry      (r_free_entry),
+    .b_free_valid      (b_free_valid),
+    .b_free_entry      (b_free_entry),
+    .entry_key         (entry_key),
+    .table_valid       (u_table.valid_reg),
+    .table_used        (u_table.used_reg),
+    .table_free        (u_table.free_reg),
+    .table_alloc_ready (u_table.alloc_ready_reg),
+    .table_rank        (u_table.rank_reg),
+    .link_valid        (u_table.link_valid_reg),
+    .link_match        (u_table.link_match),
+    .r_entry           (u_resp.r_entry_reg)
 );
