@@ -21,7 +21,7 @@ module hw_l2_admit_quota_chk #(
     input logic                                     min_change_valid,
     input logic        [NUM_PARTITIONS*COUNT_W-1:0] cfg_mshr_max,
     input logic        [        NUM_PARTITIONS-1:0] port_waiting,
-    input logic        [        NUM_PARTITIONS-1:0] cfg_latency_class,
+    input logic        [        NUM_PARTITIONS-1:0] latency_class,
     input logic        [        NUM_PARTITIONS-1:0] urgent,
     input logic        [        NUM_PARTITIONS-1:0] grant_now,
     input logic        [NUM_PARTITIONS*COUNT_W-1:0] held_reg,
@@ -132,7 +132,7 @@ module hw_l2_admit_quota_chk #(
   // Concurrent forms of the grant and pool rules
   // ---------------------------------------------------------------------------
   logic [NUM_PARTITIONS-1:0] latency_q;
-  always_ff @(posedge clk) latency_q <= cfg_latency_class;
+  always_ff @(posedge clk) latency_q <= latency_class;
 
   // Terms as signals, so the assertions see sampled values. The urgency
   // check skips the first cycle after reset, whose urgency was still reset.
@@ -204,24 +204,24 @@ bind hw_l2_admit_quota hw_l2_admit_quota_chk #(
     .COUNT_W       (COUNT_W),
     .POOL_W        (POOL_W)
 ) u_hw_l2_admit_quota_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .take_grant       (take_grant),
-    .take_partition   (take_partition),
-    .out_grant        (out_grant),
-    .out_alloc        (out_alloc),
-    .out_partition    (out_partition),
-    .free_valid       (free_valid),
-    .free_partition   (free_partition),
-    .min_applied      (min_applied),
-    .min_change_valid (min_change_valid),
-    .cfg_mshr_max     (cfg_mshr_max),
-    .port_waiting     (port_waiting),
-    .cfg_latency_class(cfg_latency_class),
-    .urgent           (urgent),
-    .grant_now        (grant_now),
-    .held_reg         (held_reg),
-    .granted_reg      (granted_reg),
-    .total_reg        (total_reg),
-    .pool_reg         (pool_reg)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .take_grant      (take_grant),
+    .take_partition  (take_partition),
+    .out_grant       (out_grant),
+    .out_alloc       (out_alloc),
+    .out_partition   (out_partition),
+    .free_valid      (free_valid),
+    .free_partition  (free_partition),
+    .min_applied     (min_applied),
+    .min_change_valid(min_change_valid),
+    .cfg_mshr_max    (cfg_mshr_max),
+    .port_waiting    (port_waiting),
+    .latency_class   (cfg_latency_class),
+    .urgent          (urgent),
+    .grant_now       (grant_now),
+    .held_reg        (held_reg),
+    .granted_reg     (granted_reg),
+    .total_reg       (total_reg),
+    .pool_reg        (pool_reg)
 );
