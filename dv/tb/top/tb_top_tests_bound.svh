@@ -22,17 +22,29 @@ typedef struct {
   longint      done;
 } bound_req_t;
 
-bound_req_t        bound_reqs      [  $];
+bound_req_t        bound_reqs       [  $];
 bit                bound_watch;
 int                bound_fast = -1;
 int                bound_part = -1;
-int                bound_by_rid    [256]          [$];
-int                bound_by_bid    [256]          [$];
-bit                bound_r_burst   [256];
-int                bound_aw_order  [  $];
+int                bound_by_rid     [256]          [$];
+int                bound_by_bid     [256]          [$];
+bit                bound_r_burst    [256];
+int                bound_aw_order   [  $];
 int                bound_w_ahead;
-longint            bound_mem_done  [logic [63:0]];
-logic       [63:0] bound_mem_line  [ 64];
+longint            bound_mem_done   [logic [63:0]];
+logic       [63:0] bound_mem_line   [ 64];
+
+// Mask commits started on APB, and whether the allocator may apply on its own
+longint            bound_commits    [  $];
+bit                bound_auto_apply;
+
+always @(posedge clk) begin
+  if (rst_n && bound_watch && s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite &&
+      !s_apb_pslverr) begin
+    if (s_apb_paddr inside {REG_MASK_COMMIT, ADDR_ALLOC_APPLY}) bound_commits.push_back(cycle);
+    if (s_apb_paddr == ADDR_ALLOC_CTRL && s_apb_pwdata[1:0] == 2'b11) bound_auto_apply = 1;
+  end
+end
 
 // Log a request of a watched partition and return its index, or -1
 function automatic int bound_log(input int partition, input bit write, input int id,
@@ -181,6 +193,14 @@ task automatic feed_bound_misses(input int core, input int partition, input int 
   end
 endtask
 
+// Commits of unchanged masks at random times, each holding the bank inputs
+task automatic bound_commit_churn();
+  while (feeding) begin
+    wait_cycles($urandom_range(400, 150));
+    if (feeding) commit_masks();
+  end
+endtask
+
 task automatic test_min_entry_bound();
   int                         minimum;
   int                         part_ways_count;
@@ -193,7 +213,7 @@ task automatic test_min_entry_bound();
   int unsigned                entered;
   int unsigned                worst;
   int                         worst_excluded;
-  int unsigned                failed_condition[7];
+  int unsigned                failed_condition[8];
   int unsigned                ahead_count     [4];
   int                         ahead_worst     [4];
   int unsigned                behind_recent;
@@ -233,13 +253,15 @@ task automatic test_min_entry_bound();
   bound_reqs.delete();
   bound_aw_order.delete();
   bound_w_ahead = 0;
+  bound_commits.delete();
+  bound_auto_apply = 0;
   bound_fast = fast;
   bound_part = p;
   bound_watch = 1;
 
   // Load: hits and misses of five partitions on every bank, latency-class
   // hits and a streaming tenant that takes every MSHR above the minima
-  u_ddr.set_read_latency(40, 100, 0);
+  u_ddr.set_read_latency(60, 140, 0);
   u_cu.w_delay_max = 6;
   for (int c = 2; c < 7; c++) begin
     cores[c].partitions.delete();
@@ -259,6 +281,7 @@ task automatic test_min_entry_bound();
   fork
     feed_latency_hits(7, fast, fast_lines);
     feed_tenant(1, tenant);
+    bound_commit_churn();
   join_none
   wait_cycles(1000);
 
@@ -303,7 +326,7 @@ task automatic test_min_entry_bound();
     int         waiting;
     int         recent;
     int         wait_time;
-    bit         ok             [7];
+    bit         ok             [8];
     if (bound_reqs[l].partition != p) continue;
     miss = bound_reqs[l];
     if (entry_cycle[l] >= 0) entered++;
@@ -360,8 +383,16 @@ task automatic test_min_entry_bound();
     ok[3] = waiting == 0;
     ok[6] = init_seen;
 
+    // No commit hold begun before cycle 3 still in force at cycle 3. A hold
+    // lasts about 11 cycles, so writes from cycle -16 to 2 are held against it.
+    ok[7] = !bound_auto_apply;
+    foreach (bound_commits[c])
+    if (bound_commits[c] >= miss.handshake - 16 && bound_commits[c] <= miss.handshake + 2)
+      ok[7] = 0;
+
     // Misses held out by older urgent lookups alone, by how many may wait
-    if (ok[0] && ok[1] && ok[2] && !ok[3] && ok[4] && ok[5] && ok[6] && entry_cycle[l] >= 0) begin
+    if (ok[0] && ok[1] && ok[2] && !ok[3] && ok[4] && ok[5] && ok[6] && ok[7] &&
+        entry_cycle[l] >= 0) begin
       int level;
       level = waiting > 3 ? 3 : waiting;
       ahead_count[level]++;
@@ -369,7 +400,7 @@ task automatic test_min_entry_bound();
         ahead_worst[level] = int'(entry_cycle[l] - miss.handshake);
     end
 
-    if (!(ok[0] && ok[1] && ok[2] && ok[3] && ok[4] && ok[5] && ok[6])) begin
+    if (!(ok[0] && ok[1] && ok[2] && ok[3] && ok[4] && ok[5] && ok[6] && ok[7])) begin
       foreach (ok[k]) if (!ok[k]) failed_condition[k]++;
       if (entry_cycle[l] >= 0 && int'(entry_cycle[l] - miss.handshake) > worst_excluded)
         worst_excluded = int'(entry_cycle[l] - miss.handshake);
@@ -410,9 +441,10 @@ task automatic test_min_entry_bound();
         samples / 2
         ));
   $display(
-      "tb_top: bound conditions failed: start %0d, minimum %0d, set or chain %0d, older urgent %0d, urgent write %0d, set taken %0d, INIT_DONE %0d, slowest entry of those held out %0d cycles",
+      "tb_top: bound conditions failed: start %0d, minimum %0d, set or chain %0d, older urgent %0d, urgent write %0d, set taken %0d, INIT_DONE %0d, commit %0d, slowest entry of those held out %0d cycles",
       failed_condition[0], failed_condition[1], failed_condition[2], failed_condition[3],
-      failed_condition[4], failed_condition[5], failed_condition[6], worst_excluded);
+      failed_condition[4], failed_condition[5], failed_condition[6], failed_condition[7],
+      worst_excluded);
   $display(
       "tb_top: held out by older urgent lookups only, by the number possibly untaken at cycle 2: 1: %0d (slowest %0d cycles), 2: %0d (%0d), 3 or more: %0d (%0d)",
       ahead_count[1], ahead_worst[1], ahead_count[2], ahead_worst[2], ahead_count[3],
