@@ -575,6 +575,11 @@ task automatic test_quota_rewrite();
     set_mshr(p, $urandom_range(maximum, 0), maximum, 0);
     wait_cycles($urandom_range(300, 20));
   end
+
+  // Minima that sum to every MSHR of a bank leave the partitions without a
+  // minimum retried until software lowers one (Specification 7.2), so they
+  // are cleared before the drain
+  for (int p = 0; p < (NUM_PARTITIONS < 16 ? NUM_PARTITIONS : 16); p++) set_mshr(p, 0, mshr_max[p], 0);
   stop_traffic();
   drain();
   quiet_ddr();
