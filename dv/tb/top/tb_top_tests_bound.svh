@@ -49,6 +49,7 @@ end
 // Log a request of a watched partition and return its index, or -1
 function automatic int bound_log(input int partition, input bit write, input int id,
                                  input logic [63:0] addr);
+  /*verilator no_inline_task*/
   bound_req_t entry;
   if (!(partition inside {bound_fast, bound_part})) return -1;
   entry.partition      = partition;
@@ -126,6 +127,7 @@ end
 // (reserved-minimum and hit pipeline tables of the specification). A request
 // with neither bound is open until its response, or to the end of the run.
 function automatic longint bound_take_limit(input int index, input longint entry_cycle[$]);
+  /*verilator no_inline_task*/
   if (entry_cycle[index] >= 0) return entry_cycle[index] - 4;
   if (!bound_reqs[index].write && bound_reqs[index].first_beat >= 0)
     return bound_reqs[index].first_beat - 6;
@@ -136,6 +138,7 @@ endfunction
 // Latest cycle in which a request of the measured partition can still be
 // waiting to take effect: its allocation, or its response
 function automatic longint bound_effect_limit(input int index, input longint entry_cycle[$]);
+  /*verilator no_inline_task*/
   if (entry_cycle[index] >= 0) return entry_cycle[index];
   if (bound_reqs[index].done >= 0) return bound_reqs[index].done;
   return cycle;
@@ -147,6 +150,7 @@ endfunction
 // bank input within the alternation of fills and urgent lookups, and the 32
 // cycles allowed after the memory's last R beat cover that wait with margin.
 function automatic longint bound_hold_limit(input int index);
+  /*verilator no_inline_task*/
   longint limit;
   logic [63:0] line;
   limit = bound_reqs[index].done >= 0 ? bound_reqs[index].done : cycle;
@@ -164,6 +168,7 @@ endfunction
 task automatic feed_bound_misses(input int core, input int partition, input int unsigned count,
                                  input int unsigned ways, input int fast,
                                  input logic [63:0] fast_lines[$], ref int unsigned issued_count);
+  /*verilator no_inline_task*/
   int unsigned per_set[int];
   for (int n = 0; n < int'(count); n++) begin
     int          bank;
@@ -195,6 +200,7 @@ endtask
 
 // Commits of unchanged masks at random times, each holding the bank inputs
 task automatic bound_commit_churn();
+  /*verilator no_inline_task*/
   while (feeding) begin
     wait_cycles($urandom_range(400, 150));
     if (feeding) commit_masks();
@@ -202,6 +208,7 @@ task automatic bound_commit_churn();
 endtask
 
 task automatic test_min_entry_bound();
+  /*verilator no_inline_task*/
   int                         minimum;
   int                         part_ways_count;
   int                         p;
@@ -479,6 +486,7 @@ logic        [63:0] forced_aw_line   [256] [$];
 bit                 forced_feeding;
 
 function automatic bit forced_line(input logic [63:0] addr);
+  /*verilator no_inline_task*/
   return forced_part >= 0 && (tag_of(addr) >> 12) == 64'(forced_part);
 endfunction
 
@@ -514,6 +522,7 @@ always @(posedge clk) begin
 end
 
 function automatic int forced_held();
+  /*verilator no_inline_task*/
   return int'(forced_handed) - int'(forced_drained);
 endfunction
 
@@ -522,6 +531,7 @@ endfunction
 // six writes outstanding, whose fills wait for WBB entries of their own.
 // Otherwise a writes one line at a time and only while the WBB has room.
 task automatic feed_forced(input int core, input int partition, input bit own_waiting);
+  /*verilator no_inline_task*/
   int unsigned k;
   k = 0;
   while (forced_feeding) begin
@@ -540,6 +550,7 @@ endtask
 
 // Wait until every entry of bank 0's WBB is one of a's
 task automatic forced_wait_full(input string what);
+  /*verilator no_inline_task*/
   int unsigned waited;
   waited = 0;
   while (forced_held() < WBB_ENTRIES && waited < 5000) begin
@@ -558,6 +569,7 @@ endtask
 // One wait: its length and one of a's lines issued by force during it
 function automatic void forced_result(input string what, input longint start, input longint finish,
                                       input int unsigned issued_before, ref int worst);
+  /*verilator no_inline_task*/
   int length;
   length = finish < 0 ? 99999 : int'(finish - start);
   if (length > worst) worst = length;
@@ -570,6 +582,7 @@ endfunction
 
 // Cycle of the response of the last request accepted from a core
 task automatic forced_response(input int core, input int unsigned limit, output longint finish);
+  /*verilator no_inline_task*/
   int unsigned waited;
   waited = 0;
   finish = -1;
@@ -582,6 +595,7 @@ task automatic forced_response(input int core, input int unsigned limit, output 
 endtask
 
 task automatic test_forced_waits();
+  /*verilator no_inline_task*/
   int                 a;
   int                 r;
   int                 worst;
@@ -715,6 +729,7 @@ endtask
 // average. Tags carry the partition above a 16-bit line index.
 task automatic curve_uneven(input int core, input int partition, input int group,
                             input int unsigned lines, input int unsigned count);
+  /*verilator no_inline_task*/
   int unsigned place[];
   place = new[lines];
   foreach (place[j]) place[j] = $urandom % GLOBAL_SETS;
@@ -732,6 +747,7 @@ task automatic curve_uneven(input int core, input int partition, input int group
 endtask
 
 task automatic test_monitor_curve_uneven();
+  /*verilator no_inline_task*/
   int              partition    [NUM_GROUPS];
   int unsigned     lines        [NUM_GROUPS];
   int unsigned     count;
@@ -821,10 +837,12 @@ endtask
 // Dispatch
 // =============================================================================
 function automatic bit is_bound_test(input string name);
+  /*verilator no_inline_task*/
   return name inside {"top_min_entry_bound", "top_forced_waits", "top_monitor_curve_uneven"};
 endfunction
 
 task automatic run_bound_test(input string name);
+  /*verilator no_inline_task*/
   case (name)
     "top_min_entry_bound": test_min_entry_bound();
     "top_forced_waits": test_forced_waits();
