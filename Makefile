@@ -132,15 +132,26 @@ coverage:
 # -----------------------------------------------------------------------------
 # Formal proofs at the formal build, in parallel
 # -----------------------------------------------------------------------------
+# The longest tasks are listed first, so the parallel run ends sooner
 FORMAL_TASKS := \
+  fv_ingress_order:bmc \
+  fv_admit_quota:prove \
+  fv_admit_quota:bmc \
+  fv_occupancy:bmc \
+  fv_bank_place:bmc \
+  fv_bank_window:bmc \
+  fv_ingress_table:prove \
+  fv_ingress_limits:bmc \
+  fv_admit_quota:reserve \
   fv_alloc_masks:prove \
   fv_alloc_masks:cover \
-  fv_ingress_order:bmc \
   fv_ingress_order:cover \
-  fv_bank_place:bmc \
   fv_bank_place:cover \
-  fv_bank_window:bmc \
-  fv_bank_window:cover
+  fv_bank_window:cover \
+  fv_admit_quota:cover \
+  fv_ingress_table:cover \
+  fv_ingress_limits:cover \
+  fv_occupancy:cover
 
 formal:
 	@mkdir -p $(BUILD)/formal

@@ -703,10 +703,12 @@ result.
 measures the line and branch coverage of the RTL and the cover points of
 section 5. One model is built for each file list, top and parameter set
 that the selected tests use, with assertions on and the cover modules of
-``dv/coverage/`` bound in. Every test runs with its own seed and arguments
-from a random initial state, as soon as its model is built. The coverage files of all runs are merged, an
-annotated copy of the sources is written beside them, and the figures are
-taken over ``rtl/`` only.
+``dv/coverage/`` bound in. The model with the most tests is built first,
+and every test runs with its own seed and arguments from a random initial
+state as soon as its model is built. The coverage files of all runs are
+merged, an annotated copy of the sources is written beside them, and the
+figures are taken over ``rtl/`` only. A failed build or test still leaves
+the figures of the other runs, and fails the run.
 
 A line counts as covered when every coverage point that spans it was hit.
 Each arm of an ``if``, a ``case`` and a conditional operator counts as one
@@ -736,15 +738,49 @@ The run passes only when all of the conditions below hold.
 |                    | matches a line                                            |
 +--------------------+-----------------------------------------------------------+
 
+Verilator inlines every task into its caller, so the top testbench, whose
+tests are all called from one ``initial`` block, once verilated into a
+single C++ function of about 1.5 million lines. Every task and function
+of the top testbench is therefore marked ``no_inline_task`` and becomes a
+function of its own. These tasks use the testbench's own variables, which
+Verilator reports as impure, and ``dv/coverage/coverage.vlt`` waives that
+report for the top testbench alone. The top-level tests passing in the
+coverage run show that the model behaves as the simulator does. The
+simulator ignores the marks.
+
+What remains large is the flattened RTL with its coverage counters, about
+1.7 million lines of C++ for the default top. About 1.0 million lines are
+the clocked logic and 0.5 million the settle code run once at start. The
+build settings below keep that compile parallel and short.
+
++-------------------------------+---------------------------------------------------+
+| Setting                       | Effect                                            |
++===============================+===================================================+
+| ``--output-split 5000``,      | C++ files and functions small enough to compile   |
+| ``--output-split-cfuncs 1000``| in parallel                                       |
++-------------------------------+---------------------------------------------------+
+| ``--output-groups 24``        | 24 compile units of each kind, so that no unit    |
+|                               | holds a third of the model                        |
++-------------------------------+---------------------------------------------------+
+| ``OPT_FAST=-O1``              | clocked logic compiled with light optimization    |
++-------------------------------+---------------------------------------------------+
+| ``OPT_SLOW=-O0``              | code run once at start compiled unoptimized       |
++-------------------------------+---------------------------------------------------+
+| ``--builds``, ``--build-jobs``| models built at once (2) and compile jobs of each |
+|                               | (3)                                               |
++-------------------------------+---------------------------------------------------+
+
 8.1 Test Selection
 ------------------
 
 The tests of the run are listed in ``dv/coverage/tests.txt``. The
-selection is meant to keep the run within about 15 minutes on eight cores,
-so that CI stays within half an hour. Tests that measure a target run long
-and reach little that the functional tests miss, so only one miss stream
-is kept. Tests that fail until a feature is built are left out. The next
-table gives the selection.
+selection is meant to keep the run within about 12 minutes on eight cores,
+so that CI stays near half an hour. Every parameter set of the top
+testbench is a model of its own and its largest cost, so the top-level
+tests are taken from the default build, with the small build added for the
+code that only one bank and eight partitions elaborate. Tests that measure
+a target run long and reach little that the functional tests miss, so only
+one miss stream is kept. The next table gives the selection.
 
 +----------------------+------------------------------------------+-----------------------------------------------+
 | Unit                 | Tests                                    | Reason                                        |
@@ -764,11 +800,13 @@ table gives the selection.
 | utility monitors     | ``*_default``, ``umon_occupancy_b4`` and | default and formal builds                     |
 |                      | ``*_formal``                             |                                               |
 +----------------------+------------------------------------------+-----------------------------------------------+
-| allocation engine    | ``*_w16_p64`` and ``*_w8_p8``            | the only tests of the engine until it is in   |
-|                      |                                          | the top                                       |
+| allocation engine    | ``*_w16_p64`` and ``*_w8_p8``            | counter and layout corners that the top-level |
+|                      |                                          | tests do not set up                           |
 +----------------------+------------------------------------------+-----------------------------------------------+
 | top level            | the functional tests of the default      | every unit in place, errors, resets,          |
-|                      | build, ``top_miss_stride_64_dirty``      | maintenance and allocation                    |
+|                      | build, ``top_miss_stride_64_dirty``,     | maintenance, allocation, the walker's yield   |
+|                      | ``top_walk_yield`` and                   | and forced drains                             |
+|                      | ``top_forced_waits``                     |                                               |
 +----------------------+------------------------------------------+-----------------------------------------------+
 | top level, small     | ``top_maint_ops_small``                  | the one-bank, 8-way, 8-partition build        |
 +----------------------+------------------------------------------+-----------------------------------------------+
@@ -793,61 +831,125 @@ moves or changes.
 Each row of section 5 is mapped in ``dv/coverage/cover_points.txt`` to
 the cover properties that hit it, split where a row names several cases.
 Properties that no checker holds sit in the cover modules of
-``dv/coverage/``, which only the coverage builds compile. A row without a
-property fails the run.
+``dv/coverage/``, which only the coverage builds compile and which bind to
+the unit that owns each event. A row without a property fails the run.
+
+Two rows are observed through a nearby event, as the table below gives.
+
++--------------------------------+----------------------------------------------------------+
+| Row                            | Observed as                                              |
++================================+==========================================================+
+| supersede of an MSHR with      | supersede of an MSHR whose target list is full, the      |
+| waiters                        | state in which further lookups of its line wait on it.   |
+|                                | The waits themselves are held in admission, which does   |
+|                                | not see the supersede.                                   |
++--------------------------------+----------------------------------------------------------+
+| a bucket below -65,536 bytes   | a charge cut at the bucket's bottom. The specification's |
+|                                | buckets stop at minus one burst depth (section 8.2), so  |
+|                                | no bucket goes below -65,536 bytes.                      |
++--------------------------------+----------------------------------------------------------+
 
 8.4 Status
 ----------
 
-At this revision ``make coverage`` fails and is not part of ``make ci``.
-The top testbench does not build in Verilator. It stops on an impure task
-in the latency-class feed of the top-level performance tests, and with that
-one task rewritten in a local copy, verilation took about 13 minutes on the
-shared machine and wrote a single C++ function of about 1.5 million lines,
-because every test task is inlined into the one ``initial`` block that
-dispatches the tests. That function did not compile within the time
-available. No top-level test has therefore been run in Verilator, and the
-bank, miss handling, admission, monitor and allocation engine RTL has no
-figure yet.
+At this revision ``make coverage`` runs to its end but fails, and it is not
+part of ``make ci``. Every model builds, the top testbench included, and the
+line and branch figures are above the target. The run fails on the selected
+tests that fail in Verilator and on the cover points that no selected test
+reaches.
 
-The shared RTL, control unit, ingress and memory port tests of the default
-builds were run through the script on their own. All of them passed except
-``memport_backpressure_b4_p64``, which is in the known-issues list and
-stops before writing its coverage file. The next table gives the figures
-over the files those builds elaborate, with the exclusions above.
+The run was measured once, on the shared machine while other work kept
+its load average between 30 and 80 on eight cores, with two runs and two
+builds at a time and three compile jobs in each build. It took 36 minutes for
+134 tests on 18 models. The default top model took 1,214 s to build, of
+which 194 s were verilation, the small top model 484 s, and the 61 runs of
+the top models 939 s together. The time on an idle machine, and the time
+of ``make ci`` with the run beside ``make test``, were not measured.
 
-+-----------------------------------+----------------------+----------------------+
-| Files                             | Lines                | Branches             |
-+===================================+======================+======================+
-| ``rtl/common`` (elaborated part)  | 69 of 69             | 32 of 32             |
-+-----------------------------------+----------------------+----------------------+
-| ``rtl/ctrl``                      | 518 of 521           | 149 of 150           |
-+-----------------------------------+----------------------+----------------------+
-| ``rtl/ingress``                   | 265 of 267           | 146 of 146           |
-+-----------------------------------+----------------------+----------------------+
-| ``rtl/memport``                   | 323 of 323           | 97 of 98             |
-+-----------------------------------+----------------------+----------------------+
-| total                             | 1,175 of 1,180       | 424 of 426           |
-|                                   | (99.6%)              | (99.5%)              |
-+-----------------------------------+----------------------+----------------------+
+The next table gives the figures of that run by unit, with the exclusions of
+section 8.2. ``hw_l2_top`` holds no procedural code and has no line point.
 
-The lines missed are the carry into the upper half of a control unit
-counter, which no control unit test reaches, and the refill of the ingress
-free-entry register from a B release alone. The branches missed are the
-same counter carry and the clamp of a regulator burst depth below its
-minimum. Of the 42 cover point entries, the two that these builds hold
-(the in-order bypass and a full request table) are hit. The other 40 are
-either in the top-level builds or have no cover property written yet.
++----------------------+----------------------+----------------------+
+| Files                | Lines                | Branches             |
++======================+======================+======================+
+| ``rtl/admit``        | 355 of 355           | 134 of 134           |
++----------------------+----------------------+----------------------+
+| ``rtl/alloc``        | 255 of 255           | 88 of 88             |
++----------------------+----------------------+----------------------+
+| ``rtl/bank``         | 663 of 687           | 173 of 178           |
++----------------------+----------------------+----------------------+
+| ``rtl/common``       | 73 of 73             | 32 of 32             |
++----------------------+----------------------+----------------------+
+| ``rtl/ctrl``         | 518 of 521           | 149 of 150           |
++----------------------+----------------------+----------------------+
+| ``rtl/ingress``      | 268 of 268           | 146 of 146           |
++----------------------+----------------------+----------------------+
+| ``rtl/memport``      | 325 of 325           | 100 of 100           |
++----------------------+----------------------+----------------------+
+| ``rtl/miss``         | 840 of 855           | 346 of 356           |
++----------------------+----------------------+----------------------+
+| ``rtl/umon``         | 227 of 227           | 86 of 86             |
++----------------------+----------------------+----------------------+
+| total                | 3,524 of 3,566       | 1,254 of 1,270       |
+|                      | (98.8%)              | (98.7%)              |
++----------------------+----------------------+----------------------+
 
-A second, partial measurement merged the runs above with the small-corner
-unit tests, the admission, allocation engine and ``ctrl_regs_min`` tests,
-and 15 top-level tests that passed in a top model built by hand from the
-patched copy of the testbench, with its C++ compiled unoptimized. It gave
-3,542 of 3,659 lines (96.8%) and 1,292 of 1,344 branches (96.1%), with the
-bank decision, bank input, write-back buffer and monitor top files below
-90%. ``top_wbb_victim_read`` and ``top_write_bounce`` failed in that model
-and are not in the figure. Eight of the 42 cover point entries were fully
-hit. This does not replace a run of ``make coverage``.
+Nine selected tests failed, as the next table lists. None of them writes
+coverage, so their reach is missing from the figures.
+
++------------------------------------------+-------------------------------------------------+
+| Tests                                    | Cause                                           |
++==========================================+=================================================+
+| ``top_wbb_victim_read``,                 | the ingress checker's channel assertion fires   |
+| ``top_write_bounce``,                    | at the first clock edge under reset, for start  |
+| ``top_fetch_error_chain``                | states with an R or B send pending. It is the   |
+|                                          | one property written as an ``and`` of two       |
+|                                          | implications, whose ``disable iff`` Verilator   |
+|                                          | appears not to apply. All three pass in the     |
+|                                          | simulator.                                      |
++------------------------------------------+-------------------------------------------------+
+| ``alloc_infeasible_w8_p8``,              | the stimulus draws fewer infeasible runs and    |
+| ``alloc_reset_w8_p8``                    | resets in a run than the test's own minimum,    |
+|                                          | because Verilator's random stream differs from  |
+|                                          | the simulator's                                 |
++------------------------------------------+-------------------------------------------------+
+| ``admit_random_*``, ``admit_order_*``    | the admission pick under rework presents an     |
+| (both builds)                            | entry while an older or urgent one is eligible  |
++------------------------------------------+-------------------------------------------------+
+
+Of the 42 cover point rows, 32 are hit. The next table gives the rows that
+are not, with the cases missed.
+
++--------------------------------+----------------------------------------------------------+
+| Row                            | Cases missed                                             |
++================================+==========================================================+
+| lookup outcomes, write merge,  | every released data movement, a write merged into a      |
+| released data movement         | non-installing MSHR, waits outside the mask. The three   |
+|                                | failing top-level tests above are the ones that drive    |
+|                                | them.                                                    |
++--------------------------------+----------------------------------------------------------+
+| ECC on a merge, copy and       | single-bit error on a merge, both errors on a victim     |
+| write-back, poison cleared     | copy and on a write-back, a full write over a poisoned   |
+|                                | line. ``top_ecc`` flips bits under reads only.           |
++--------------------------------+----------------------------------------------------------+
+| forced drain, B in the match   | drains for a walker op and a write-around, a released    |
+| cycle, set op waiting for the  | data movement forcing an entry, an older entry forced    |
+| WBB                            | first, a charge cut at the bottom, a walker op waiting   |
+|                                | for an entry, a B in the cycle of a WBB wait.            |
+|                                | ``top_forced_waits`` is a known failure and writes no    |
+|                                | coverage.                                                |
++--------------------------------+----------------------------------------------------------+
+| response buffer full           | every request entry holding a buffered response          |
++--------------------------------+----------------------------------------------------------+
+| commit held                    | an urgent lookup waiting at the start of a hold          |
++--------------------------------+----------------------------------------------------------+
+
+The lines missed are the released data movement arms of
+``hw_l2_bank_decide``, the exempt lookup of a commit hold in
+``hw_l2_bank_input``, the carry into the upper half of a control unit
+counter, a victim marked dirty by a released write in ``hw_l2_miss_mshr``,
+and the drain and forced-wait paths of ``hw_l2_miss_wbb``. No exclusion
+was added for them, because each is reachable.
 
 9 Mutants
 =========
@@ -906,10 +1008,20 @@ their results are listed below.
 | placement              | bank         | a tag write that installs a line with owner p writes | 16       | bounded pass     |
 |                        |              | a way of p's live mask                               |          |                  |
 +------------------------+--------------+------------------------------------------------------+----------+------------------+
-| quota                  | admit        | a grant never takes held plus granted above the      |          | not proved       |
-|                        |              | maximum, and needs an MSHR free after all grants     |          |                  |
+| quota                  | admit        | a grant never takes held plus granted above the      | complete | proved (PDR)     |
+|                        |              | maximum, and needs an MSHR free after all grants.    |          |                  |
+|                        |              | Held, granted and their total equal the counts of    |          |                  |
+|                        |              | the port events, and the urgent class follows them   |          |                  |
 +------------------------+--------------+------------------------------------------------------+----------+------------------+
-| occupancy              | bank, umon   | every occupancy counter equals the valid ways it     |          | not proved       |
+| reserved grant         | admit        | a partition below its minimum and its maximum has a  | complete | proved (PDR)     |
+|                        |              | grant in every cycle without a take or free while    |          |                  |
+|                        |              | the pool is not negative                             |          |                  |
++------------------------+--------------+------------------------------------------------------+----------+------------------+
+| pool                   | admit        | the pool equals ``MSHRS_PER_BANK`` less the sum of   | 10       | bounded pass     |
+|                        |              | max(held plus granted, minimum), and a grant above   |          |                  |
+|                        |              | the minimum needs a positive pool and port room      |          |                  |
++------------------------+--------------+------------------------------------------------------+----------+------------------+
+| occupancy              | bank, umon   | every occupancy counter equals the valid ways it     | 18       | bounded pass     |
 |                        |              | owns, one cycle behind the tag writes                |          |                  |
 +------------------------+--------------+------------------------------------------------------+----------+------------------+
 | ID order               | ingress      | R and B of one ID leave in acceptance order          | 11       | bounded pass     |
@@ -918,9 +1030,10 @@ their results are listed below.
 |                        |              | response beat, and no response is sent for a free    |          | safety part only |
 |                        |              | entry                                                |          |                  |
 +------------------------+--------------+------------------------------------------------------+----------+------------------+
-| request table          | ingress      | with a sender that obeys ``s_axi_part_full``, no     |          | not proved       |
-|                        |              | partition holds more than its limit and a            |          |                  |
-|                        |              | non-latency-class partition never takes the reserve  |          |                  |
+| request table          | ingress      | with a sender that obeys ``s_axi_part_full``, no     | complete | proved (PDR) at  |
+|                        |              | partition holds more than its limit and a            |          | the flags, and   |
+|                        |              | non-latency-class partition never takes the reserve  | 10       | bounded pass for |
+|                        |              |                                                      |          | the whole unit   |
 +------------------------+--------------+------------------------------------------------------+----------+------------------+
 | same-set window        | bank         | no op is taken at the bank input while an op of its  | 16       | bounded pass     |
 |                        |              | set is in the window                                 |          |                  |
@@ -936,26 +1049,43 @@ their results are listed below.
 Each harness in ``dv/formal/`` leaves every input of the unit free except
 for the legal-input rules listed below, and holds reset in the first cycle.
 Each also has a cover task that must reach the property's trigger, so a
-proof cannot pass on an unreachable condition. The harnesses and the
-concurrent assertions that state the same rules in simulation are listed
-below.
+proof cannot pass on an unreachable condition. The harnesses, their rules
+and the concurrent assertions that state the same properties in simulation
+are listed below.
 
-+------------------------+----------------------+---------------------------------------------+----------------------------------------------+
-| Property               | Harness              | Legal inputs assumed                        | Concurrent assertion                         |
-+========================+======================+=============================================+==============================================+
-| placement              | ``fv_bank_place``    | masks change only in the cycle after a      | ``a_install_in_mask`` (bank checker)         |
-|                        |                      | drained commit hold                         |                                              |
-+------------------------+----------------------+---------------------------------------------+----------------------------------------------+
-| ID order, no loss or   | ``fv_ingress_order`` | requests of the watched ID pass the         | ``a_r_send_in_order``, ``a_b_send_in_order``,|
-| duplicate              |                      | protocol checks, and a bank answers only a  | ``a_r_channel_match`` (ingress checker)      |
-|                        |                      | presented entry, a write after its data     |                                              |
-+------------------------+----------------------+---------------------------------------------+----------------------------------------------+
-| same-set window        | ``fv_bank_window``   | admission sends lookup and move codes only, | ``a_window``, ``a_one_take`` (bank checker)  |
-|                        |                      | one walker op is out at a time, and a       |                                              |
-|                        |                      | commit hold stays up until drained          |                                              |
-+------------------------+----------------------+---------------------------------------------+----------------------------------------------+
-| disjoint masks         | ``fv_alloc_masks``   | none                                        | ``a_result_disjoint`` (allocator checker)    |
-+------------------------+----------------------+---------------------------------------------+----------------------------------------------+
++------------------------+-----------------------+---------------------------------------------+----------------------------------------------+
+| Property               | Harness               | Legal inputs assumed                        | Concurrent assertion                         |
++========================+=======================+=============================================+==============================================+
+| placement              | ``fv_bank_place``     | masks change only in the cycle after a      | ``a_install_in_mask`` (bank checker)         |
+|                        |                       | drained commit hold                         |                                              |
++------------------------+-----------------------+---------------------------------------------+----------------------------------------------+
+| quota, reserved grant, | ``fv_admit_quota``    | see below                                   | ``a_grant_slot``, ``a_grant_max``,           |
+| pool                   |                       |                                             | ``a_grant_pool``, ``a_pool_definition``,     |
+|                        |                       |                                             | ``a_urgent_class``, ``a_reserved_grant``     |
+|                        |                       |                                             | (miss-slot checker)                          |
++------------------------+-----------------------+---------------------------------------------+----------------------------------------------+
+| occupancy              | ``fv_occupancy``      | none beyond reset. The counters are         | ``a_occ_event_exact``, ``a_occ_event_quiet`` |
+|                        |                       | compared once the init walk has cleared     | (bank checker)                               |
+|                        |                       | every set                                   |                                              |
++------------------------+-----------------------+---------------------------------------------+----------------------------------------------+
+| ID order, no loss or   | ``fv_ingress_order``  | requests of the watched ID pass the         | ``a_r_send_in_order``, ``a_b_send_in_order``,|
+| duplicate              |                       | protocol checks, and a bank answers only a  | ``a_r_channel_match`` (ingress checker)      |
+|                        |                       | presented entry, a write after its data     |                                              |
++------------------------+-----------------------+---------------------------------------------+----------------------------------------------+
+| request table, flags   | ``fv_ingress_table``  | see below                                   | ``a_part_limit``, ``a_reserve_kept``         |
+|                        |                       |                                             | (ingress checker)                            |
++------------------------+-----------------------+---------------------------------------------+                                              |
+| request table, unit    | ``fv_ingress_limits`` | as for the flags, with the partition field  |                                              |
+|                        |                       | equal to the low six ID bits, a bank that   |                                              |
+|                        |                       | answers only presented entries, and write   |                                              |
+|                        |                       | and read data tied to zero                  |                                              |
++------------------------+-----------------------+---------------------------------------------+----------------------------------------------+
+| same-set window        | ``fv_bank_window``    | admission sends lookup and move codes only, | ``a_window``, ``a_one_take`` (bank checker)  |
+|                        |                       | one walker op is out at a time, and a       |                                              |
+|                        |                       | commit hold stays up until drained          |                                              |
++------------------------+-----------------------+---------------------------------------------+----------------------------------------------+
+| disjoint masks         | ``fv_alloc_masks``    | none                                        | ``a_result_disjoint`` (allocator checker)    |
++------------------------+-----------------------+---------------------------------------------+----------------------------------------------+
 
 The ingress harness watches one free ID and numbers its requests in
 acceptance order. The bank model returns that number in the read data, and
@@ -967,16 +1097,94 @@ values. That a response is eventually sent is a liveness rule and is not
 proved. Requests of the watched ID that fail the protocol checks are
 excluded, and their order is checked in simulation only.
 
-PDR was run on the ingress and placement harnesses and had not decided
-after three to five minutes, so these properties and the window are proved
-to a bound. Each harness was also run on a copy of the RTL with one planted
-fault (a response that bypasses the buffer without being the oldest of its
-ID, a fill installed without the mask check, a fill taken without the
-window check, a mask layout that forgets the ways taken earlier), and each
-proof failed with a counterexample. Quota,
-occupancy, request table and progress have no harness at this revision and
-are checked in simulation only, by the admission, placement, occupancy and
-ingress checkers.
+The miss-slot harness is bound to ``hw_l2_admit_quota`` and uses only its
+ports, so it can be rerun on any version of admission that keeps them. It
+counts held and granted slots from the port events and assumes these rules
+of the surrounding admission logic:
+
+* an op is taken with a grant only for a partition whose ``grant_now`` bit
+  was set in the cycle before, since admission registers that bit with the
+  op it presents;
+* an outcome (``out_grant``) arrives only for a partition with an
+  outstanding grant, ``out_alloc`` only with ``out_grant``, and a free only
+  for a partition that holds a slot;
+* ``min_applied`` is the register of applied minima, changed only through
+  ``min_change_valid`` for one partition per cycle, with every minimum at
+  most ``MSHRS_PER_BANK`` and their sum at most ``MSHRS_PER_BANK``;
+* no event arrives in the first cycle after reset.
+
+``cfg_mshr_max``, ``cfg_latency_class`` and ``port_waiting`` stay free and
+may change in any cycle. The grant rules are therefore checked against the
+values of the cycle in which the grant was decided. The harness runs as
+three tasks. PDR proves the quota row completely. It took three minutes in
+one run and 524 seconds, close to the limit, in another on a machine loaded
+about nine times over its cores. The reserved grant row is proved by PDR in a separate task
+that assumes the proved quota properties. PDR had not decided the pool
+definition after nine minutes, so the pool row is a bounded task that
+assumes the same properties.
+
+The request table is proved at two levels. ``fv_ingress_table`` drives
+``hw_l2_ingress_quota`` (the counts and ``s_axi_part_full`` flags) from a
+model of the coherence unit and the table. Limits of 3 to
+``REQ_ENTRIES``, a reserve of at most ``REQ_ENTRIES`` - 3 and the latency
+classes are set in reset and then held. One request can stand on each of
+AR and AW, a new one is presented only while its flag is clear, and it
+stays until accepted. The table accepts at most one request per cycle into
+a free entry, AR and AW in turn when both are valid. Releases name a
+partition that holds an entry, and requests with a partition at or above
+``NUM_PARTITIONS`` hold entries without a partition count.
+``fv_ingress_limits`` checks the same properties on the whole of ingress
+with the same sender rules, to a depth of 10, which is enough to fill the
+table. The flag proof also passes with a margin of one entry instead of
+two, and with the margin of two a compliant sender stays one entry below
+every limit and one entry above the reserve (both proved with the same
+harness), so the specified margin is one entry larger than the rules need.
+
+PDR was run on the ingress order and placement harnesses and had not
+decided after three to five minutes, so these properties, the window and
+the occupancy are proved to a bound. Each harness was also run on a copy of
+the RTL with one planted fault, and each proof failed with a
+counterexample. The faults are listed below.
+
++------------------------+--------------------------------------------------------------+------------------------------------+
+| Harness                | Planted fault                                                | Failing assertion, step            |
++========================+==============================================================+====================================+
+| ``fv_ingress_order``   | a response bypasses the buffer without being the oldest of   | counterexample, not recorded here  |
+|                        | its ID                                                       |                                    |
++------------------------+--------------------------------------------------------------+------------------------------------+
+| ``fv_bank_place``      | a fill is installed without the mask check                   | counterexample, not recorded here  |
++------------------------+--------------------------------------------------------------+------------------------------------+
+| ``fv_bank_window``     | a fill is taken without the window check                     | counterexample, not recorded here  |
++------------------------+--------------------------------------------------------------+------------------------------------+
+| ``fv_alloc_masks``     | the mask layout forgets the ways taken earlier               | counterexample, not recorded here  |
++------------------------+--------------------------------------------------------------+------------------------------------+
+| ``fv_admit_quota``     | ``grant_now`` compares the used count with ``<=`` against    | ``a_grant_max``, step 3            |
+| (quota)                | the maximum                                                  |                                    |
++------------------------+--------------------------------------------------------------+------------------------------------+
+| ``fv_admit_quota``     | a free shrinks the pool when the used count equals the       | ``a_pool``, step 6                 |
+| (pool)                 | minimum (``>=`` for ``>``)                                   |                                    |
++------------------------+--------------------------------------------------------------+------------------------------------+
+| ``fv_admit_quota``     | ``grant_now`` sees a partition below its minimum only when   | ``a_reserved_grant``, step 7       |
+| (reserved grant)       | its used count plus one is below it                          |                                    |
++------------------------+--------------------------------------------------------------+------------------------------------+
+| ``fv_ingress_table``   | the flag margin is 0 instead of 2                            | ``a_reserve``, step 7              |
++------------------------+--------------------------------------------------------------+------------------------------------+
+| ``fv_ingress_limits``  | the flag margin is 0 instead of 2                            | ``a_reserve``, step 5              |
++------------------------+--------------------------------------------------------------+------------------------------------+
+| ``fv_occupancy``       | the counter never subtracts a line that a tag write removes  | ``a_occupancy``, step 17           |
++------------------------+--------------------------------------------------------------+------------------------------------+
+
+The reserved-minimum bound (progress) has no harness at this revision. The
+reserved grant row proves its admission step, that a partition below its
+minimum is never refused a grant while the pool is not negative. The bound
+itself needs admission and the bank together with the fills and walker ops
+of section 7.4 of the specification, and it is checked in simulation only
+by the admission tests, which measure it.
+
+The concurrent assertions run in every test whose testbench binds the
+checker: the miss-slot checker in the admission tests (``admit_*``) and the
+top-level tests, the ingress checker in the ingress tests (``ingress_*``)
+and the top-level tests, and the bank checker in the top-level tests.
 
 11 Continuous Integration
 =========================

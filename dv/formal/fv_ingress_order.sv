@@ -33,8 +33,6 @@ module fv_ingress_order #(
     input logic [                  1:0] s_axi_awburst,
     input logic [           USER_W-1:0] s_axi_awuser,
     input logic                         s_axi_wvalid,
-    input logic [           DATA_W-1:0] s_axi_wdata,
-    input logic [           STRB_W-1:0] s_axi_wstrb,
     input logic                         s_axi_wlast,
     input logic                         s_axi_bready,
     input logic                         s_axi_arvalid,
@@ -97,6 +95,8 @@ module fv_ingress_order #(
   logic [         SET_W-1:0] m_mon_set;
   logic [         TAG_W-1:0] m_mon_tag;
 
+  // Write data never steers the order, so it is tied to zero to keep the write
+  // data buffer out of the proof
   hw_l2_ingress #(
       .NUM_BANKS     (NUM_BANKS),
       .SETS_PER_BANK (SETS_PER_BANK),
@@ -120,8 +120,8 @@ module fv_ingress_order #(
       .s_axi_awuser       (s_axi_awuser),
       .s_axi_wvalid       (s_axi_wvalid),
       .s_axi_wready       (s_axi_wready),
-      .s_axi_wdata        (s_axi_wdata),
-      .s_axi_wstrb        (s_axi_wstrb),
+      .s_axi_wdata        ('0),
+      .s_axi_wstrb        ('0),
       .s_axi_wlast        (s_axi_wlast),
       .s_axi_bvalid       (s_axi_bvalid),
       .s_axi_bready       (s_axi_bready),

@@ -1,0 +1,40 @@
+[tasks]
+prove
+reserve
+bmc
+cover
+
+[options]
+timeout 540
+prove: mode prove
+reserve: mode prove
+bmc: mode bmc
+bmc: depth 10
+cover: mode cover
+cover: depth 16
+cover: vcd off
+
+[engines]
+prove: abc pdr
+reserve: abc pdr
+bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+prove: read_slang -D FV_COUNTS_ONLY -I rtl/include -f rtl/admit.f fv_admit_quota.sv --top hw_l2_admit_quota -G NUM_PARTITIONS=4 -G MSHRS_PER_BANK=4
+reserve: read_slang -D FV_RESERVED_ONLY -I rtl/include -f rtl/admit.f fv_admit_quota.sv --top hw_l2_admit_quota -G NUM_PARTITIONS=4 -G MSHRS_PER_BANK=4
+bmc: read_slang -D FV_POOL_ONLY -I rtl/include -f rtl/admit.f fv_admit_quota.sv --top hw_l2_admit_quota -G NUM_PARTITIONS=4 -G MSHRS_PER_BANK=4
+cover: read_slang -I rtl/include -f rtl/admit.f fv_admit_quota.sv --top hw_l2_admit_quota -G NUM_PARTITIONS=4 -G MSHRS_PER_BANK=4
+prep -top hw_l2_admit_quota
+flatten
+prove: opt -fast
+prove: techmap
+prove: opt -fast
+reserve: opt -fast
+reserve: techmap
+reserve: opt -fast
+setundef -anyseq
+
+[files]
+rtl
+dv/formal/fv_admit_quota.sv
