@@ -8,14 +8,17 @@ PNR_CORES ?= 2
 # -----------------------------------------------------------------------------
 # Blocks: name, top, file list and parameters of the build
 # -----------------------------------------------------------------------------
-# Units at the layout build of the specification. Ingress keeps 64 request
-# table entries, because at 128 it passes 90,000 cells.
+# Units at the layout build of the specification, each under about 60,000
+# cells after synthesis. Ingress takes 64 request-table entries, because at
+# 128 it synthesizes to 93,000 cells. Admission and miss handling stay above
+# the limit at the sizes tried and are not laid out.
 PNR_BLOCKS := \
   alloc:hw_l2_alloc:rtl/alloc.f: \
   ctrl:hw_l2_ctrl:rtl/ctrl.f:SETS_PER_BANK=64,SAMPLED_SETS=16 \
   umon:hw_l2_umon:rtl/umon.f:SETS_PER_BANK=64,SAMPLED_SETS=16 \
   memport:hw_l2_memport:rtl/memport.f: \
-  ingress:hw_l2_ingress:rtl/ingress.f:SETS_PER_BANK=64,REQ_ENTRIES=64
+  ingress:hw_l2_ingress:rtl/ingress.f:SETS_PER_BANK=64,REQ_ENTRIES=64 \
+  bank:hw_l2_bank:rtl/bank.f:SETS_PER_BANK=64
 
 PNR_NAMES := $(foreach block,$(PNR_BLOCKS),$(word 1,$(subst :, ,$(block))))
 
@@ -109,7 +112,10 @@ $(eval $(pnr_gate))
 # -----------------------------------------------------------------------------
 # Every block, then the check
 # -----------------------------------------------------------------------------
-PNR_SUMMARIES = $(foreach name,$(PNR_NAMES),$(PNR_OUT)/$(name)/summary.txt) $(PNR_OUT)/gate/summary.txt
+# PNR_NAMES on the command line picks blocks. The gate-level runs follow
+# their block.
+PNR_SUMMARIES = $(foreach name,$(PNR_NAMES),$(PNR_OUT)/$(name)/summary.txt) \
+                $(if $(filter $(PNR_GATE_BLOCK),$(PNR_NAMES)),$(PNR_OUT)/gate/summary.txt)
 
 .PHONY: pnr-blocks pnr-check $(PNR_SUMMARIES)
 

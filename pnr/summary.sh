@@ -26,11 +26,17 @@ figure() {
   echo "$value"
 }
 
+synth_cells=$(sed -nE 's/^[a-z0-9_]+ cells=([0-9]+) .*/\1/p' "$folder/synth.txt" 2> /dev/null | head -n 1)
+if [[ -z $synth_cells ]]; then
+  reasons+=("no synthesis cells")
+  synth_cells=missing
+fi
 cells=$(figure cells)
 macros=$(figure macros)
 nets=$(figure nets)
 unrouted=$(figure unrouted_nets)
 drc=$(figure drc_violations)
+unused=$(figure unused_ports)
 untimed=$(figure untimed_ports)
 setup_wc=$(figure setup_WC)
 hold_wc=$(figure hold_WC)
@@ -62,7 +68,7 @@ else
   result="FAIL ($(IFS=,; echo "${reasons[*]}"))"
 fi
 
-printf '%-8s build=%s cells=%s macros=%s nets=%s unrouted=%s drc=%s untimed_ports=%s' \
-  "$name" "$build" "$cells" "$macros" "$nets" "$unrouted" "$drc" "$untimed"
+printf '%-8s build=%s synth_cells=%s cells=%s macros=%s nets=%s unrouted=%s drc=%s unused_ports=%s untimed_ports=%s' \
+  "$name" "$build" "$synth_cells" "$cells" "$macros" "$nets" "$unrouted" "$drc" "$unused" "$untimed"
 printf ' setup_WC=%s hold_WC=%s setup_BC=%s hold_BC=%s equivalence=%s result=%s\n' \
   "$setup_wc" "$hold_wc" "$setup_bc" "$hold_bc" "$equivalence" "$result"

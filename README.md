@@ -127,6 +127,47 @@ slack is the synthesis tool's estimate before placement.
 | `hw_l2_ctrl` | 25,653 | 6,264 | 0 | +108 ps | `make synth` |
 | `hw_l2_top`, the default 4 MiB build, units kept whole | 1,240,491 | 194,538 | 664 | -320 ps (the clock itself missed by 85 ps) | `make synth` |
 
+### Layout
+
+`make pnr` (outside CI, needs `FLOW_HOME`) synthesizes each unit on its own,
+then places and routes it in the stock OpenROAD-flow-scripts on the ASAP7
+platform, from one configuration (`pnr/config.mk`) and one constraint file
+(`pnr/constraints.sdc`, which reads `syn/constraints.sdc`). The full design
+is far above 40,000 cells, so it is laid out unit by unit at the 256 KiB
+layout build of the specification (`SETS_PER_BANK` 64, `SAMPLED_SETS` 16,
+other parameters at default) with the ASAP7 SRAM and register-file macros.
+Ingress is laid out with 64 request-table entries, because at 128 it
+synthesizes to 93,000 cells. Each block is timed at 2,353 ps at the slow
+(WC) and fast (BC) corners from extracted wires, with a 400 ps maximum and a
+50 ps minimum delay on every port but the clock. In layout the clock
+uncertainty is 50 ps for setup and 20 ps for hold, the clock's jitter, in
+place of the 235 ps that synthesis holds back for wires and skew. No timing
+exception is set. Each routed netlist is then proved equal to its RTL by the
+equivalence checker. The tools that run each step are listed in
+`tools/README.rst`.
+
+The routed blocks are listed below. Cells are counted after synthesis and
+after layout (with the port, hold and clock buffers, without taps and
+fillers). Every block has all nets routed and no router DRC violation, and
+all but the bank meet setup and hold at both corners.
+
+| Block | Build | Cells, synthesis | Cells, routed | Macros | Setup slack WC | Hold slack WC | Setup slack BC | Hold slack BC | DRC | Equivalence | Make target |
+|-------|-------|------------------|---------------|--------|----------------|---------------|----------------|---------------|-----|-------------|-------------|
+| `hw_l2_ingress` | layout, 64 request-table entries | 49,620 | 78,709 | 17 | +36.4 ps | +25.3 ps | +1,020.9 ps | +6.3 ps | 0 | proved | `make pnr` |
+| `hw_l2_memport` | layout | 63,977 | 110,400 | 0 | +316.9 ps | +47.6 ps | +1,181.4 ps | +6.0 ps | 0 | proved | `make pnr` |
+| `hw_l2_umon` | layout | 63,629 | 86,579 | 8 | +771.3 ps | +26.1 ps | +1,412.3 ps | +7.7 ps | 0 | proved | `make pnr` |
+| `hw_l2_alloc` | layout | 16,605 | 31,728 | 0 | +1,114.8 ps | +46.8 ps | +1,386.9 ps | +8.4 ps | 0 | proved | `make pnr` |
+| `hw_l2_ctrl` | layout | 25,522 | 40,900 | 0 | +1,100.9 ps | +38.5 ps | +1,334.9 ps | +6.2 ps | 0 | proved | `make pnr` |
+| `hw_l2_bank` (one bank) | layout | 54,255 | 102,068 | 15 | +373.9 ps | -291.9 ps (missed) | +1,043.4 ps | -148.5 ps (missed) | 0 | proved | `make pnr` |
+
+The allocation engine is also run at gate level in the simulator, with the
+ASAP7 cell models and their timing checks off. Its synthesized and routed
+netlists both pass the unit test `alloc_random_w16_p64` (seed 1, from the
+random two-state start that every unit test uses). Both also leave reset
+with every control output known when every register starts at X and the
+inputs are idle (`pnr/gate/tb_alloc_reset.sv`, 64 cycles checked after
+reset).
+
 ## Known issues
 
 Each line below is a check not yet run, a missed target or a weakness found
@@ -140,7 +181,11 @@ and left open.
 - Timing: admission keeps only 29 ps of the 235 ps margin (its table and group logic, about 420,000 cells). The full top synthesized with its units kept whole misses 425 MHz by 85 ps (-320 ps after the margin): its worst paths run from the miss units' freed-slot registers and admission's own picked partition through the quota sums into the request table's pick, and ingress's R outputs miss the margin by 15 ps. Bank, miss, ingress and memory port meet the margin by under 25 ps.
 - `make coverage` is built but runs outside CI: the top-level testbench takes about 13 minutes to convert in Verilator and produces one very large function, so no full coverage run has finished. A partial merge of the unit tests and 15 top-level tests gave 96.8% of lines and 96.1% of branches, and 24 of the 42 cover-point rows have no cover property yet.
 - `make formal` proves four of the nine properties of the verification plan (one completely, three to a bound). The quota, exact occupancy, request table and progress properties are checked in simulation only.
-- Layout (`make pnr`) and equivalence checking of netlists are not set up.
+- `make pnr` fails on hold in the bank: -291.9 ps at WC and -148.5 ps at BC, on 753 and 2,042 endpoints. The failing paths run from input ports (50 ps minimum delay) to the first registers, whose clock arrives 356 ps after the clock port at WC through the tree that spans the 15 macros. Hold repair stopped at its buffer limit after about 35,000 buffers. The RTL is not at fault. The likely remedy is to time the ports against a clock that follows the built tree, as a neighbouring block with a like tree would launch and capture them, and then to lay every block out again with that constraint.
+- Layout (`make pnr`) covers ingress, the memory port, the monitors, the allocation engine, the control unit and one bank. Admission (419,163 cells at default) and miss handling (88,490 cells at the layout build, 85,259 with 8 MSHRs and 8 write-back entries) are above the limit of about 60,000 cells set for one layout run on two cores, so they are not laid out, nor is the full top. Their timing is known from `make synth` alone.
+- Ingress is laid out with 64 request-table entries, half of the layout build's 128.
+- No top-level test runs on a netlist. The gate-level runs cover the allocation engine alone, with its unit test.
+- `alloc_random_w16_p64` fails when the allocation engine starts from X instead of the random two-state start of the test runner (267 of 31,040 checks, seed 1), in the RTL and in both netlists alike. No control output is X after reset, and the test passes from random starts at seeds 1 to 5. The cause is not found.
 - The reference model still loosens its checks (counted in each random test's log) on deep overlaps of one line; directed tests fail on any loosening.
 - Design review row DR-22 has no covering test of its own (`top_forced_waits`).
 - The ctrl share of the planted faults was drawn before the maintenance walker and sweeper existed, so none of the 30 faults sits on their lines. The memory port's share was topped up after the regulator removed two of its lines.
