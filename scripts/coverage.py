@@ -13,6 +13,7 @@ import re
 import signal
 import subprocess
 import sys
+import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from run_tests import judge, matches, read_known, read_lists  # noqa: E402
@@ -21,6 +22,8 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl/include",
+    "--output-split", "5000", "--output-split-cfuncs", "1000", "--output-groups", "24",
+    "-MAKEFLAGS", "OPT_SLOW=-O0 OPT_FAST=-O1",
 ]
 RUN_FLAGS = "+verilator+rand+reset+2"
 POINT = re.compile(r"^C '(.*)' (\d+)$")
@@ -61,21 +64,23 @@ def call(command, timeout, stdout):
     return returncode, (output or b"").decode(errors="replace")
 
 
-def build_model(key, directory, extra_files, timeout):
+def build_model(key, directory, extra_files, jobs, timeout):
     filelist, top, params = key
     os.makedirs(directory, exist_ok=True)
-    command = ["nice", "verilator", *VERILATOR_FLAGS, "-j", "2", "-f", filelist, *extra_files,
+    command = ["nice", "verilator", *VERILATOR_FLAGS, "-j", str(jobs), "-f", filelist, *extra_files,
                "--top-module", top, *params, "-Mdir", directory, "-o", "sim"]
+    start = time.time()
     with open(os.path.join(directory, "build.log"), "w") as log:
         log.write("$ " + " ".join(command) + "\n")
         log.flush()
         returncode, _ = call(command, timeout, stdout=log)
         if returncode is None:
             log.write(f"\nwall-clock time-out after {timeout} s\n")
-        return returncode == 0 and os.path.exists(os.path.join(directory, "sim"))
+    return returncode == 0 and os.path.exists(os.path.join(directory, "sim")), time.time() - start
 
 
 def run_test(test, plusargs, model, rundir, timeout):
+    start = time.time()
     os.makedirs(rundir, exist_ok=True)
     datfile = os.path.join(os.path.abspath(rundir), "coverage.dat")
     if os.path.exists(datfile):
@@ -91,7 +96,7 @@ def run_test(test, plusargs, model, rundir, timeout):
     ok, why = judge(returncode, log)
     if not os.path.exists(datfile):
         ok, why = False, why + "; no coverage file"
-    return ok, why, datfile
+    return ok, why, datfile, time.time() - start
 
 
 # -----------------------------------------------------------------------------
@@ -210,20 +215,21 @@ def run_suite(args, merged):
     extra_files = sorted(glob.glob(os.path.join(args.coverage_dir, "*.vlt")))
     extra_files += sorted(glob.glob(os.path.join(args.coverage_dir, "*.sv")))
 
-    # One model per file list, top and parameter set
+    # One model per file list, top and parameter set, the one with most tests
+    # built first because its runs take longest
+    load = collections.Counter(model_key(test)[0] for test in tests)
     models = {}
-    for test in tests:
-        key, _ = model_key(test)
-        models.setdefault(key, os.path.join(args.build, f"model_{len(models):02d}"))
-    print(f"coverage: {len(tests)} tests on {len(models)} models")
+    for key, _ in load.most_common():
+        models[key] = os.path.join(args.build, f"model_{len(models):02d}")
+    print(f"coverage: {len(tests)} tests on {len(models)} models", flush=True)
 
     # Each model's tests start as soon as it is built
     broken = []
     failed = 0
     datfiles = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as builds, \
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.builds) as builds, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runs:
-        waiting = {builds.submit(build_model, key, directory, extra_files, args.timeout): key
+        waiting = {builds.submit(build_model, key, directory, extra_files, args.build_jobs, args.timeout): key
                    for key, directory in models.items()}
         running = {}
         while waiting or running:
@@ -231,10 +237,12 @@ def run_suite(args, merged):
             for future in done:
                 if future in waiting:
                     key = waiting.pop(future)
-                    if not future.result():
+                    built, seconds = future.result()
+                    if not built:
                         broken.append(key)
                         print(f"BUILD FAIL     {key[1]} {' '.join(key[2])}  ({models[key]}/build.log)", flush=True)
                         continue
+                    print(f"BUILT          {key[1]} {' '.join(key[2])}  {seconds:.0f} s", flush=True)
                     for test in tests:
                         test_key, plusargs = model_key(test)
                         if test_key == key:
@@ -243,19 +251,26 @@ def run_suite(args, merged):
                             running[runs.submit(run_test, test, plusargs, model, rundir, args.timeout)] = test
                 else:
                     test = running.pop(future)
-                    ok, why, datfile = future.result()
+                    ok, why, datfile, seconds = future.result()
                     state = "PASS" if ok else "KNOWN FAILURE" if test["name"] in known else "FAIL"
                     failed += state == "FAIL"
                     if os.path.exists(datfile):
                         datfiles.append(datfile)
-                    print(f"{state:14} {test['name']:40} {why}", flush=True)
-    if broken or failed:
-        sys.exit(f"coverage: {len(broken)} builds and {failed} tests failed")
+                    print(f"{state:14} {test['name']:40} {seconds:7.1f} s  {why}", flush=True)
+    if not datfiles:
+        sys.exit(f"coverage: {len(broken)} builds and {failed} tests failed, and no run wrote coverage")
 
-    # Merge and annotate
+    # Merge and annotate what the runs wrote, so that a failed run still
+    # leaves figures for the runs that passed
     subprocess.run(["verilator_coverage", "--write", merged, *sorted(datfiles)], check=True)
     subprocess.run(["verilator_coverage", "--annotate", os.path.join(args.build, "annotated"),
                     "--annotate-min", "1", merged], check=True, stdout=subprocess.DEVNULL)
+    failures = []
+    if broken:
+        failures.append(f"{len(broken)} builds failed")
+    if failed:
+        failures.append(f"{failed} tests failed")
+    return failures
 
 
 # -----------------------------------------------------------------------------
@@ -265,7 +280,7 @@ def percent(hit, total):
     return f"{hit}/{total} {100.0 * hit / total:5.1f}%" if total else "-"
 
 
-def report(args, merged):
+def report(args, merged, run_failures):
     points = read_points(merged)
     rules = read_exclusions(args.exclusions)
     line_state, branches = figures(points, rules)
@@ -306,8 +321,11 @@ def report(args, merged):
     for name in stale:
         print(f"  exclusion matches nothing: {name}")
 
+    for failure in run_failures:
+        print(f"  run: {failure}")
+
     ok = (line_state and branches and line_pct >= args.target and branch_pct >= args.target
-          and not cover_failures and not missing and not stale)
+          and not cover_failures and not missing and not stale and not run_failures)
     print("coverage: " + ("pass" if ok else "FAIL") + f" (target {args.target:.0f}% of lines and branches)")
     sys.exit(0 if ok else 1)
 
@@ -325,17 +343,22 @@ def main():
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--builds", type=int, default=2, help="model builds at once")
+    parser.add_argument("--build-jobs", type=int, default=3, help="compile jobs of each model build")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--report", action="store_true", help="figures from the last merged data only")
     args = parser.parse_args()
 
     merged = os.path.join(args.build, "merged.dat")
+    start = time.time()
+    run_failures = []
     if not args.report:
-        run_suite(args, merged)
+        run_failures = run_suite(args, merged)
+        print(f"coverage: builds and runs took {time.time() - start:.0f} s", flush=True)
     elif not os.path.exists(merged):
         sys.exit(f"coverage: {merged} is missing")
-    report(args, merged)
+    report(args, merged, run_failures)
 
 
 if __name__ == "__main__":
