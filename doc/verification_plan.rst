@@ -1078,7 +1078,7 @@ are listed below.
 | request table, unit    | ``fv_ingress_limits`` | as for the flags, with the partition field  |                                              |
 |                        |                       | equal to the low six ID bits, a bank that   |                                              |
 |                        |                       | answers only presented entries, and write   |                                              |
-|                        |                       | and read data tied to zero                  |                                              |
+|                        |                       | and read data held at zero                  |                                              |
 +------------------------+-----------------------+---------------------------------------------+----------------------------------------------+
 | same-set window        | ``fv_bank_window``    | admission sends lookup and move codes only, | ``a_window``, ``a_one_take`` (bank checker)  |
 |                        |                       | one walker op is out at a time, and a       |                                              |

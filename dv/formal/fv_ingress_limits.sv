@@ -1,22 +1,15 @@
 // =============================================================================
-// fv_ingress_limits.sv : request table limits and reserve
+// fv_ingress_limits.sv : request table limits and reserve of ingress
 // =============================================================================
 
 `include "hw_l2_defs.vh"
 
 module fv_ingress_limits #(
     parameter int NUM_BANKS      = 1,
-    parameter int SETS_PER_BANK  = 4,
     parameter int NUM_PARTITIONS = 4,
     parameter int REQ_ENTRIES    = 8,
-    parameter int ADDR_WIDTH     = 40,
-    parameter int LINE_W         = ADDR_WIDTH - `HW_L2_OFFSET_W,
-    parameter int SET_W          = $clog2(SETS_PER_BANK),
-    parameter int TAG_W          = LINE_W - SET_W,
     parameter int ENTRY_W        = $clog2(REQ_ENTRIES),
     parameter int PART_W         = `HW_L2_PART_W,
-    parameter int GROUP_W        = `HW_L2_GROUP_W,
-    parameter int GROUPS         = `HW_L2_NUM_GROUPS,
     parameter int ID_W           = `HW_L2_S_ID_W,
     parameter int USER_W         = `HW_L2_S_USER_W,
     parameter int DATA_W         = `HW_L2_S_DATA_W,
@@ -26,159 +19,40 @@ module fv_ingress_limits #(
     input logic                         clk,
     input logic                         rst_n,
     input logic                         s_axi_awvalid,
+    input logic                         s_axi_awready,
     input logic [             ID_W-1:0] s_axi_awid,
-    input logic [       ADDR_WIDTH-1:0] s_axi_awaddr,
-    input logic [                  7:0] s_axi_awlen,
-    input logic [                  2:0] s_axi_awsize,
-    input logic [                  1:0] s_axi_awburst,
     input logic [           USER_W-1:0] s_axi_awuser,
-    input logic                         s_axi_wvalid,
-    input logic                         s_axi_wlast,
+    input logic [           DATA_W-1:0] s_axi_wdata,
+    input logic [           STRB_W-1:0] s_axi_wstrb,
+    input logic                         s_axi_bvalid,
     input logic                         s_axi_bready,
+    input logic [             ID_W-1:0] s_axi_bid,
     input logic                         s_axi_arvalid,
+    input logic                         s_axi_arready,
     input logic [             ID_W-1:0] s_axi_arid,
-    input logic [       ADDR_WIDTH-1:0] s_axi_araddr,
-    input logic [                  7:0] s_axi_arlen,
-    input logic [                  2:0] s_axi_arsize,
-    input logic [                  1:0] s_axi_arburst,
     input logic [           USER_W-1:0] s_axi_aruser,
+    input logic                         s_axi_rvalid,
     input logic                         s_axi_rready,
-    input logic                         s_wdb_rd_en,
-    input logic [          ENTRY_W-1:0] s_wdb_rd_entry,
+    input logic [             ID_W-1:0] s_axi_rid,
+    input logic                         s_axi_rlast,
+    input logic [   NUM_PARTITIONS-1:0] s_axi_part_full,
+    input logic                         m_req_valid,
+    input logic [          ENTRY_W-1:0] m_req_entry,
+    input logic                         m_req_write,
+    input logic                         m_wdata_valid,
+    input logic [          ENTRY_W-1:0] m_wdata_entry,
     input logic [        NUM_BANKS-1:0] s_rsp_valid,
+    input logic [        NUM_BANKS-1:0] s_rsp_ready,
     input logic [NUM_BANKS*ENTRY_W-1:0] s_rsp_entry,
-    input logic [      2*NUM_BANKS-1:0] rsp_resp_any,
+    input logic [           DATA_W-1:0] s_rsp_data,
     input logic [   NUM_PARTITIONS-1:0] cfg_latency_class,
     input logic [ 8*NUM_PARTITIONS-1:0] cfg_req_limit,
-    input logic [                  7:0] cfg_req_reserve,
-    input logic [    PART_W*GROUPS-1:0] cfg_group_partition,
-    input logic [           GROUPS-1:0] cfg_group_enable
+    input logic [                  7:0] cfg_req_reserve
 );
 
-  logic                      s_axi_awready;
-  logic                      s_axi_wready;
-  logic                      s_axi_bvalid;
-  logic [          ID_W-1:0] s_axi_bid;
-  logic [               1:0] s_axi_bresp;
-  logic                      s_axi_arready;
-  logic                      s_axi_rvalid;
-  logic [          ID_W-1:0] s_axi_rid;
-  logic [        DATA_W-1:0] s_axi_rdata;
-  logic [               1:0] s_axi_rresp;
-  logic                      s_axi_rlast;
-  logic [NUM_PARTITIONS-1:0] s_axi_part_full;
-  logic                      m_req_valid;
-  logic [       ENTRY_W-1:0] m_req_entry;
-  logic                      m_req_write;
-  logic [        PART_W-1:0] m_req_partition;
-  logic [          ID_W-1:0] m_req_id;
-  logic [        LINE_W-1:0] m_req_line;
-  logic                      m_req_bank;
-  logic [         SET_W-1:0] m_req_set;
-  logic [         TAG_W-1:0] m_req_tag;
-  logic                      m_wdata_valid;
-  logic [       ENTRY_W-1:0] m_wdata_entry;
-  logic [        DATA_W-1:0] s_wdb_rd_data;
-  logic [        STRB_W-1:0] s_wdb_rd_strb;
-  logic [     NUM_BANKS-1:0] s_rsp_ready;
-  logic [   NUM_BANKS*2-1:0] s_rsp_resp;
-  logic [        DATA_W-1:0] s_rsp_data;
-  logic                      m_done_valid;
-  logic [       ENTRY_W-1:0] m_done_entry;
-  logic                      m_act_valid;
-  logic [        PART_W-1:0] m_act_partition;
-  logic                      m_mon_valid;
-  logic [       GROUP_W-1:0] m_mon_group;
-  logic                      m_mon_bank;
-  logic [         SET_W-1:0] m_mon_set;
-  logic [         TAG_W-1:0] m_mon_tag;
-
-  // Data never steers the table, so write and read data are tied to zero to keep
-  // the buffers out of the proof
-  hw_l2_ingress #(
-      .NUM_BANKS     (NUM_BANKS),
-      .SETS_PER_BANK (SETS_PER_BANK),
-      .NUM_PARTITIONS(NUM_PARTITIONS),
-      .REQ_ENTRIES   (REQ_ENTRIES),
-      .ADDR_WIDTH    (ADDR_WIDTH)
-  ) u_ingress (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .s_axi_awvalid      (s_axi_awvalid),
-      .s_axi_awready      (s_axi_awready),
-      .s_axi_awid         (s_axi_awid),
-      .s_axi_awaddr       (s_axi_awaddr),
-      .s_axi_awlen        (s_axi_awlen),
-      .s_axi_awsize       (s_axi_awsize),
-      .s_axi_awburst      (s_axi_awburst),
-      .s_axi_awlock       (1'b0),
-      .s_axi_awcache      (4'd0),
-      .s_axi_awprot       (3'd0),
-      .s_axi_awqos        (4'd0),
-      .s_axi_awuser       (s_axi_awuser),
-      .s_axi_wvalid       (s_axi_wvalid),
-      .s_axi_wready       (s_axi_wready),
-      .s_axi_wdata        ('0),
-      .s_axi_wstrb        ('0),
-      .s_axi_wlast        (s_axi_wlast),
-      .s_axi_bvalid       (s_axi_bvalid),
-      .s_axi_bready       (s_axi_bready),
-      .s_axi_bid          (s_axi_bid),
-      .s_axi_bresp        (s_axi_bresp),
-      .s_axi_arvalid      (s_axi_arvalid),
-      .s_axi_arready      (s_axi_arready),
-      .s_axi_arid         (s_axi_arid),
-      .s_axi_araddr       (s_axi_araddr),
-      .s_axi_arlen        (s_axi_arlen),
-      .s_axi_arsize       (s_axi_arsize),
-      .s_axi_arburst      (s_axi_arburst),
-      .s_axi_arlock       (1'b0),
-      .s_axi_arcache      (4'd0),
-      .s_axi_arprot       (3'd0),
-      .s_axi_arqos        (4'd0),
-      .s_axi_aruser       (s_axi_aruser),
-      .s_axi_rvalid       (s_axi_rvalid),
-      .s_axi_rready       (s_axi_rready),
-      .s_axi_rid          (s_axi_rid),
-      .s_axi_rdata        (s_axi_rdata),
-      .s_axi_rresp        (s_axi_rresp),
-      .s_axi_rlast        (s_axi_rlast),
-      .s_axi_part_full    (s_axi_part_full),
-      .m_req_valid        (m_req_valid),
-      .m_req_entry        (m_req_entry),
-      .m_req_write        (m_req_write),
-      .m_req_partition    (m_req_partition),
-      .m_req_id           (m_req_id),
-      .m_req_line         (m_req_line),
-      .m_req_bank         (m_req_bank),
-      .m_req_set          (m_req_set),
-      .m_req_tag          (m_req_tag),
-      .m_wdata_valid      (m_wdata_valid),
-      .m_wdata_entry      (m_wdata_entry),
-      .s_wdb_rd_en        (s_wdb_rd_en),
-      .s_wdb_rd_entry     (s_wdb_rd_entry),
-      .s_wdb_rd_data      (s_wdb_rd_data),
-      .s_wdb_rd_strb      (s_wdb_rd_strb),
-      .s_rsp_valid        (s_rsp_valid),
-      .s_rsp_ready        (s_rsp_ready),
-      .s_rsp_entry        (s_rsp_entry),
-      .s_rsp_resp         (s_rsp_resp),
-      .s_rsp_data         (s_rsp_data),
-      .m_done_valid       (m_done_valid),
-      .m_done_entry       (m_done_entry),
-      .m_act_valid        (m_act_valid),
-      .m_act_partition    (m_act_partition),
-      .m_mon_valid        (m_mon_valid),
-      .m_mon_group        (m_mon_group),
-      .m_mon_bank         (m_mon_bank),
-      .m_mon_set          (m_mon_set),
-      .m_mon_tag          (m_mon_tag),
-      .cfg_latency_class  (cfg_latency_class),
-      .cfg_req_limit      (cfg_req_limit),
-      .cfg_req_reserve    (cfg_req_reserve),
-      .cfg_group_partition(cfg_group_partition),
-      .cfg_group_enable   (cfg_group_enable)
-  );
+  // Data never steers the table, so write and read data are held at zero to
+  // keep the buffers out of the proof
+  always_comb assume (s_axi_wdata == '0 && s_axi_wstrb == '0 && s_rsp_data == '0);
 
   // ===========================================================================
   // Reset and configuration
@@ -280,8 +154,6 @@ module fv_ingress_limits #(
     if (s_rsp_valid[0])
       assume (pending_reg[s_rsp_entry] && (!write_reg[s_rsp_entry] || wdata_reg[s_rsp_entry]));
 
-  assign s_rsp_resp = rsp_resp_any;
-  assign s_rsp_data = '0;
 
   // ===========================================================================
   // Entries held, counted at the AXI handshakes
@@ -343,3 +215,42 @@ module fv_ingress_limits #(
   end
 
 endmodule
+
+bind hw_l2_ingress fv_ingress_limits #(
+    .NUM_BANKS     (NUM_BANKS),
+    .NUM_PARTITIONS(NUM_PARTITIONS),
+    .REQ_ENTRIES   (REQ_ENTRIES)
+) u_fv_ingress_limits (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_axi_awvalid    (s_axi_awvalid),
+    .s_axi_awready    (s_axi_awready),
+    .s_axi_awid       (s_axi_awid),
+    .s_axi_awuser     (s_axi_awuser),
+    .s_axi_wdata      (s_axi_wdata),
+    .s_axi_wstrb      (s_axi_wstrb),
+    .s_axi_bvalid     (s_axi_bvalid),
+    .s_axi_bready     (s_axi_bready),
+    .s_axi_bid        (s_axi_bid),
+    .s_axi_arvalid    (s_axi_arvalid),
+    .s_axi_arready    (s_axi_arready),
+    .s_axi_arid       (s_axi_arid),
+    .s_axi_aruser     (s_axi_aruser),
+    .s_axi_rvalid     (s_axi_rvalid),
+    .s_axi_rready     (s_axi_rready),
+    .s_axi_rid        (s_axi_rid),
+    .s_axi_rlast      (s_axi_rlast),
+    .s_axi_part_full  (s_axi_part_full),
+    .m_req_valid      (m_req_valid),
+    .m_req_entry      (m_req_entry),
+    .m_req_write      (m_req_write),
+    .m_wdata_valid    (m_wdata_valid),
+    .m_wdata_entry    (m_wdata_entry),
+    .s_rsp_valid      (s_rsp_valid),
+    .s_rsp_ready      (s_rsp_ready),
+    .s_rsp_entry      (s_rsp_entry),
+    .s_rsp_data       (s_rsp_data),
+    .cfg_latency_class(cfg_latency_class),
+    .cfg_req_limit    (cfg_req_limit),
+    .cfg_req_reserve  (cfg_req_reserve)
+);
