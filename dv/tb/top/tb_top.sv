@@ -577,12 +577,14 @@ module tb_top
   string       test_name;
 
   function automatic void fail(input string message);
+    /*verilator no_inline_task*/
     checks_failed++;
     $error("tb_top: cycle %0d: %s", cycle, message);
     if (checks_failed >= 200) $fatal(1, "tb_top: too many failures");
   endfunction
 
   function automatic void check(input bit condition, input string message);
+    /*verilator no_inline_task*/
     if (condition) checks_passed++;
     else fail(message);
   endfunction
@@ -593,6 +595,7 @@ module tb_top
   // Reference address map (section on the address map of the specification)
   // ===========================================================================
   function automatic int bank_of(input logic [63:0] addr);
+    /*verilator no_inline_task*/
     int bank;
     bank = 0;
     if (BANK_BITS == 0) return 0;
@@ -607,15 +610,18 @@ module tb_top
   endfunction
 
   function automatic int set_of(input logic [63:0] addr);
+    /*verilator no_inline_task*/
     return int'((addr >> (6 + BANK_BITS)) & ((64'd1 << SET_BITS) - 1));
   endfunction
 
   function automatic logic [63:0] tag_of(input logic [63:0] addr);
+    /*verilator no_inline_task*/
     return (addr & ((64'd1 << ADDR_WIDTH) - 1)) >> (6 + BANK_BITS + SET_BITS);
   endfunction
 
   // Byte address of the line with the given bank, set and tag
   function automatic logic [63:0] line_addr(input int bank, input int set, input logic [63:0] tag);
+    /*verilator no_inline_task*/
     logic [63:0] field;
     field = 0;
     bank  = bank % NUM_BANKS;
@@ -631,10 +637,12 @@ module tb_top
 
   // Tags of partition p's private lines
   function automatic logic [63:0] part_tag(input int partition, input int index);
+    /*verilator no_inline_task*/
     return (64'(partition) << 12) | 64'(index & 12'hFFF);
   endfunction
 
   function automatic logic [63:0] line_of(input logic [63:0] addr);
+    /*verilator no_inline_task*/
     return addr >> 6;
   endfunction
 
@@ -671,6 +679,7 @@ module tb_top
   logic            [63:0] written_lines   [logic [63:0]];
 
   function automatic void clear_memory_side();
+    /*verilator no_inline_task*/
     // Writes abandoned by a reset never get their W beats
     foreach (aw_line_queue[i])
     mem_strobed[aw_line_queue[i]] = mem_strobed.exists(aw_line_queue[i]) ?
@@ -811,12 +820,14 @@ module tb_top
   end
 
   function automatic bit memory_quiet();
+    /*verilator no_inline_task*/
     foreach (ar_id_busy[i]) if (ar_id_busy[i] || aw_id_busy[i]) return 0;
     return !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid;
   endfunction
 
   // Wait until no memory transfer has been in flight for a while
   task automatic drain_memory(input int unsigned limit = 50000);
+    /*verilator no_inline_task*/
     int unsigned quiet;
     int unsigned waited;
     quiet  = 0;
@@ -834,12 +845,14 @@ module tb_top
   endtask
 
   function automatic int unsigned reads_of(input logic [63:0] addr);
+    /*verilator no_inline_task*/
     logic [63:0] line;
     line = line_of(addr);
     return mem_reads.exists(line) ? mem_reads[line] : 0;
   endfunction
 
   function automatic int unsigned writes_of(input logic [63:0] addr);
+    /*verilator no_inline_task*/
     logic [63:0] line;
     line = line_of(addr);
     return mem_writes.exists(line) ? mem_writes[line] : 0;
@@ -847,6 +860,7 @@ module tb_top
 
   // Memory writes of the line whose W beats have both arrived
   function automatic int unsigned strobed_writes_of(input logic [63:0] addr);
+    /*verilator no_inline_task*/
     logic [63:0] line;
     line = line_of(addr);
     return mem_strobed.exists(line) ? mem_strobed[line] : 0;
@@ -965,12 +979,14 @@ module tb_top
   int unsigned   issued;
 
   function automatic logic [511:0] random_line();
+    /*verilator no_inline_task*/
     logic [511:0] data;
     for (int word = 0; word < 16; word++) data[word*32+:32] = $urandom;
     return data;
   endfunction
 
   function automatic logic [63:0] random_strobes();
+    /*verilator no_inline_task*/
     logic [63:0] strobes;
     strobes = {$urandom, $urandom};
     if (strobes == '1) strobes[0] = 1'b0;
@@ -980,6 +996,7 @@ module tb_top
   function automatic hw_l2_axi_txn make_txn(input bit write, input int id, input logic [63:0] addr,
                                             input int partition, input logic [511:0] data,
                                             input logic [63:0] strobes);
+    /*verilator no_inline_task*/
     hw_l2_axi_txn txn;
     txn            = new();
     txn.write      = write;
@@ -1001,17 +1018,20 @@ module tb_top
   // Requests of one core leave in the order they are queued
   task automatic read_req(input int core, input int id, input logic [63:0] addr,
                           input int partition);
+    /*verilator no_inline_task*/
     cores[core].directed.push_back(make_txn(0, id, addr, partition, '0, '0));
     issued++;
   endtask
 
   task automatic write_req(input int core, input int id, input logic [63:0] addr,
                            input int partition, input logic [63:0] strobes);
+    /*verilator no_inline_task*/
     cores[core].directed.push_back(make_txn(1, id, addr, partition, random_line(), strobes));
     issued++;
   endtask
 
   function automatic bit cores_idle();
+    /*verilator no_inline_task*/
     foreach (cores[c]) begin
       if (cores[c].directed.size() != 0 || cores[c].head != null || cores[c].outstanding != 0)
         return 0;
@@ -1021,6 +1041,7 @@ module tb_top
 
   // Wait until every request queued so far has its response
   task automatic drain(input int unsigned limit = 200000);
+    /*verilator no_inline_task*/
     int unsigned quiet;
     int unsigned waited;
     quiet  = 0;
@@ -1039,6 +1060,7 @@ module tb_top
 
   // Wait until one core has no request left
   task automatic drain_core(input int core, input int unsigned limit = 100000);
+    /*verilator no_inline_task*/
     int unsigned waited;
     waited = 0;
     while (cores[core].directed.size() != 0 || cores[core].head != null ||
@@ -1053,10 +1075,12 @@ module tb_top
   endtask
 
   task automatic wait_cycles(input int unsigned count);
+    /*verilator no_inline_task*/
     repeat (count) @(posedge clk);
   endtask
 
   function automatic void setup_cores();
+    /*verilator no_inline_task*/
     for (int core = 0; core < NUM_CORES; core++) begin
       cores[core]                 = new(core);
       cores[core].num_partitions  = NUM_PARTITIONS;
@@ -1074,6 +1098,7 @@ module tb_top
   // Random traffic of every core
   task automatic random_traffic(input int unsigned rate, input int unsigned read_pct,
                                 input int unsigned loop_lines, input int unsigned zipf_lines);
+    /*verilator no_inline_task*/
     foreach (cores[c]) begin
       cores[c].rate_pct           = rate;
       cores[c].read_pct           = read_pct;
@@ -1086,11 +1111,13 @@ module tb_top
   endtask
 
   task automatic stop_traffic();
+    /*verilator no_inline_task*/
     foreach (cores[c]) cores[c].enabled = 0;
   endtask
 
   // Read every written line again once the block is quiet
   task automatic read_back(input int unsigned limit = 4096);
+    /*verilator no_inline_task*/
     int unsigned count;
     count = 0;
     drain();
@@ -1111,6 +1138,7 @@ module tb_top
   // APB access
   // ===========================================================================
   function automatic logic [15:0] part_reg(input int partition, input logic [15:0] offset);
+    /*verilator no_inline_task*/
     return REG_PART_BASE + REG_PART_STRIDE * 16'(partition) + offset;
   endfunction
 
@@ -1130,16 +1158,19 @@ module tb_top
 
   task automatic apb_write(input logic [15:0] address, input logic [31:0] data,
                            input bit expect_error = 0);
+    /*verilator no_inline_task*/
     u_apb.write(address, data, expect_error);
   endtask
 
   task automatic apb_read(input logic [15:0] address, output logic [31:0] data,
                           input bit expect_error = 0);
+    /*verilator no_inline_task*/
     u_apb.read(address, data, expect_error);
   endtask
 
   task automatic apb_expect(input logic [15:0] address, input logic [31:0] expected,
                             input logic [31:0] mask, input string what);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     u_apb.read(address, data, 0);
     check(((data ^ expected) & mask) == 0, $sformatf(
@@ -1151,6 +1182,7 @@ module tb_top
   bit     init_seen;
 
   task automatic wait_init_done();
+    /*verilator no_inline_task*/
     logic [31:0] data;
     int unsigned polls;
     polls = 0;
@@ -1170,12 +1202,14 @@ module tb_top
   endtask
 
   task automatic set_shadow(input int partition, input logic [NUM_WAYS-1:0] mask);
+    /*verilator no_inline_task*/
     apb_write(part_reg(partition, PART_SHADOW), 32'(mask));
     shadow_mask[partition] = mask;
   endtask
 
   // Commit the shadow masks and wait for the switch
   task automatic commit_masks();
+    /*verilator no_inline_task*/
     logic [31:0] data;
     int unsigned polls;
     apb_write(REG_MASK_COMMIT, 32'h1);
@@ -1192,6 +1226,7 @@ module tb_top
   endtask
 
   task automatic set_mask_now(input int partition, input logic [NUM_WAYS-1:0] mask);
+    /*verilator no_inline_task*/
     set_shadow(partition, mask);
     commit_masks();
   endtask
@@ -1200,6 +1235,7 @@ module tb_top
   // refused, and the model predicts which
   task automatic set_mshr(input int partition, input int unsigned minimum,
                           input int unsigned maximum, input bit idle = 1);
+    /*verilator no_inline_task*/
     int unsigned sum;
     bit refuse;
     sum = 0;
@@ -1218,6 +1254,7 @@ module tb_top
 
   task automatic set_ctrl(input int partition, input bit latency, input bit strict,
                           input int unsigned weight);
+    /*verilator no_inline_task*/
     apb_write(part_reg(partition, PART_CTRL),
               (32'(weight) << 8) | (32'(strict) << 1) | 32'(latency));
   endtask
@@ -1228,6 +1265,7 @@ module tb_top
   int unsigned resets;
 
   task automatic reset_block(input int unsigned length);
+    /*verilator no_inline_task*/
     rst_n = 1'b0;
     repeat (length) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -1251,6 +1289,7 @@ module tb_top
   // allocation of its partition, set and tag at or after its handshake.
   function automatic int entry_time(input logic [63:0] addr, input int partition,
                                     input longint handshake);
+    /*verilator no_inline_task*/
     foreach (alloc_log[i]) begin
       if (alloc_log[i].time_stamp >= handshake && alloc_log[i].partition == partition &&
           alloc_log[i].bank == bank_of(
@@ -1268,6 +1307,7 @@ module tb_top
   // Allocations of a partition's line between two times
   function automatic int allocations_of(input logic [63:0] addr, input int partition,
                                         input longint from_time, input longint to_time);
+    /*verilator no_inline_task*/
     int count;
     count = 0;
     foreach (alloc_log[i]) begin
@@ -1291,6 +1331,7 @@ module tb_top
   // 64i + k is bit k of word i, and 512 + 8i + k bit k of its check bits.
   task automatic flip_data_bits(input int bank, input int set, input int way, input int bit_a,
                                 input int bit_b);
+    /*verilator no_inline_task*/
     tb_top_inject_pkg::flip_t flip;
     int unsigned expected;
     flip.bank = bank;
@@ -1355,6 +1396,7 @@ module tb_top
   bit random_stimulus;
 
   function automatic bit drawn_at_random(input string name);
+    /*verilator no_inline_task*/
     return name inside {"top_overlap_order", "top_supersede"};
   endfunction
 
@@ -1367,6 +1409,7 @@ module tb_top
   end
 
   task automatic finish_test();
+    /*verilator no_inline_task*/
     drain();
     check(u_sb.violations() == 0, $sformatf(
           "reference model found %0d violations", u_sb.violations()));

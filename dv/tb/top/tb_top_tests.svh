@@ -6,17 +6,20 @@
 // Utilities shared by the tests
 // =============================================================================
 function automatic int unsigned plusarg_int(input string name, input int unsigned default_value);
+  /*verilator no_inline_task*/
   int unsigned value;
   if ($value$plusargs({name, "=%d"}, value)) return value;
   return default_value;
 endfunction
 
 function automatic logic [NUM_WAYS-1:0] way_bit(input int way);
+  /*verilator no_inline_task*/
   return NUM_WAYS'(1) << (way % NUM_WAYS);
 endfunction
 
 task automatic expect_reads(input logic [63:0] addr, input int unsigned prior,
                             input int unsigned delta, input string what);
+  /*verilator no_inline_task*/
   check(reads_of(addr) == prior + delta, $sformatf(
         "%s: %0d memory reads of line %h, expected %0d",
         what,
@@ -32,6 +35,7 @@ endtask
 
 task automatic wait_memory_write(input logic [63:0] addr, input int unsigned prior,
                                  input int unsigned limit, input string what);
+  /*verilator no_inline_task*/
   int unsigned waited;
   waited = 0;
   while (writes_of(
@@ -65,6 +69,7 @@ endtask
 // Wait until a read of the line has been accepted, and return its time
 task automatic wait_read_handshake(input logic [63:0] addr, input int unsigned count_before,
                                    output longint handshake);
+  /*verilator no_inline_task*/
   int unsigned waited;
   waited = 0;
   handshake = -1;
@@ -82,12 +87,14 @@ task automatic wait_read_handshake(input logic [63:0] addr, input int unsigned c
 endtask
 
 function automatic int unsigned handshakes_of(input logic [63:0] addr);
+  /*verilator no_inline_task*/
   return read_handshake.exists(line_of(addr)) ? read_handshake[line_of(addr)].size() : 0;
 endfunction
 
 // Random shadow masks for the first partitions, each with at least one way
 // unless empty masks are asked for
 task automatic random_masks(input int unsigned partitions, input bit allow_empty);
+  /*verilator no_inline_task*/
   for (int p = 0; p < partitions && p < NUM_PARTITIONS; p++) begin
     logic [NUM_WAYS-1:0] mask;
     mask = NUM_WAYS'({$urandom, $urandom});
@@ -99,6 +106,7 @@ task automatic random_masks(input int unsigned partitions, input bit allow_empty
 endtask
 
 task automatic apply_ddr_settings();
+  /*verilator no_inline_task*/
   u_ddr.set_read_latency(plusarg_int("lat_min", 4), plusarg_int("lat_max", 60), plusarg_int(
                          "jitter", 0));
   u_ddr.set_ready_percent(plusarg_int("ar_ready", 100), plusarg_int("aw_ready", 100), plusarg_int(
@@ -115,6 +123,7 @@ task automatic apply_ddr_settings();
 endtask
 
 task automatic quiet_ddr();
+  /*verilator no_inline_task*/
   u_ddr.set_read_latency(4, 40, 0);
   u_ddr.set_ready_percent(100, 100, 100);
   u_ddr.rgap_percent        = 0;
@@ -130,6 +139,7 @@ endtask
 
 // Partitions of the random cores: two each
 task automatic spread_partitions();
+  /*verilator no_inline_task*/
   foreach (cores[c]) begin
     cores[c].partitions.delete();
     cores[c].partitions.push_back(c % NUM_PARTITIONS);
@@ -142,6 +152,7 @@ endtask
 // =============================================================================
 task automatic victim_in_wbb(input int one_way, input int bypass, input int normal,
                              input int index);
+  /*verilator no_inline_task*/
   logic [63:0] c_addr;
   logic [63:0] d_addr;
   logic [63:0] e_addr;
@@ -175,6 +186,7 @@ task automatic victim_in_wbb(input int one_way, input int bypass, input int norm
 endtask
 
 task automatic test_smoke();
+  /*verilator no_inline_task*/
   int                 p_full;
   int                 p_one;
   int                 p_none;
@@ -296,6 +308,7 @@ task automatic test_smoke();
 endtask
 
 task automatic test_wbb_victim_read();
+  /*verilator no_inline_task*/
   wait_init_done();
   set_shadow(2, way_bit(1));
   set_shadow(3, '0);
@@ -307,6 +320,7 @@ endtask
 // Random traffic, with optional mask churn, resets and errors
 // =============================================================================
 task automatic test_random();
+  /*verilator no_inline_task*/
   int unsigned run_cycles;
   int unsigned churn;
   int unsigned reset_count;
@@ -358,6 +372,7 @@ endtask
 
 // Memory errors: the write error log counts every failed write-back
 task automatic test_errors();
+  /*verilator no_inline_task*/
   logic [31:0] count;
   logic [31:0] status;
   wait_init_done();
@@ -386,6 +401,7 @@ endtask
 // =============================================================================
 // Many requests per ID over every bank, hits and misses mixed
 task automatic test_id_order();
+  /*verilator no_inline_task*/
   wait_init_done();
   apply_ddr_settings();
   spread_partitions();
@@ -400,6 +416,7 @@ endtask
 
 // Reads and writes of a few shared lines on every ID and channel
 task automatic test_overlap_order();
+  /*verilator no_inline_task*/
   logic [63:0] shared[8];
   wait_init_done();
   apply_ddr_settings();
@@ -424,6 +441,7 @@ endtask
 // Masks
 // =============================================================================
 task automatic test_bypass_mode();
+  /*verilator no_inline_task*/
   wait_init_done();
   for (int p = 0; p < 4; p++) set_shadow(p, '0);
   commit_masks();
@@ -445,6 +463,7 @@ endtask
 
 // Masks rewritten and committed under traffic, and read back
 task automatic test_mask_commit();
+  /*verilator no_inline_task*/
   int unsigned rounds;
   wait_init_done();
   apply_ddr_settings();
@@ -468,6 +487,7 @@ endtask
 // Commits at every offset from fills: two partitions trade ways as fast as
 // the commit allows while both miss
 task automatic test_commit_offsets();
+  /*verilator no_inline_task*/
   int unsigned rounds;
   wait_init_done();
   apply_ddr_settings();
@@ -500,6 +520,7 @@ endtask
 // Minima that sum to MSHRS_PER_BANK leave the pool at zero, which starves the
 // partitions without a minimum by design, so one MSHR stays unreserved here
 task automatic test_quota_random();
+  /*verilator no_inline_task*/
   int unsigned reserved;
   wait_init_done();
   reserved = 0;
@@ -527,6 +548,7 @@ endtask
 // A partition without a minimum gets no miss slot while the minima sum to
 // MSHRS_PER_BANK, and is served as soon as one minimum is lowered
 task automatic reserved_starvation();
+  /*verilator no_inline_task*/
   int                 holder;
   int                 starved;
   logic        [63:0] addr;
@@ -560,6 +582,7 @@ endtask
 
 // Quota rewrites under saturating traffic, refused writes predicted
 task automatic test_quota_rewrite();
+  /*verilator no_inline_task*/
   int unsigned rounds;
   wait_init_done();
   apply_ddr_settings();
@@ -589,6 +612,7 @@ endtask
 // Cap of 1: R1 and R2 retry behind R0, R1 merges on another partition's
 // miss when woken, and R2 must still be served
 task automatic test_retry_wake();
+  /*verilator no_inline_task*/
   logic [63:0] r0;
   logic [63:0] x;
   logic [63:0] y;
@@ -618,6 +642,7 @@ endtask
 // Maximum of 1 while the fill waits for a write-back buffer entry and the
 // targets wait on R backpressure
 task automatic test_wake_max1();
+  /*verilator no_inline_task*/
   int p;
   int q;
   p = 4;
@@ -656,6 +681,7 @@ endtask
 // A one-way partition under a 16-line set conflict, each read entering an
 // MSHR within 16 cycles
 task automatic test_one_way_conflict();
+  /*verilator no_inline_task*/
   int          p;
   int          way;
   int          worst;
@@ -697,6 +723,7 @@ endtask
 
 // Pairs of requests from two partitions to one set at spacings 0 to 4
 task automatic test_same_set_pairs();
+  /*verilator no_inline_task*/
   wait_init_done();
   apply_ddr_settings();
   quota_check = 0;
@@ -724,6 +751,7 @@ endtask
 // Write hit on a dirty line, write-around and a fill that installs nothing,
 // each followed at spacings 0 to 4 by a read or a victim copy of the line
 task automatic test_same_set_data();
+  /*verilator no_inline_task*/
   int p;
   int bypass;
   p      = 1;
@@ -774,6 +802,7 @@ endtask
 // Read R behind a partial-write miss W of its partition in the same set,
 // within the reserved minimum
 task automatic test_partial_write_set();
+  /*verilator no_inline_task*/
   int p;
   int worst;
   p = 1;
@@ -809,6 +838,7 @@ endtask
 
 // A failed fetch with a waiting partial write and a chained successor
 task automatic test_fetch_error_chain();
+  /*verilator no_inline_task*/
   int p;
   p = 1;
   wait_init_done();
@@ -836,6 +866,7 @@ endtask
 // Writes in MSHRs that install nothing, victim copies and re-matching
 // =============================================================================
 task automatic test_nonfill_write();
+  /*verilator no_inline_task*/
   int p;
   int bypass;
   p      = 1;
@@ -891,6 +922,7 @@ endtask
 // A dirty victim copied, written, evicted and written back prior the old
 // fill returns, which must not write the victim back again
 task automatic test_victim_copy_dirty();
+  /*verilator no_inline_task*/
   int p;
   p = 1;
   wait_init_done();
@@ -922,6 +954,7 @@ endtask
 
 // A waiting write released after a supersede and a new miss of its line
 task automatic test_wait_rematch();
+  /*verilator no_inline_task*/
   int p;
   p = 1;
   wait_init_done();
@@ -949,6 +982,7 @@ endtask
 // Dirty victim of a pending miss with an older stale write-back entry of its
 // line: a read, then a full-line write from an empty mask, each read after
 task automatic test_source_order();
+  /*verilator no_inline_task*/
   int p;
   int bypass;
   p      = 1;
@@ -989,6 +1023,7 @@ endtask
 // A one-way partition alternating misses to x and y while another
 // partition writes part of x
 task automatic test_write_bounce();
+  /*verilator no_inline_task*/
   int p;
   int q;
   logic [63:0] x;
@@ -1019,6 +1054,7 @@ endtask
 // Read A, write A on the same ID, read B into A's way before the replay, then
 // write A and read A
 task automatic test_model_released_write_victim();
+  /*verilator no_inline_task*/
   int p;
   p = 1;
   wait_init_done();
@@ -1045,6 +1081,7 @@ endtask
 // Partial-write miss to A, commit of a mask without A's way before the fill,
 // then read A
 task automatic test_model_fill_outside_mask();
+  /*verilator no_inline_task*/
   int p;
   p = 1;
   wait_init_done();
@@ -1067,6 +1104,7 @@ endtask
 // Read A, write A that waits, read C into A's way, the replayed write copies
 // A, then write A and read A
 task automatic test_model_victim_copy_record();
+  /*verilator no_inline_task*/
   int p;
   p = 1;
   wait_init_done();
@@ -1094,6 +1132,7 @@ endtask
 // Fill of A ready in the cycle admission picks a write to A's set, at every
 // offset around the fill
 task automatic test_model_fill_pick_same_cycle();
+  /*verilator no_inline_task*/
   int p;
   p = 1;
   wait_init_done();
@@ -1128,6 +1167,7 @@ endtask
 // Partial write-back entry of A, a read of A that compares against it, and
 // the entry's B 0 to 12 cycles after the read's handshake
 task automatic test_model_wbb_b_after_compare();
+  /*verilator no_inline_task*/
   int p;
   int bypass;
   p      = 1;
@@ -1158,6 +1198,7 @@ endtask
 
 // Chains of supersedes in one set with merges and waits
 task automatic test_supersede();
+  /*verilator no_inline_task*/
   int p;
   p = 1;
   wait_init_done();
@@ -1225,6 +1266,7 @@ endclass
 
 task automatic run_iso_sequence(input int core, input int partition, ref iso_op_t ops[$],
                                 ref bit outcome[$]);
+  /*verilator no_inline_task*/
   outcome.delete();
   foreach (ops[i]) begin
     longint start;
@@ -1238,6 +1280,7 @@ task automatic run_iso_sequence(input int core, input int partition, ref iso_op_
 endtask
 
 task automatic iso_setup(input int a, input int b);
+  /*verilator no_inline_task*/
   for (int p = 0; p < NUM_PARTITIONS; p++) set_shadow(p, ALL_WAYS & ~NUM_WAYS'(7));
   set_shadow(a, way_bit(0));
   set_shadow(b, way_bit(1) | way_bit(2));
@@ -1248,6 +1291,7 @@ task automatic iso_setup(input int a, input int b);
 endtask
 
 task automatic test_isolation();
+  /*verilator no_inline_task*/
   int       a;
   int       b;
   iso_op_t  ops_a      [$];
@@ -1347,6 +1391,7 @@ endtask
 // A throttled partition with retried misses beside latency-class reads,
 // which must never wait at the AR channel
 task automatic test_part_full();
+  /*verilator no_inline_task*/
   int throttled;
   int fast;
   int worst;
@@ -1386,6 +1431,7 @@ endtask
 // Data errors injected into the data array
 // =============================================================================
 task automatic test_ecc();
+  /*verilator no_inline_task*/
   int          p;
   int          way;
   logic [63:0] x;
@@ -1433,6 +1479,7 @@ endtask
 // Registers
 // =============================================================================
 task automatic test_apb_regs();
+  /*verilator no_inline_task*/
   int parts[3];
   logic [31:0] data;
   parts[0] = 0;
@@ -1509,11 +1556,13 @@ endtask
 // Reset
 // =============================================================================
 task automatic test_reset_traffic();
+  /*verilator no_inline_task*/
   test_random();
 endtask
 
 // AR, AW with its W beat and an APB access in the first cycle after reset
 task automatic test_reset_first_access();
+  /*verilator no_inline_task*/
   for (int round = 0; round < plusarg_int("rounds", 4); round++) begin
     logic [63:0] addr;
     int unsigned waits;
@@ -1584,6 +1633,7 @@ endtask
 // =============================================================================
 // Unloaded read hits: first R beat within 10 cycles of the AR handshake
 task automatic test_hit_latency();
+  /*verilator no_inline_task*/
   logic   [63:0] lines   [$];
   int            worst;
   longint        total;
@@ -1620,6 +1670,7 @@ endtask
 // Latency-class hits while the other partitions saturate every bank: 99th
 // percentile within 16 cycles
 task automatic test_latency_class();
+  /*verilator no_inline_task*/
   int                 fast;
   int                 samples;
   int                 percentile;
@@ -1687,6 +1738,7 @@ bit feeding;
 logic [63:0] hit_lines[$];
 
 task automatic feed_hits();
+  /*verilator no_inline_task*/
   int unsigned n;
   n = 0;
   while (feeding) begin
@@ -1702,6 +1754,7 @@ endtask
 
 // Hits spread over the banks: at least 0.9 lines per cycle
 task automatic test_hit_throughput();
+  /*verilator no_inline_task*/
   longint unsigned start_beats;
   int unsigned     window;
   real             rate;
@@ -1734,6 +1787,7 @@ endtask
 // Miss stream at a stride, clean (reads) or dirty (partial writes) victims,
 // 128-cycle memory latency: port at least 85% busy
 task automatic feed_stream(input int unsigned stride, input bit dirty);
+  /*verilator no_inline_task*/
   longint unsigned k;
   k = 0;
   while (feeding) begin
@@ -1752,6 +1806,7 @@ task automatic feed_stream(input int unsigned stride, input bit dirty);
 endtask
 
 task automatic test_miss_stride();
+  /*verilator no_inline_task*/
   int unsigned     stride;
   bit              dirty;
   int unsigned     window;
@@ -1800,6 +1855,7 @@ endtask
 // Misses within a reserved minimum enter an MSHR within 16 cycles while
 // the other partitions saturate every bank
 task automatic commit_churn(input int partition);
+  /*verilator no_inline_task*/
   while (feeding) begin
     set_shadow(partition, NUM_WAYS'({$urandom, $urandom}) | way_bit(0));
     commit_masks();
@@ -1808,6 +1864,7 @@ task automatic commit_churn(input int partition);
 endtask
 
 task automatic test_min_entry();
+  /*verilator no_inline_task*/
   int p;
   int worst;
   int samples;
@@ -1873,6 +1930,7 @@ endtask
 task automatic wbb_stress_burst(input int set_index, input int unsigned sets, input int spread,
                                 ref logic [63:0] ring[$], input int ring_size, input int p,
                                 input int q, input int r, input int bypass);
+  /*verilator no_inline_task*/
   int core;
   int victim;
   int other;
@@ -1935,6 +1993,7 @@ task automatic wbb_stress_burst(input int set_index, input int unsigned sets, in
 endtask
 
 task automatic test_wbb_stress();
+  /*verilator no_inline_task*/
   int unsigned        sets;
   int unsigned        rounds;
   int unsigned        spread;
@@ -2011,6 +2070,7 @@ endtask
 // Dispatch
 // =============================================================================
 task automatic run_test(input string name);
+  /*verilator no_inline_task*/
   case (name)
     "top_smoke":                       test_smoke();
     "top_wbb_victim_read":             test_wbb_victim_read();

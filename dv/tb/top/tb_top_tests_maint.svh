@@ -61,6 +61,7 @@ typedef struct {
 } maint_op_t;
 
 function automatic string op_name(input int op);
+  /*verilator no_inline_task*/
   case (op)
     OP_CLEAN:            return "clean";
     OP_INVALIDATE:       return "invalidate";
@@ -70,6 +71,7 @@ function automatic string op_name(input int op);
 endfunction
 
 function automatic string scope_name(input int scope);
+  /*verilator no_inline_task*/
   case (scope)
     SCOPE_SET_WAY:   return "set and way";
     SCOPE_RANGE:     return "address range";
@@ -79,12 +81,14 @@ function automatic string scope_name(input int scope);
 endfunction
 
 function automatic logic [31:0] maint_ctrl_word(input maint_op_t op, input bit start);
+  /*verilator no_inline_task*/
   return (32'(start) << 31) | (32'(op.scope) << 4) | 32'(op.op);
 endfunction
 
 // Operands and start in one sequence. While an operation runs every write of
 // a maintenance register is refused.
 task automatic maint_start(input maint_op_t op, input bit refused = 0);
+  /*verilator no_inline_task*/
   apb_write(ADDR_MAINT_SET, (32'(op.bank) << 16) | 32'(op.set), refused);
   apb_write(ADDR_MAINT_WAY, 32'(op.way), refused);
   apb_write(ADDR_MAINT_BASE_L, op.base[31:0] & 32'hFFFF_FFC0, refused);
@@ -97,6 +101,7 @@ endtask
 
 // Wait for the interrupt of a completed operation
 task automatic maint_wait_irq(input int unsigned limit, input string what, output longint when);
+  /*verilator no_inline_task*/
   int unsigned waited;
   waited = 0;
   while (irq !== 1'b1 && waited < limit) begin
@@ -109,6 +114,7 @@ endtask
 
 // Status after the interrupt, then the interrupt cleared by its W1C bit
 task automatic maint_finish(input string what);
+  /*verilator no_inline_task*/
   logic [31:0] data;
   apb_read(ADDR_MAINT_STATUS, data);
   check(data[0] == 1'b0, $sformatf("%s: MAINT_STATUS.BUSY still set after the interrupt", what));
@@ -123,6 +129,7 @@ endtask
 
 // Memory holds the model's value of every listed line at this moment
 function automatic void check_memory_now(ref logic [63:0] lines[$], input string what);
+  /*verilator no_inline_task*/
   foreach (lines[i]) begin
     logic [63:0] line;
     line = line_of(lines[i]);
@@ -132,12 +139,14 @@ function automatic void check_memory_now(ref logic [63:0] lines[$], input string
 endfunction
 
 function automatic void note_write_counts(ref logic [63:0] lines[$], ref int unsigned counts[$]);
+  /*verilator no_inline_task*/
   counts.delete();
   foreach (lines[i]) counts.push_back(writes_of(lines[i]));
 endfunction
 
 function automatic void check_not_written(ref logic [63:0] lines[$], ref int unsigned counts[$],
                                           input string what);
+  /*verilator no_inline_task*/
   foreach (lines[i])
   check(writes_of(lines[i]) == counts[i], $sformatf(
         "%s: line %h written to memory by an operation that does not cover it",
@@ -150,6 +159,7 @@ endfunction
 
 function automatic void check_written(ref logic [63:0] lines[$], ref int unsigned counts[$],
                                       input string what);
+  /*verilator no_inline_task*/
   foreach (lines[i])
   check(writes_of(lines[i]) > counts[i], $sformatf(
         "%s: dirty line %h never written to memory", what, line_of(lines[i])));
@@ -158,6 +168,7 @@ endfunction
 // Read each line once and count the memory reads it caused
 task automatic read_lines_expect(ref logic [63:0] lines[$], input int partition, input bit miss,
                                  input string what);
+  /*verilator no_inline_task*/
   foreach (lines[i]) begin
     int unsigned prior;
     prior = reads_of(lines[i]);
@@ -179,12 +190,14 @@ endtask
 
 // Every byte of an invalidated line is unknown to the model until written
 function automatic void forget_lines(ref logic [63:0] lines[$]);
+  /*verilator no_inline_task*/
   foreach (lines[i]) u_sb.model.note_invalidate(34'(line_of(lines[i])));
 endfunction
 
 // Masks: background partitions in the lower half, the two partitions under
 // test in two quarters of the upper half
 function automatic logic [NUM_WAYS-1:0] ways_from(input int low, input int count);
+  /*verilator no_inline_task*/
   logic [NUM_WAYS-1:0] mask;
   mask = '0;
   for (int w = low; w < low + count && w < NUM_WAYS; w++) mask[w] = 1'b1;
@@ -194,6 +207,7 @@ endfunction
 localparam int QUARTER = NUM_WAYS / 4;
 
 task automatic maint_masks();
+  /*verilator no_inline_task*/
   for (int p = 0; p < NUM_PARTITIONS; p++) set_shadow(p, ways_from(0, NUM_WAYS / 2));
   set_shadow(PART_SCOPE, ways_from(NUM_WAYS / 2, QUARTER));
   set_shadow(PART_OTHER, ways_from(NUM_WAYS / 2 + QUARTER, QUARTER));
@@ -203,6 +217,7 @@ endtask
 
 // Background traffic of three partitions on cores 2 to 7
 task automatic background_traffic(input int unsigned rate);
+  /*verilator no_inline_task*/
   for (int c = 2; c < NUM_CORES; c++) begin
     cores[c].partitions.delete();
     cores[c].partitions.push_back(1 + c % BACKGROUND_PARTS);
@@ -217,6 +232,7 @@ task automatic background_traffic(input int unsigned rate);
 endtask
 
 task automatic fresh_start();
+  /*verilator no_inline_task*/
   reset_block(4);
   wait_init_done();
   apb_write(REG_IRQ_ENABLE, 32'(1) << STATUS_MAINT_DONE);
@@ -230,6 +246,7 @@ endtask
 // dirty line in scope must be in memory (clean) or never written (invalidate),
 // and no line outside the scope is written.
 task automatic maint_case(input int op, input int scope, input int round);
+  /*verilator no_inline_task*/
   maint_op_t          request;
   logic        [63:0] dirty_in    [$];
   logic        [63:0] clean_in    [$];
@@ -344,6 +361,7 @@ task automatic maint_case(input int op, input int scope, input int round);
 endtask
 
 task automatic test_maint_ops();
+  /*verilator no_inline_task*/
   int round;
   round = 0;
   for (int scope = SCOPE_SET_WAY; scope <= SCOPE_PARTITION; scope++)
@@ -357,6 +375,7 @@ endtask
 // Reset during a walk, then AXI and APB accesses in the first cycle after it
 // =============================================================================
 task automatic test_maint_reset_walk();
+  /*verilator no_inline_task*/
   maint_op_t request;
   logic [63:0] dirty_in[$];
   longint done_cycle;
@@ -455,6 +474,7 @@ endtask
 task automatic pending_dirty_victim(input int bank, input int set, input int index,
                                     output logic [63:0] a_addr, output logic [63:0] b_addr,
                                     input int unsigned latency);
+  /*verilator no_inline_task*/
   int unsigned prior;
   a_addr = line_addr(bank, set, part_tag(PART_SCOPE, index));
   b_addr = line_addr(bank, set, part_tag(PART_SCOPE, index + 1));
@@ -468,12 +488,14 @@ task automatic pending_dirty_victim(input int bank, input int set, input int ind
 endtask
 
 function automatic maint_op_t range_of(input int op, input logic [63:0] addr);
+  /*verilator no_inline_task*/
   maint_op_t request;
   request = '{op, SCOPE_RANGE, 0, 0, 0, addr, addr, 0};
   return request;
 endfunction
 
 task automatic one_way_masks();
+  /*verilator no_inline_task*/
   for (int p = 0; p < NUM_PARTITIONS; p++) set_shadow(p, ways_from(0, NUM_WAYS / 2));
   set_shadow(PART_SCOPE, way_bit(NUM_WAYS / 2));
   set_shadow(PART_OTHER, way_bit(NUM_WAYS / 2 + 1));
@@ -483,6 +505,7 @@ endtask
 
 // DR-7: range clean over a dirty line that is the victim of a pending miss
 task automatic test_clean_pending_victim();
+  /*verilator no_inline_task*/
   fresh_start();
   one_way_masks();
   for (int offset = 0; offset < 8; offset++) begin
@@ -512,6 +535,7 @@ endtask
 // record of A moves to C's MSHR, whose memory read is slower still. In the
 // protocol model's case C is A itself, which copies its own victim.
 task automatic test_clean_supersede(input bit read_victim);
+  /*verilator no_inline_task*/
   fresh_start();
   one_way_masks();
   for (int offset = 0; offset < 8; offset++) begin
@@ -544,6 +568,7 @@ endtask
 // DR-31: the dirty victim A is copied into another partition's new MSHR by a
 // read of A, and a clean runs while that copy may still be only in the MSHR
 task automatic test_model_clean_copied_dirty();
+  /*verilator no_inline_task*/
   fresh_start();
   one_way_masks();
   for (int offset = 0; offset < 10; offset++) begin
@@ -578,6 +603,7 @@ endtask
 // DR-28: clean of sets with every way dirty under dirty-miss traffic, in the
 // build with four write-back buffer entries
 task automatic test_walk_dirty_set();
+  /*verilator no_inline_task*/
   logic [63:0] dirty_in[$];
   maint_op_t request;
   longint start_cycle;
@@ -612,6 +638,7 @@ endtask
 // set keep arriving, so the bank input must let the lookups go first as the
 // dispatch rules give
 task automatic test_walk_yield();
+  /*verilator no_inline_task*/
   logic      [63:0] dirty_in   [$];
   logic      [63:0] hot_lines  [$];
   maint_op_t        request;
@@ -660,6 +687,7 @@ endtask
 // =============================================================================
 // Range clean while two partitions' reserved minima hold every miss slot
 task automatic test_clean_min_hold();
+  /*verilator no_inline_task*/
   logic        [63:0] dirty_in    [$];
   maint_op_t          request;
   longint             start_cycle;
@@ -737,6 +765,7 @@ endtask
 // sweeper runs. Its lines are confined to one set, so after the sweeps at most
 // the kept ways of that set can still hit.
 task automatic test_shrink_sweep();
+  /*verilator no_inline_task*/
   logic [63:0] lines[$];
   logic [31:0] data;
   int unsigned hits;
@@ -794,6 +823,7 @@ endtask
 // DR-25: a clean started during a sweep, with commits that move a way of a
 // strict partition every 300 cycles, completes within two passes
 task automatic test_sweep_starve();
+  /*verilator no_inline_task*/
   logic        [63:0] lines       [$];
   logic        [31:0] data;
   maint_op_t          request;
@@ -858,6 +888,7 @@ endtask
 
 // Wait for MAINT_STATUS.SWEEP_BUSY to clear and return the cycle it did
 task automatic wait_sweep_end(input int unsigned limit, input string what, output longint when);
+  /*verilator no_inline_task*/
   logic [31:0] data;
   longint start;
   start = cycle;
@@ -870,6 +901,7 @@ endtask
 // commit during a sweep that removes no way of a strict partition does not
 // extend it
 task automatic test_sweep_commit();
+  /*verilator no_inline_task*/
   logic        [63:0] lines       [$];
   logic        [31:0] data;
   maint_op_t          request;
@@ -939,6 +971,7 @@ endtask
 // partition otherwise.
 task automatic isolation_commit_run(input bit strict, input bit saturate, ref iso_op_t ops[$],
                                     ref bit outcome[$]);
+  /*verilator no_inline_task*/
   int a;
   int r;
   logic [31:0] data;
@@ -989,6 +1022,7 @@ task automatic isolation_commit_run(input bit strict, input bit saturate, ref is
 endtask
 
 task automatic test_isolation_commit();
+  /*verilator no_inline_task*/
   iso_op_t  ops   [$];
   bit       idle  [$];
   bit       busy  [$];
@@ -1024,15 +1058,18 @@ endtask
 // Allocator
 // =============================================================================
 function automatic logic [15:0] mon_addr(input int group, input logic [15:0] offset);
+  /*verilator no_inline_task*/
   return ADDR_MON_ROW + 16'h0100 * 16'(group) + offset;
 endfunction
 
 // Global set g of the i-th sampled set, as the address map section gives it
 function automatic int sampled_global_set(input int index);
+  /*verilator no_inline_task*/
   return index * SAMPLING_RATIO + (index * 29) % SAMPLING_RATIO;
 endfunction
 
 function automatic bit is_sampled(input logic [63:0] addr);
+  /*verilator no_inline_task*/
   int global_set;
   global_set = set_of(addr) * NUM_BANKS + bank_of(addr);
   return (global_set % SAMPLING_RATIO) == ((global_set / SAMPLING_RATIO) * 29) % SAMPLING_RATIO;
@@ -1040,6 +1077,7 @@ endfunction
 
 function automatic logic [63:0] sampled_line(input int sample, input int partition,
                                              input int index);
+  /*verilator no_inline_task*/
   int global_set;
   global_set = sampled_global_set(sample % (GLOBAL_SET_COUNT / SAMPLING_RATIO));
   return line_addr(global_set % NUM_BANKS, global_set / NUM_BANKS, part_tag(partition, index));
@@ -1048,6 +1086,7 @@ endfunction
 // A request with its monitor group named
 task automatic group_read(input int core, input logic [63:0] addr, input int partition,
                           input int group);
+  /*verilator no_inline_task*/
   hw_l2_axi_txn txn;
   txn = make_txn(0, core * 16, addr, partition, '0, '0);
   txn.user = {2'(group), 6'(partition)};
@@ -1067,6 +1106,7 @@ logic [NUM_WAYS-1:0] expected_mask[64];
 int expected_ways[64];
 
 task automatic alloc_reset_settings();
+  /*verilator no_inline_task*/
   for (int p = 0; p < 64; p++) begin
     alloc_active[p]  = 0;
     alloc_floor[p]   = 0;
@@ -1079,18 +1119,21 @@ task automatic alloc_reset_settings();
 endtask
 
 task automatic set_alloc_limits(input int partition, input int floor, input int ceiling);
+  /*verilator no_inline_task*/
   apb_write(part_reg(partition, ADDR_PART_ALLOC), (32'(ceiling) << 8) | 32'(floor));
   alloc_floor[partition]   = floor;
   alloc_ceiling[partition] = ceiling;
 endtask
 
 task automatic bind_group(input int group, input int partition, input bit enable);
+  /*verilator no_inline_task*/
   apb_write(mon_addr(group, ADDR_MON_CTRL), (32'(partition) << 8) | 32'(enable));
   group_partition[group] = partition;
   group_enabled[group]   = enable;
 endtask
 
 task automatic read_snapshots();
+  /*verilator no_inline_task*/
   logic [31:0] data;
   for (int g = 0; g < MONITOR_GROUPS; g++) begin
     apb_read(mon_addr(g, ADDR_MON_ACCESSES_SNAP), data);
@@ -1103,12 +1146,14 @@ task automatic read_snapshots();
 endtask
 
 function automatic int bound_group(input int partition);
+  /*verilator no_inline_task*/
   for (int g = 0; g < MONITOR_GROUPS; g++)
   if (group_enabled[g] && group_partition[g] == partition) return g;
   return -1;
 endfunction
 
 function automatic int count_ways(input logic [NUM_WAYS-1:0] mask);
+  /*verilator no_inline_task*/
   int count;
   count = 0;
   for (int w = 0; w < NUM_WAYS; w++) count += int'(mask[w]);
@@ -1118,6 +1163,7 @@ endfunction
 // The allocation and mask layout rules, applied to the snapshot read over APB
 // and the live masks at the start of the run. Returns 1 when infeasible.
 function automatic bit expected_allocation();
+  /*verilator no_inline_task*/
   int active_count;
   int floor_sum;
   int left;
@@ -1182,15 +1228,18 @@ endfunction
 
 // Restart the epoch timer and return the cycle the epoch started
 task automatic start_epochs(input int unsigned length, output longint start);
+  /*verilator no_inline_task*/
   apb_write(ADDR_EPOCH_LENGTH, length);
   start = cycle;
 endtask
 
 task automatic wait_until_cycle(input longint target);
+  /*verilator no_inline_task*/
   while (cycle < target) @(posedge clk);
 endtask
 
 function automatic void clear_activity();
+  /*verilator no_inline_task*/
   for (int p = 0; p < 64; p++) alloc_active[p] = 0;
 endfunction
 
@@ -1198,6 +1247,7 @@ endfunction
 // of the partitions in a short list, so that the reads fit a short epoch
 task automatic check_applied_masks(input string what, input int only_count = 0,
                                    input int only_list[4] = '{0, 0, 0, 0});
+  /*verilator no_inline_task*/
   logic [31:0] data;
   for (int p = 0; p < NUM_PARTITIONS; p++) begin
     bit listed;
@@ -1220,6 +1270,7 @@ task automatic check_applied_masks(input string what, input int only_count = 0,
 endtask
 
 function automatic void check_disjoint(input string what);
+  /*verilator no_inline_task*/
   for (int p = 0; p < NUM_PARTITIONS; p++)
   for (int q = p + 1; q < NUM_PARTITIONS; q++)
   check((live_mask[p] & live_mask[q]) == '0, $sformatf(
@@ -1230,6 +1281,7 @@ endfunction
 // sampled sets, so each bound group sees hits at one LRU position
 task automatic loop_traffic(input int partition, input int group, input int lines, input int rounds,
                             input int core);
+  /*verilator no_inline_task*/
   for (int round = 0; round < rounds; round++)
     for (int i = 0; i < lines; i++) begin
       group_read(core, sampled_line(partition, partition, i), partition, group);
@@ -1242,6 +1294,7 @@ endtask
 task automatic alloc_epoch(input longint epoch_start, input int unsigned length,
                            input int epoch_index, input string what, input bit automatic_mode,
                            output bit infeasible, input bit read_counts = 1);
+  /*verilator no_inline_task*/
   logic [31:0] data;
   wait_until_cycle(epoch_start + longint'(epoch_index + 1) * length + 400);
   apb_read(ADDR_EPOCH_COUNT, data);
@@ -1258,6 +1311,7 @@ endtask
 
 // Automatic mode over several epochs, masks against the model
 task automatic test_alloc_auto();
+  /*verilator no_inline_task*/
   longint epoch_start;
   int unsigned length;
   bit infeasible;
@@ -1309,6 +1363,7 @@ endtask
 
 // Software mode: the result waits in ALLOC_RESULT until ALLOC_APPLY
 task automatic test_alloc_software();
+  /*verilator no_inline_task*/
   longint epoch_start;
   int unsigned length;
   logic [31:0] data;
@@ -1352,6 +1407,7 @@ endtask
 // Infeasible runs: more active partitions than ways, then floors above the
 // ways. Neither changes a mask or the held result.
 task automatic test_alloc_infeasible();
+  /*verilator no_inline_task*/
   longint epoch_start;
   int unsigned length;
   logic [31:0] data;
@@ -1418,6 +1474,7 @@ endtask
 
 // DR-17: allocation from overlapping masks written by software
 task automatic test_alloc_overlap();
+  /*verilator no_inline_task*/
   longint epoch_start;
   int unsigned length;
   bit infeasible;
@@ -1455,6 +1512,7 @@ endtask
 // Automatic commits under continuous fills of two partitions whose floors
 // swap every epoch, so every commit moves ways while fills are in flight
 task automatic test_alloc_commit_offsets();
+  /*verilator no_inline_task*/
   longint epoch_start;
   int unsigned length;
   bit infeasible;
@@ -1504,6 +1562,7 @@ endtask
 // A monitor group rebound in mid-epoch: the live counters restart at the
 // write, and the snapshot holds only what the new binding counted
 task automatic test_umon_rebind();
+  /*verilator no_inline_task*/
   longint epoch_start;
   int unsigned length;
   logic [31:0] data;
@@ -1569,6 +1628,7 @@ typedef struct {
 } register_row_t;
 
 task automatic load_register_rows(ref register_row_t rows[$]);
+  /*verilator no_inline_task*/
   string command;
   string path;
   int    status;
@@ -1613,6 +1673,7 @@ endtask
 // Two legal values of each writable register, from the field ranges of the
 // interface's register map
 function automatic logic [31:0] legal_value(input string name, input int pattern);
+  /*verilator no_inline_task*/
   bit one;
   one = (pattern == 0);
   case (name)
@@ -1640,6 +1701,7 @@ endfunction
 
 // Bits a build uses of a field sized for the largest build
 function automatic logic [31:0] implemented_bits(input string name);
+  /*verilator no_inline_task*/
   case (name)
     "MAINT_BASE_H", "MAINT_LIMIT_H": return 32'((64'd1 << (ADDR_WIDTH - 32)) - 1);
     "PART_SHADOW":                   return 32'(ALL_WAYS);
@@ -1648,6 +1710,7 @@ function automatic logic [31:0] implemented_bits(input string name);
 endfunction
 
 function automatic bit row_in_build(input register_row_t item);
+  /*verilator no_inline_task*/
   if (item.name inside {"MON_HITS", "MON_HITS_SNAP"}) return (item.index % 16) < NUM_WAYS;
   if (item.name inside {"ALLOC_RESULT", "PART_MASK", "PART_SHADOW", "PART_CTRL", "PART_MSHR",
                         "PART_REQ_LIMIT", "PART_BW", "PART_ALLOC", "CNT_OCCUPANCY",
@@ -1657,6 +1720,7 @@ function automatic bit row_in_build(input register_row_t item);
 endfunction
 
 task automatic test_regs_header();
+  /*verilator no_inline_task*/
   register_row_t rows[$];
   int unsigned readable;
   int unsigned writable;
@@ -1720,6 +1784,7 @@ endtask
 // Dispatch
 // =============================================================================
 function automatic bit is_maint_test(input string name);
+  /*verilator no_inline_task*/
   return name inside {"top_maint_ops", "top_maint_reset_walk", "top_clean_pending_victim",
                       "top_clean_supersede", "top_model_clean_supersede",
                       "top_model_clean_copied_dirty",
@@ -1730,6 +1795,7 @@ function automatic bit is_maint_test(input string name);
 endfunction
 
 task automatic run_maint_test(input string name);
+  /*verilator no_inline_task*/
   case (name)
     "top_maint_ops":                test_maint_ops();
     "top_maint_reset_walk":         test_maint_reset_walk();

@@ -21,12 +21,14 @@ localparam int SAMPLE_RATIO = (GLOBAL_SETS / SAMPLED_SETS) < 1 ? 1 : GLOBAL_SETS
 // Utilities
 // =============================================================================
 function automatic logic [15:0] mon_reg(input int group, input logic [15:0] offset);
+  /*verilator no_inline_task*/
   return REG_MON_BASE + REG_MON_STRIDE * 16'(group) + offset;
 endfunction
 
 // Byte address of line j of a pattern laid over the global sets in order, so
 // every set of the cache holds the same number of its lines
 function automatic logic [63:0] spread_addr(input int partition, input longint unsigned index);
+  /*verilator no_inline_task*/
   int global_index;
   global_index = int'(index % longint'(GLOBAL_SETS));
   return line_addr(
@@ -40,6 +42,7 @@ endfunction
 // One request of a core with a fixed monitor group
 task automatic group_req(input int core, input int id, input logic [63:0] addr, input int partition,
                          input int group, input bit write);
+  /*verilator no_inline_task*/
   hw_l2_axi_txn txn;
   txn = make_txn(write, id, addr, partition, random_line(), '1);
   txn.user[7:6] = 2'(group);
@@ -48,6 +51,7 @@ task automatic group_req(input int core, input int id, input logic [63:0] addr, 
 endtask
 
 task automatic wait_queue_below(input int core, input int unsigned depth);
+  /*verilator no_inline_task*/
   while (cores[core].directed.size() >= depth) @(posedge clk);
 endtask
 
@@ -68,6 +72,7 @@ typedef enum int {
 // Loop of k lines per set over every set, passes times
 task automatic curve_loop(input int core, input int partition, input int group,
                           input int unsigned lines_per_set, input int unsigned passes);
+  /*verilator no_inline_task*/
   longint unsigned total;
   total = longint'(lines_per_set) * longint'(GLOBAL_SETS);
   for (int unsigned pass = 0; pass < passes; pass++) begin
@@ -83,6 +88,7 @@ endtask
 // its assumption of evenly spread accesses.
 task automatic curve_zipf(input int core, input int partition, input int group,
                           input int unsigned ranks, input int unsigned sweeps);
+  /*verilator no_inline_task*/
   cores[core].zipf_lines = ranks;
   for (int unsigned sweep = 0; sweep < sweeps; sweep++) begin
     int unsigned rank;
@@ -98,6 +104,7 @@ endtask
 // Stream of lines never used again, reads and full-line writes
 task automatic curve_stream(input int core, input int partition, input int group,
                             input int unsigned lines_per_set, input int unsigned stride);
+  /*verilator no_inline_task*/
   longint unsigned total;
   total = longint'(lines_per_set) * longint'(GLOBAL_SETS);
   for (longint unsigned j = 0; j < total; j++) begin
@@ -113,6 +120,7 @@ endtask
 // is read.
 task automatic read_snapshot(output longint unsigned accesses[NUM_GROUPS],
                              output longint unsigned hits[NUM_GROUPS][16]);
+  /*verilator no_inline_task*/
   logic [31:0] count_before;
   logic [31:0] data;
   int unsigned polls;
@@ -143,6 +151,7 @@ task automatic read_snapshot(output longint unsigned accesses[NUM_GROUPS],
 endtask
 
 task automatic test_monitor_curve(input curve_pattern_e pattern);
+  /*verilator no_inline_task*/
   int              partition    [NUM_GROUPS];
   longint unsigned snap_accesses[NUM_GROUPS];
   longint unsigned snap_hits    [NUM_GROUPS] [16];
@@ -280,6 +289,7 @@ endtask
 hw_l2_ref_shares_pkg::hw_l2_ref_shares share_model;
 
 function automatic int share_partition_of(input logic [63:0] addr);
+  /*verilator no_inline_task*/
   return int'((addr >> 32) & 64'h3F);
 endfunction
 
@@ -326,6 +336,7 @@ end
 // Misses of one partition on one core: reads, or partial writes whose dirty
 // lines are written back when they are evicted
 task automatic feed_share(input int core, input int partition, input int unsigned write_pct);
+  /*verilator no_inline_task*/
   longint unsigned k;
   k = 0;
   while (feeding) begin
@@ -347,6 +358,7 @@ endtask
 // can fill it and leave another without requests.
 function automatic int unsigned share_limit(input int unsigned share, input int unsigned total,
                                             input int unsigned count);
+  /*verilator no_inline_task*/
   return (REQ_ENTRIES - 48) / count + 48 * share / total;
 endfunction
 
@@ -356,6 +368,7 @@ task automatic run_shares(input int unsigned count, input int unsigned minimum[8
                           input int unsigned maximum[8], input int unsigned interval,
                           input int unsigned write_pct, input int unsigned burst,
                           input int unsigned windows, input bit check_busy);
+  /*verilator no_inline_task*/
   int              partition       [8];
   int unsigned     ways_each;
   int unsigned     max_total;
@@ -496,6 +509,7 @@ task automatic run_shares(input int unsigned count, input int unsigned minimum[8
 endtask
 
 task automatic test_share(input string name);
+  /*verilator no_inline_task*/
   int unsigned minimum [8];
   int unsigned maximum [8];
   int unsigned windows;
@@ -559,6 +573,7 @@ endtask
 // the saturating ones the rest, so the regulator holds lines of every
 // partition back while the hit and miss sequences are compared.
 task automatic iso_shares(input int a, input int b);
+  /*verilator no_inline_task*/
   for (int p = 0; p < 8 && p < NUM_PARTITIONS; p++) begin
     if (p == a || p == b) apb_write(part_reg(p, PART_BW), (32'd64 << 16) | 32'd16);
     else apb_write(part_reg(p, PART_BW), (32'd96 << 16) | 32'd32);
@@ -606,6 +621,7 @@ end
 // Whether an urgent read of the bank accepted before the handshake may not
 // yet have been taken two cycles before it
 function automatic bit urgent_ahead(input int bank, input longint handshake);
+  /*verilator no_inline_task*/
   for (int i = urgent_accept.size() - 1; i >= 0; i--) begin
     if (urgent_accept[i] < handshake - 400) break;
     if (urgent_bank[i] == bank && urgent_accept[i] < handshake &&
@@ -617,6 +633,7 @@ endfunction
 
 // Resident reads of the latency-class partition at a moderate rate
 task automatic feed_latency_hits(input int core, input int partition, input logic [63:0] lines[$]);
+  /*verilator no_inline_task*/
   int unsigned n;
   n = 0;
   while (feeding) begin
@@ -630,6 +647,7 @@ endtask
 
 // Streaming misses of one partition, enough to hold every free MSHR
 task automatic feed_tenant(input int core, input int partition);
+  /*verilator no_inline_task*/
   longint unsigned k;
   k = 0;
   while (feeding) begin
@@ -642,6 +660,7 @@ task automatic feed_tenant(input int core, input int partition);
 endtask
 
 task automatic test_min_entry_loaded();
+  /*verilator no_inline_task*/
   int                 p;
   int                 fast;
   int                 tenant;
@@ -748,6 +767,7 @@ endtask
 // Dispatch
 // =============================================================================
 function automatic bit is_perf_test(input string name);
+  /*verilator no_inline_task*/
   return name inside {"top_monitor_curve_loop", "top_monitor_curve_zipf", "top_monitor_curve_stream",
                       "top_min_entry_loaded", "top_share_90_10", "top_share_2p_rate3",
                       "top_share_2p_rate5_write", "top_share_4p_rate2_write",
@@ -756,6 +776,7 @@ function automatic bit is_perf_test(input string name);
 endfunction
 
 task automatic run_perf_test(input string name);
+  /*verilator no_inline_task*/
   case (name)
     "top_monitor_curve_loop": test_monitor_curve(CURVE_LOOP);
     "top_monitor_curve_zipf": test_monitor_curve(CURVE_ZIPF);
