@@ -11,7 +11,7 @@ cover: depth 20
 cover: vcd off
 
 [engines]
-bmc: smtbmc yices
+bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
