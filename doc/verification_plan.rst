@@ -1118,10 +1118,10 @@ may change in any cycle. The grant rules are therefore checked against the
 values of the cycle in which the grant was decided. The harness runs as
 three tasks. PDR proves the quota row completely. It took three minutes in
 one run and 524 seconds, close to the limit, in another on a machine loaded
-about nine times over its cores. The reserved grant row is proved by PDR in a separate task
-that assumes the proved quota properties. PDR had not decided the pool
-definition after nine minutes, so the pool row is a bounded task that
-assumes the same properties.
+about nine times over its cores. The reserved grant row is proved by PDR in
+a separate task that assumes the proved quota properties. PDR had not
+decided the pool definition after nine minutes, so the pool row is a
+bounded task that assumes the same properties.
 
 The request table is proved at two levels. ``fv_ingress_table`` drives
 ``hw_l2_ingress_quota`` (the counts and ``s_axi_part_full`` flags) from a
@@ -1134,8 +1134,9 @@ a free entry, AR and AW in turn when both are valid. Releases name a
 partition that holds an entry, and requests with a partition at or above
 ``NUM_PARTITIONS`` hold entries without a partition count.
 ``fv_ingress_limits`` checks the same properties on the whole of ingress
-with the same sender rules, to a depth of 10, which is enough to fill the
-table. The flag proof also passes with a margin of one entry instead of
+with the same sender rules, to a depth of 10. At that depth its cover
+task reaches a partition one entry below its limit and an acceptance that
+leaves one entry above the reserve. The flag proof also passes with a margin of one entry instead of
 two, and with the margin of two a compliant sender stays one entry below
 every limit and one entry above the reserve (both proved with the same
 harness), so the specified margin is one entry larger than the rules need.
@@ -1176,7 +1177,8 @@ counterexample. The faults are listed below.
 
 The reserved-minimum bound (progress) has no harness at this revision. The
 reserved grant row proves its admission step, that a partition below its
-minimum is never refused a grant while the pool is not negative. The bound
+minimum is not refused a grant while the pool is not negative, in every
+cycle without a take or free. The bound
 itself needs admission and the bank together with the fills and walker ops
 of section 7.4 of the specification, and it is checked in simulation only
 by the admission tests, which measure it.
