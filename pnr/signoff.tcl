@@ -64,8 +64,14 @@ if {![file exists $report]} {
   error "signoff: $report is missing"
 }
 set handle [open $report r]
-set violations [regexp -all -line {^\s*violation type:} [read $handle]]
+set text [read $handle]
 close $handle
+set violations [regexp -all -line {^\s*violation type:} $text]
+
+# A report with text but no violation read is a format that is not known.
+if {$violations == 0 && [string trim $text] ne ""} {
+  error "signoff: $report holds no violation in the known form"
+}
 figure drc_violations $violations
 
 # -----------------------------------------------------------------------------
