@@ -858,15 +858,16 @@ line and branch figures are above the target. The run fails on the selected
 tests that fail in Verilator and on the cover points that no selected test
 reaches.
 
-The run was measured once, on the shared machine while other work kept
+The run was measured twice on the shared machine, while other work kept
 its load average between 30 and 80 on eight cores, with two runs and two
-builds at a time and three compile jobs in each build. It took 36 minutes for
-134 tests on 18 models. The default top model took 1,214 s to build, of
-which 194 s were verilation, the small top model 484 s, and the 61 runs of
-the top models 939 s together. The time on an idle machine, and the time
-of ``make ci`` with the run beside ``make test``, were not measured.
+builds at a time and three compile jobs in each build. Both runs gave the
+same figures and failures. The second, at this revision, took 1,592 s for
+134 tests on 18 models. Its default top model took 873 s to build, the
+small top model 329 s, and the 61 runs of the top models 703 s together.
+The time on an idle machine, and the time of ``make ci`` with the run
+beside ``make test``, were not measured.
 
-The next table gives the figures of that run by unit, with the exclusions of
+The next table gives the figures by unit, with the exclusions of
 section 8.2. ``hw_l2_top`` holds no procedural code and has no line point.
 
 +----------------------+----------------------+----------------------+
