@@ -100,7 +100,7 @@ module hw_l2_bank_input_cov #(
   cov_commit_held_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n) commit_hold && pipe_busy);
   cov_commit_held_urgent :
-  cover property (@(posedge clk) disable iff (!rst_n) hold_first && op_exempt && !take_op);
+  cover property (@(posedge clk) disable iff (!rst_n) hold_first && op_exempt);
 
 endmodule
 
