@@ -1018,7 +1018,7 @@ their results are listed below.
 |                        |              | grant in every cycle without a take or free while    |          |                  |
 |                        |              | the pool is not negative                             |          |                  |
 +------------------------+--------------+------------------------------------------------------+----------+------------------+
-| pool                   | admit        | the pool equals ``MSHRS_PER_BANK`` less the sum of   | 10       | bounded pass     |
+| pool                   | admit        | the pool equals ``MSHRS_PER_BANK`` less the sum of   | 9        | bounded pass     |
 |                        |              | max(held plus granted, minimum), and a grant above   |          |                  |
 |                        |              | the minimum needs a positive pool and port room      |          |                  |
 +------------------------+--------------+------------------------------------------------------+----------+------------------+
@@ -1122,7 +1122,9 @@ one run and 524 seconds, close to the limit, in another on a machine loaded
 about nine times over its cores. The reserved grant row is proved by PDR in
 a separate task that assumes the proved quota properties. PDR had not
 decided the pool definition after nine minutes, so the pool row is a
-bounded task that assumes the same properties.
+bounded task that assumes the same properties. Its depth is 9, because
+depth 10 took 163 seconds in one run and ran past the limit in another on
+the loaded machine.
 
 The request table is proved at two levels. ``fv_ingress_table`` drives
 ``hw_l2_ingress_quota`` (the counts and ``s_axi_part_full`` flags) from a

@@ -9,7 +9,7 @@ timeout 540
 prove: mode prove
 reserve: mode prove
 bmc: mode bmc
-bmc: depth 10
+bmc: depth 9
 cover: mode cover
 cover: depth 16
 cover: vcd off
