@@ -23,7 +23,8 @@ already listed (DR-13 to DR-16). Their rules are stated in the
 specification. The refill rule of the regulator was later rewritten so that
 the minimum buckets follow the delivered rate, and a review of the changed
 rules found DR-34 to DR-39. DR-40 was found by the top-level share tests
-and reviewed in the same way.
+and reviewed in the same way. DR-41 was found by working the
+reserved-minimum bound through a latency-class load.
 
 2 Findings
 ==========
@@ -397,6 +398,19 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | bucket of the 48/256 partition     |              |                                    |                                |
 |       | stayed at its top and lost refill, |              |                                    |                                |
 |       | and it got 16.2% against 18.75%.   |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-41 | A latency-class partition hits in  | 16-cycle     | The condition now excludes only    | ``top_min_entry_loaded``:      |
+|       | every bank. Most misses within a   | bound        | older urgent lookups taken after   | misses within a minimum under  |
+|       | reserved minimum have an older     |              | cycle 2, and the same-set          | a latency-class and a          |
+|       | urgent lookup of their bank not    |              | condition runs until L is taken    | streaming tenant. The bank     |
+|       | taken two cycles before their      |              | (Highworth-L2 Specification,       | checker asserts that an urgent |
+|       | handshake, so section 7.4 excluded |              | section 7.4). Such lookups cost L  | lookup is taken within nine    |
+|       | them from the bound, although the  |              | nothing, since the input may take  | cycles of its presentation.    |
+|       | input may take any op before L is  |              | any op before cycle 3. A limit on  |                                |
+|       | presented in cycle 3.              |              | the number of waiting older        |                                |
+|       |                                    |              | lookups does not fit, because a    |                                |
+|       |                                    |              | fill of L's set can pass one that  |                                |
+|       |                                    |              | waits (the worked case of 7.4).    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 3 Status of the Covering Tests

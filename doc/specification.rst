@@ -941,13 +941,13 @@ later of the AW and W handshakes.
 * No older request of p to L's set is still to take effect, and L's
   line-and-ID predecessor, if any, has had its response written by L's
   handshake (section 6.1).
-* Every older urgent request for b was taken at the bank input at least two
-  cycles before L's handshake.
+* Every older urgent lookup of b is taken at the bank input no later than
+  two cycles after L's handshake.
 * For a write L, no urgent write of another bank waits at its bank input
   between L's handshake and its dispatch, because one write is dispatched
   per cycle over all banks.
-* No other urgent lookup of L's set was taken at the bank input in the 24
-  cycles before L's handshake.
+* No other urgent lookup of L's set is taken at the bank input from 24
+  cycles before L's handshake until L is taken.
 * ``STATUS.INIT_DONE`` is set.
 
 Fills, walker set ops, mask commits and the ops of other partitions in L's
@@ -961,7 +961,8 @@ them. The worst case is listed below.
 +-------+-------------------------------------------------------------------+
 | 1     | request table write                                               |
 +-------+-------------------------------------------------------------------+
-| 2     | admission picks L, the oldest urgent request of b                 |
+| 2     | the last older urgent lookup of b is taken at the latest, and     |
+|       | admission picks L                                                 |
 +-------+-------------------------------------------------------------------+
 | 3     | L presented at the bank input, where it waits                     |
 +-------+-------------------------------------------------------------------+
@@ -979,6 +980,43 @@ them. The worst case is listed below.
 A request that fails a condition is still served, without this bound. The
 conditions exclude only other urgent requests that compete with L for the
 same bank input or set.
+
+Older urgent lookups are limited by the cycle of their take, not by their
+number. Before cycle 3 the bank input may take any op, so older lookups
+taken by cycle 2 add nothing to the table above. An older lookup U that
+still waits after cycle 2 can delay L by about six cycles whatever order
+the input gives its sources, because a fill or walker op yields only to an
+urgent lookup of its own set and can open the window of L's set while U
+waits. The case below, with U of another set accepted in cycle -1, ends one
+cycle over the bound.
+
++-------+-------------------------------------------------------------------+
+| Cycle | Step                                                              |
++=======+===================================================================+
+| -2..0 | misses of other sets are taken, and their tag writes hold the     |
+|       | input in cycles 2 to 4                                            |
++-------+-------------------------------------------------------------------+
+| 1     | a fill of U's set is taken, its tag write holds the input in      |
+|       | cycle 5 and U's set stays in the window up to cycle 6             |
++-------+-------------------------------------------------------------------+
+| 2     | U presented at the bank input                                     |
++-------+-------------------------------------------------------------------+
+| 6     | a fill of L's set is taken while U waits                          |
++-------+-------------------------------------------------------------------+
+| 8     | U is taken, after the fill's data accesses have blocked cycle 7   |
++-------+-------------------------------------------------------------------+
+| 9     | L presented                                                       |
++-------+-------------------------------------------------------------------+
+| 12    | L's set leaves the window, and U's tag write holds the input      |
++-------+-------------------------------------------------------------------+
+| 13    | L is taken, and its way is written pending in cycle 17            |
++-------+-------------------------------------------------------------------+
+
+A fill must be able to pass waiting urgent lookups, or a stream of
+latency-class hits would stop every fill of the bank. A limit on the number
+of older urgent lookups would therefore need the bank to see the set of the
+urgent lookup behind the one presented, which the admission interface does
+not carry.
 
 Only lookups (reads and writes) are urgent. A released data movement is
 never urgent and is picked by the weighted round-robin of section 7.1. The

@@ -101,6 +101,71 @@ module hw_l2_bank_chk #(
   else $error("hw_l2_bank: walker op taken ahead of an urgent lookup of its set");
 
   // ===========================================================================
+  // Wait of an urgent lookup at the input
+  // ===========================================================================
+  // An urgent lookup is taken within nine cycles of its first presentation.
+  // The count restarts when another entry is presented. It applies only when
+  // no urgent lookup of its set was taken in the 32 cycles before, because a
+  // fill kept by such a take may go first, and only while the spare response
+  // slot is free.
+  localparam int URGENT_WAIT = 9;
+  localparam int SET_QUIET = 32;
+
+  logic               urgent_hist_valid[SET_QUIET];
+  logic [  SET_W-1:0] urgent_hist_set  [SET_QUIET];
+  logic               set_quiet;
+  logic               urgent_new;
+  logic               urgent_counted;
+  logic               urgent_waiting_q;
+  logic [ENTRY_W-1:0] urgent_entry_q;
+  int                 urgent_wait;
+
+  always_comb begin
+    set_quiet = 1'b1;
+    for (int k = 0; k < SET_QUIET; k++) begin
+      if (urgent_hist_valid[k] && urgent_hist_set[k] == op_set) set_quiet = 1'b0;
+    end
+  end
+
+  assign urgent_new = op_valid && op_urgent && !(urgent_waiting_q && urgent_entry_q == op_entry);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < SET_QUIET; k++) urgent_hist_valid[k] <= 1'b0;
+      urgent_waiting_q <= 1'b0;
+      urgent_counted   <= 1'b0;
+      urgent_wait      <= 0;
+    end else begin
+      for (int k = SET_QUIET - 1; k > 0; k--) begin
+        urgent_hist_valid[k] <= urgent_hist_valid[k-1];
+        urgent_hist_set[k]   <= urgent_hist_set[k-1];
+      end
+      urgent_hist_valid[0] <= take_op && op_urgent;
+      urgent_hist_set[0] <= op_set;
+
+      urgent_waiting_q <= op_valid && op_urgent && !take_op;
+      urgent_entry_q <= op_entry;
+      if (urgent_new) begin
+        urgent_wait    <= 1;
+        urgent_counted <= set_quiet && init_done && (int'(slots_used) < RSP_SLOTS);
+      end else if (op_valid && op_urgent) begin
+        urgent_wait    <= urgent_wait + 1;
+        urgent_counted <= urgent_counted && (int'(slots_used) < RSP_SLOTS);
+      end
+    end
+  end
+
+  a_urgent_wait :
+  assert property (@(posedge clk) disable iff (rules_off)
+      (take_op && op_urgent && !urgent_new && urgent_counted && (int'(slots_used) < RSP_SLOTS))
+      |-> (urgent_wait <= URGENT_WAIT))
+  else $error("hw_l2_bank: urgent lookup taken %0d cycles after its presentation", urgent_wait);
+
+  c_urgent_long_wait :
+  cover property (@(posedge clk) disable iff (rules_off)
+      take_op && op_urgent && !urgent_new && urgent_counted && (urgent_wait >= 6));
+
+  // ===========================================================================
   // Take history
   // ===========================================================================
   localparam int DEPTH = 6;
