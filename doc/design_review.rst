@@ -401,16 +401,19 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-41 | A latency-class partition hits in  | 16-cycle     | The condition now excludes only    | ``top_min_entry_loaded``:      |
 |       | every bank. Most misses within a   | bound        | older urgent lookups taken after   | misses within a minimum under  |
-|       | reserved minimum have an older     |              | cycle 2, and the same-set          | a latency-class and a          |
-|       | urgent lookup of their bank not    |              | condition runs until L is taken    | streaming tenant. The bank     |
-|       | taken two cycles before their      |              | (Highworth-L2 Specification,       | checker asserts that an urgent |
-|       | handshake, so section 7.4 excluded |              | section 7.4). Such lookups cost L  | lookup is taken within nine    |
-|       | them from the bound, although the  |              | nothing, since the input may take  | cycles of its presentation.    |
-|       | input may take any op before L is  |              | any op before cycle 3. A limit on  |                                |
-|       | presented in cycle 3.              |              | the number of waiting older        |                                |
-|       |                                    |              | lookups does not fit, because a    |                                |
-|       |                                    |              | fill of L's set can pass one that  |                                |
-|       |                                    |              | waits (the worked case of 7.4).    |                                |
+|       | reserved minimum have an older     |              | cycle 2 (Highworth-L2              | a latency-class and a          |
+|       | urgent lookup of their bank not    |              | Specification, section 7.4), since | streaming tenant. The bank     |
+|       | taken two cycles before their      |              | the input may take any op before L | checker asserts that an urgent |
+|       | handshake, so section 7.4 excluded |              | is presented. A count of waiting   | lookup is taken within nine    |
+|       | them. Worked through with the      |              | older lookups does not fit (worked | cycles of its presentation.    |
+|       | input's exact data and tag slots,  |              | case in 7.4). The first urgent     |                                |
+|       | the table of 7.4 also failed: a    |              | lookup that can be taken now goes  |                                |
+|       | walker op in its slot after a fill |              | ahead of a walker op in its        |                                |
+|       | in its turn held L to cycle 13,    |              | priority slot (section 5.3). A     |                                |
+|       | and a commit hold begun before L   |              | commit hold begun before L's       |                                |
+|       | was presented lasts until every    |              | presentation is a condition.       |                                |
+|       | bank's exempt lookup has written   |              |                                    |                                |
+|       | its tags.                          |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 3 Status of the Covering Tests
@@ -451,6 +454,10 @@ no row, is a listed known failure.
 |                                            | known failure                                  |
 +--------------------------------------------+------------------------------------------------+
 | DR-40                                      | ``top_share_8p_rate5_mixed`` built and passing |
++--------------------------------------------+------------------------------------------------+
+| DR-41                                      | ``top_min_entry_loaded`` built and passing,    |
+|                                            | and the wait assertion of the bank checker     |
+|                                            | runs in every top-level test                   |
 +--------------------------------------------+------------------------------------------------+
 | DR-17                                      | the allocation engine's unit tests lay out     |
 |                                            | masks from overlapping old masks               |

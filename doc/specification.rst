@@ -468,7 +468,9 @@ Each bank takes one op per cycle from four sources in this priority:
 1. a walker set op in its priority slot, which opens in exactly one cycle
    of every eight while the walker has an op for the bank and lasts until
    that op is taken, or lapses while its set is in the window or must
-   yield to an urgent lookup;
+   yield to an urgent lookup. While the slot is open, the first urgent
+   lookup that can be taken goes ahead of the walker op, and later ones do
+   not;
 2. a fill from the miss unit, except that a fill and an urgent lookup
    (section 7.1) that can both be taken alternate, the lookup first;
 3. a lookup or released data movement from admission;
@@ -948,11 +950,15 @@ later of the AW and W handshakes.
   per cycle over all banks.
 * No other urgent lookup of L's set is taken at the bank input from 24
   cycles before L's handshake until L is taken.
+* No mask commit hold that began before cycle 3 is in force in cycle 3.
 * ``STATUS.INIT_DONE`` is set.
 
-Fills, walker set ops, mask commits and the ops of other partitions in L's
-set are not conditions, because the rules of sections 5.3 and 6.5 bound
-them. The worst case is listed below.
+Fills, walker set ops and the ops of other partitions in L's set are not
+conditions, because the rules of section 5.3 bound them. A commit hold that
+begins in cycle 3 or later does not stop L (section 6.5). One that began
+earlier lasts until the urgent lookup it exempts in every bank has been
+taken and has made its last tag write, which can take eleven cycles, so it
+is a condition. The worst case is listed below.
 
 +-------+-------------------------------------------------------------------+
 | Cycle | Step                                                              |
@@ -961,25 +967,36 @@ them. The worst case is listed below.
 +-------+-------------------------------------------------------------------+
 | 1     | request table write                                               |
 +-------+-------------------------------------------------------------------+
-| 2     | the last older urgent lookup of b is taken at the latest, and     |
-|       | admission picks L                                                 |
+| 2     | the last older urgent lookup of b is taken at the latest,         |
+|       | admission picks L, and a write of L's set is taken                |
 +-------+-------------------------------------------------------------------+
 | 3     | L presented at the bank input, where it waits                     |
 +-------+-------------------------------------------------------------------+
-| 8     | every op taken up to cycle 2 has left the window, and a commit    |
-|       | begun by then has switched                                        |
+| 7     | a fill of another set is taken while L's set is in the window     |
 +-------+-------------------------------------------------------------------+
-| 10    | a fill of another set taken in cycle 7 releases the input         |
+| 8     | L's set leaves the window, and the fill's data accesses block L   |
 +-------+-------------------------------------------------------------------+
-| 12    | a walker op in its priority slot releases the input, L is taken   |
-|       | ahead of any waiting fill                                         |
+| 9     | a second fill takes its turn ahead of L                           |
++-------+-------------------------------------------------------------------+
+| 10    | the second fill's data accesses block L                           |
++-------+-------------------------------------------------------------------+
+| 11    | the first fill's tag write holds the input                        |
++-------+-------------------------------------------------------------------+
+| 12    | L is taken                                                        |
 +-------+-------------------------------------------------------------------+
 | 16    | L's way is written pending and its MSHR allocated                 |
 +-------+-------------------------------------------------------------------+
 
+Without the first urgent lookup's pass at the walker's priority slot
+(section 5.3), L can be taken only in cycle 13: a fill of L's set with no
+way taken in cycle 2, a walker op and a fill of other sets taken in cycles
+4 and 5 whose tag writes hold cycles 8 and 9, a fill in its turn in cycle
+10 and a walker op in its slot in cycle 12.
+
 A request that fails a condition is still served, without this bound. The
 conditions exclude only other urgent requests that compete with L for the
-same bank input or set.
+same bank input or set, and commit holds that began before L was
+presented.
 
 Older urgent lookups are limited by the cycle of their take, not by their
 number. Before cycle 3 the bank input may take any op, so older lookups

@@ -106,8 +106,8 @@ module hw_l2_bank_chk #(
   // An urgent lookup is taken within nine cycles of its first presentation.
   // The count restarts when another entry is presented. It applies only when
   // no urgent lookup of its set was taken in the 32 cycles before, because a
-  // fill kept by such a take may go first, and only while the spare response
-  // slot is free.
+  // fill kept by such a take may go first, only while the spare response
+  // slot is free, and not behind a commit hold that began before it.
   localparam int URGENT_WAIT = 9;
   localparam int SET_QUIET = 32;
 
@@ -117,6 +117,7 @@ module hw_l2_bank_chk #(
   logic               urgent_new;
   logic               urgent_counted;
   logic               urgent_waiting_q;
+  logic               hold_q;
   logic [ENTRY_W-1:0] urgent_entry_q;
   int                 urgent_wait;
 
@@ -133,6 +134,7 @@ module hw_l2_bank_chk #(
     if (!rst_n) begin
       for (int k = 0; k < SET_QUIET; k++) urgent_hist_valid[k] <= 1'b0;
       urgent_waiting_q <= 1'b0;
+      hold_q           <= 1'b0;
       urgent_counted   <= 1'b0;
       urgent_wait      <= 0;
     end else begin
@@ -144,10 +146,12 @@ module hw_l2_bank_chk #(
       urgent_hist_set[0] <= op_set;
 
       urgent_waiting_q <= op_valid && op_urgent && !take_op;
+      hold_q <= commit_hold;
       urgent_entry_q <= op_entry;
       if (urgent_new) begin
-        urgent_wait    <= 1;
-        urgent_counted <= set_quiet && init_done && (int'(slots_used) < RSP_SLOTS);
+        urgent_wait <= 1;
+        urgent_counted <= set_quiet && init_done && (int'(slots_used) < RSP_SLOTS) &&
+            !(commit_hold && hold_q);
       end else if (op_valid && op_urgent) begin
         urgent_wait    <= urgent_wait + 1;
         urgent_counted <= urgent_counted && (int'(slots_used) < RSP_SLOTS);

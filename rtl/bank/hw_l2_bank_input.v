@@ -147,9 +147,15 @@ module hw_l2_bank_input #(
   // ===========================================================================
   // Walker priority slot
   // ===========================================================================
+  // The slot lets one urgent lookup that can be taken go first, once per
+  // walker op. Without this, the tag writes of ops taken before an urgent
+  // lookup, a fill in its turn and the slot add up to one cycle over the
+  // reserved-minimum entry bound.
   reg [2:0] slot_count_reg;
   reg slot_open_reg;
+  reg slot_passed_reg;
   wire slot_active = walk_valid && (slot_open_reg || (slot_count_reg == 3'd0));
+  wire slot_passes = op_ok && op_urgent && !slot_passed_reg;
 
   // ===========================================================================
   // Source order
@@ -163,7 +169,7 @@ module hw_l2_bank_input #(
     pick_walk = 1'b0;
     pick_fill = 1'b0;
     pick_op   = 1'b0;
-    if (slot_active && walk_ok && !walk_yields) begin
+    if (slot_active && walk_ok && !walk_yields && !slot_passes) begin
       pick_walk = 1'b1;
     end else if (fill_ok && !fill_yields && !(op_ok && op_urgent && urgent_turn_reg)) begin
       pick_fill = 1'b1;
@@ -220,6 +226,7 @@ module hw_l2_bank_input #(
       walk_kept_set_reg <= {SET_W{1'b0}};
       slot_count_reg    <= 3'd0;
       slot_open_reg     <= 1'b0;
+      slot_passed_reg   <= 1'b0;
       urgent_turn_reg   <= 1'b1;
       drained_reg       <= 1'b0;
     end else begin
@@ -256,6 +263,11 @@ module hw_l2_bank_input #(
       // Priority slot, one cycle in eight
       slot_count_reg <= slot_count_reg + 3'd1;
       slot_open_reg  <= slot_active && !take_walk;
+      if (!walk_valid || take_walk) begin
+        slot_passed_reg <= 1'b0;
+      end else if (slot_active && urgent_take) begin
+        slot_passed_reg <= 1'b1;
+      end
 
       // Turn between fills and urgent lookups
       if (both_ready && take_op) begin
