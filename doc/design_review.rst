@@ -407,11 +407,11 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | handshake, so section 7.4 excluded |              | is presented. A count of waiting   | lookup is taken within nine    |
 |       | them. Worked through with the      |              | older lookups does not fit (worked | cycles of its presentation.    |
 |       | input's exact data and tag slots,  |              | case in 7.4). The first urgent     |                                |
-|       | the table of 7.4 also failed: a    |              | lookup that can be taken now goes  |                                |
-|       | walker op in its slot after a fill |              | ahead of a walker op in its        |                                |
-|       | in its turn held L to cycle 13,    |              | priority slot (section 5.3). A     |                                |
-|       | and a commit hold begun before L   |              | commit hold begun before L's       |                                |
-|       | was presented lasts until every    |              | presentation is a condition.       |                                |
+|       | the table of 7.4 also failed: a    |              | lookup of another set that can be  |                                |
+|       | walker op in its slot after a fill |              | taken now goes ahead of a walker   |                                |
+|       | in its turn held L to cycle 13,    |              | op in its priority slot (section   |                                |
+|       | and a commit hold begun before L   |              | 5.3). A commit hold begun before   |                                |
+|       | was presented lasts until every    |              | L's presentation is a condition.   |                                |
 |       | bank's exempt lookup has written   |              |                                    |                                |
 |       | its tags.                          |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+

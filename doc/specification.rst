@@ -469,8 +469,8 @@ Each bank takes one op per cycle from four sources in this priority:
    of every eight while the walker has an op for the bank and lasts until
    that op is taken, or lapses while its set is in the window or must
    yield to an urgent lookup. While the slot is open, the first urgent
-   lookup that can be taken goes ahead of the walker op, and later ones do
-   not;
+   lookup of another set that can be taken goes ahead of the walker op, and
+   later ones do not;
 2. a fill from the miss unit, except that a fill and an urgent lookup
    (section 7.1) that can both be taken alternate, the lookup first;
 3. a lookup or released data movement from admission;

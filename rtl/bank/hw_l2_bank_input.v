@@ -147,15 +147,15 @@ module hw_l2_bank_input #(
   // ===========================================================================
   // Walker priority slot
   // ===========================================================================
-  // The slot lets one urgent lookup that can be taken go first, once per
-  // walker op. Without this, the tag writes of ops taken before an urgent
-  // lookup, a fill in its turn and the slot add up to one cycle over the
-  // reserved-minimum entry bound.
+  // The slot lets one urgent lookup of another set that can be taken go
+  // first, once per walker op. Without this, the tag writes of ops taken
+  // before an urgent lookup, a fill in its turn and the slot add up to one
+  // cycle over the reserved-minimum entry bound.
   reg [2:0] slot_count_reg;
   reg slot_open_reg;
   reg slot_passed_reg;
   wire slot_active = walk_valid && (slot_open_reg || (slot_count_reg == 3'd0));
-  wire slot_passes = op_ok && op_urgent && !slot_passed_reg;
+  wire slot_passes = op_ok && op_urgent && !slot_passed_reg && (op_set != walk_set);
 
   // ===========================================================================
   // Source order
