@@ -967,8 +967,8 @@ is a condition. The worst case is listed below.
 +-------+-------------------------------------------------------------------+
 | 1     | request table write                                               |
 +-------+-------------------------------------------------------------------+
-| 2     | the last older urgent lookup of b is taken at the latest,         |
-|       | admission picks L, and a write of L's set is taken                |
+| 2     | admission picks L, and a write of L's set is taken (the older     |
+|       | urgent lookups of b were taken earlier)                           |
 +-------+-------------------------------------------------------------------+
 | 3     | L presented at the bank input, where it waits                     |
 +-------+-------------------------------------------------------------------+
