@@ -23,7 +23,8 @@ already listed (DR-13 to DR-16). Their rules are stated in the
 specification. The refill rule of the regulator was later rewritten so that
 the minimum buckets follow the delivered rate, and a review of the changed
 rules found DR-34 to DR-39. DR-40 was found by the top-level share tests
-and reviewed in the same way.
+and reviewed in the same way. DR-41 was found by working the
+reserved-minimum bound through a latency-class load.
 
 2 Findings
 ==========
@@ -398,6 +399,22 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | stayed at its top and lost refill, |              |                                    |                                |
 |       | and it got 16.2% against 18.75%.   |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-41 | A latency-class partition hits in  | 16-cycle     | The condition now excludes only    | ``top_min_entry_loaded``:      |
+|       | every bank. Most misses within a   | bound        | older urgent lookups taken after   | misses within a minimum under  |
+|       | reserved minimum have an older     |              | cycle 2 (Highworth-L2              | a latency-class and a          |
+|       | urgent lookup of their bank not    |              | Specification, section 7.4), since | streaming tenant. The bank     |
+|       | taken two cycles before their      |              | the input may take any op before L | checker asserts that an urgent |
+|       | handshake, so section 7.4 excluded |              | is presented. A count of waiting   | lookup is taken within nine    |
+|       | them. Worked through with the      |              | older lookups does not fit (worked | cycles of its presentation.    |
+|       | input's exact data and tag slots,  |              | case in 7.4). The first urgent     |                                |
+|       | the table of 7.4 also failed: a    |              | lookup of another set that can be  |                                |
+|       | walker op in its slot after a fill |              | taken now goes ahead of a walker   |                                |
+|       | in its turn held L to cycle 13,    |              | op in its priority slot (section   |                                |
+|       | and a commit hold begun before L   |              | 5.3). A commit hold begun before   |                                |
+|       | was presented lasts until every    |              | L's presentation is a condition.   |                                |
+|       | bank's exempt lookup has written   |              |                                    |                                |
+|       | its tags.                          |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 3 Status of the Covering Tests
 ==============================
@@ -437,6 +454,10 @@ no row, is a listed known failure.
 |                                            | known failure                                  |
 +--------------------------------------------+------------------------------------------------+
 | DR-40                                      | ``top_share_8p_rate5_mixed`` built and passing |
++--------------------------------------------+------------------------------------------------+
+| DR-41                                      | ``top_min_entry_loaded`` built and passing,    |
+|                                            | and the wait assertion of the bank checker     |
+|                                            | runs in every top-level test                   |
 +--------------------------------------------+------------------------------------------------+
 | DR-17                                      | the allocation engine's unit tests lay out     |
 |                                            | masks from overlapping old masks               |

@@ -468,7 +468,9 @@ Each bank takes one op per cycle from four sources in this priority:
 1. a walker set op in its priority slot, which opens in exactly one cycle
    of every eight while the walker has an op for the bank and lasts until
    that op is taken, or lapses while its set is in the window or must
-   yield to an urgent lookup;
+   yield to an urgent lookup. While the slot is open, the first urgent
+   lookup of another set that can be taken goes ahead of the walker op, and
+   later ones do not;
 2. a fill from the miss unit, except that a fill and an urgent lookup
    (section 7.1) that can both be taken alternate, the lookup first;
 3. a lookup or released data movement from admission;
@@ -941,18 +943,22 @@ later of the AW and W handshakes.
 * No older request of p to L's set is still to take effect, and L's
   line-and-ID predecessor, if any, has had its response written by L's
   handshake (section 6.1).
-* Every older urgent request for b was taken at the bank input at least two
-  cycles before L's handshake.
+* Every older urgent lookup of b is taken at the bank input no later than
+  two cycles after L's handshake.
 * For a write L, no urgent write of another bank waits at its bank input
   between L's handshake and its dispatch, because one write is dispatched
   per cycle over all banks.
-* No other urgent lookup of L's set was taken at the bank input in the 24
-  cycles before L's handshake.
+* No other urgent lookup of L's set is taken at the bank input from 24
+  cycles before L's handshake until L is taken.
+* No mask commit hold that began before cycle 3 is in force in cycle 3.
 * ``STATUS.INIT_DONE`` is set.
 
-Fills, walker set ops, mask commits and the ops of other partitions in L's
-set are not conditions, because the rules of sections 5.3 and 6.5 bound
-them. The worst case is listed below.
+Fills, walker set ops and the ops of other partitions in L's set are not
+conditions, because the rules of section 5.3 bound them. A commit hold that
+begins in cycle 3 or later does not stop L (section 6.5). One that began
+earlier lasts until the urgent lookup it exempts in every bank has been
+taken and has made its last tag write, which can take eleven cycles, so it
+is a condition. The worst case is listed below.
 
 +-------+-------------------------------------------------------------------+
 | Cycle | Step                                                              |
@@ -961,24 +967,73 @@ them. The worst case is listed below.
 +-------+-------------------------------------------------------------------+
 | 1     | request table write                                               |
 +-------+-------------------------------------------------------------------+
-| 2     | admission picks L, the oldest urgent request of b                 |
+| 2     | admission picks L, and a write of L's set is taken (the older     |
+|       | urgent lookups of b were taken earlier)                           |
 +-------+-------------------------------------------------------------------+
 | 3     | L presented at the bank input, where it waits                     |
 +-------+-------------------------------------------------------------------+
-| 8     | every op taken up to cycle 2 has left the window, and a commit    |
-|       | begun by then has switched                                        |
+| 7     | a fill of another set is taken while L's set is in the window     |
 +-------+-------------------------------------------------------------------+
-| 10    | a fill of another set taken in cycle 7 releases the input         |
+| 8     | L's set leaves the window, and the fill's data accesses block L   |
 +-------+-------------------------------------------------------------------+
-| 12    | a walker op in its priority slot releases the input, L is taken   |
-|       | ahead of any waiting fill                                         |
+| 9     | a second fill takes its turn ahead of L                           |
++-------+-------------------------------------------------------------------+
+| 10    | the second fill's data accesses block L                           |
++-------+-------------------------------------------------------------------+
+| 11    | the first fill's tag write holds the input                        |
++-------+-------------------------------------------------------------------+
+| 12    | L is taken                                                        |
 +-------+-------------------------------------------------------------------+
 | 16    | L's way is written pending and its MSHR allocated                 |
 +-------+-------------------------------------------------------------------+
 
+Without the first urgent lookup's pass at the walker's priority slot
+(section 5.3), L can be taken only in cycle 13: a fill of L's set with no
+way taken in cycle 2, a walker op and a fill of other sets taken in cycles
+4 and 5 whose tag writes hold cycles 8 and 9, a fill in its turn in cycle
+10 and a walker op in its slot in cycle 12.
+
 A request that fails a condition is still served, without this bound. The
 conditions exclude only other urgent requests that compete with L for the
-same bank input or set.
+same bank input or set, and commit holds that began before L was
+presented.
+
+Older urgent lookups are limited by the cycle of their take, not by their
+number. Before cycle 3 the bank input may take any op, so older lookups
+taken by cycle 2 add nothing to the table above. An older lookup U that
+still waits after cycle 2 can delay L by about six cycles whatever order
+the input gives its sources, because a fill or walker op yields only to an
+urgent lookup of its own set and can open the window of L's set while U
+waits. The case below, with U of another set accepted in cycle -1, ends one
+cycle over the bound.
+
++-------+-------------------------------------------------------------------+
+| Cycle | Step                                                              |
++=======+===================================================================+
+| -2..0 | misses of other sets are taken, and their tag writes hold the     |
+|       | input in cycles 2 to 4                                            |
++-------+-------------------------------------------------------------------+
+| 1     | a fill of U's set is taken, its tag write holds the input in      |
+|       | cycle 5 and U's set stays in the window up to cycle 6             |
++-------+-------------------------------------------------------------------+
+| 2     | U presented at the bank input                                     |
++-------+-------------------------------------------------------------------+
+| 6     | a fill of L's set is taken while U waits                          |
++-------+-------------------------------------------------------------------+
+| 8     | U is taken, after the fill's data accesses have blocked cycle 7   |
++-------+-------------------------------------------------------------------+
+| 9     | L presented                                                       |
++-------+-------------------------------------------------------------------+
+| 12    | L's set leaves the window, and U's tag write holds the input      |
++-------+-------------------------------------------------------------------+
+| 13    | L is taken, and its way is written pending in cycle 17            |
++-------+-------------------------------------------------------------------+
+
+A fill must be able to pass waiting urgent lookups, or a stream of
+latency-class hits would stop every fill of the bank. A limit on the number
+of older urgent lookups would therefore need the bank to see the set of the
+urgent lookup behind the one presented, which the admission interface does
+not carry.
 
 Only lookups (reads and writes) are urgent. A released data movement is
 never urgent and is picked by the weighted round-robin of section 7.1. The
