@@ -670,8 +670,9 @@ that are in flight.
 --------------------------
 
 Maintenance operations and sweeps run while requests continue. Each bank
-gives the walker at least one input slot in every eight cycles, so a walk
-progresses under saturating traffic. The cases are listed below.
+gives the walker an input slot in every eight cycles, which an urgent lookup
+of another set may take ahead of it once, so a walk progresses under
+saturating traffic. The cases are listed below.
 
 +---------------------------------------+--------------------------------------------------------------+
 | Case                                  | Outcome                                                      |

@@ -1545,8 +1545,9 @@ so a set with k such ways takes k ops and a set with none takes one. A
 cleaning op needs one WBB entry. When none is free it changes nothing and
 is sent again, and the WBB is drained for it as in section 8.5. A set op
 holds the bank input for at most two cycles. The walker's priority slot of
-section 5.3 gives it one input slot in every eight cycles, so a walk
-progresses under saturating traffic.
+section 5.3 gives it one input slot in every eight cycles, ahead of which
+one urgent lookup of another set may be taken, so a walk progresses under
+saturating traffic.
 
 When a set op passes a pending way, it marks that way's MSHR and the victim
 record the MSHR holds. This covers dirty data that is in flight in the set

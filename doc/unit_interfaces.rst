@@ -627,7 +627,9 @@ stops it):
 1. a walker set op in its priority slot, which opens in one cycle of every
    eight while ``m_walk_valid`` is high and stays open until that op is
    taken, but does not apply in a cycle in which its set is in the window
-   or it must yield to an urgent lookup (rule below);
+   or it must yield to an urgent lookup (rule below). While the slot is
+   open, the first op with ``m_op_urgent`` of another set that can be taken
+   goes ahead of the walker op, and later ones do not;
 2. a fill op, except when a fill and an op with ``m_op_urgent`` can both be
    taken, in which case a turn bit decides, reset to the urgent lookup and
    passed to the other source after each such take;
