@@ -218,7 +218,9 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | 525,000 cycles for a's refill,     |              | movement, and every entry a        |                                |
 |       | since only fills and walker ops    |              | completion counts. The             |                                |
 |       | forced a drain.                    |              | own-partition exception of DR-21   |                                |
-|       |                                    |              | applies.                           |                                |
+|       |                                    |              | applies. A waiter with no entry it |                                |
+|       |                                    |              | may force is passed over and never |                                |
+|       |                                    |              | holds up the others.               |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-23 | Partition A (minimum 75%) used the | share target | The minimum bucket refills by      | ``memport_late_start``         |
 |       | idle port alone, and every excess  |              | issued lines and an excess issue   | (memport testbench): A alone,  |
@@ -426,10 +428,8 @@ no row, is a listed known failure.
 | DR-12, DR-21, DR-23                        | ``top_share_90_10``, ``memport_forced_own``    |
 |                                            | and ``memport_late_start`` built and passing   |
 +--------------------------------------------+------------------------------------------------+
-| DR-22                                      | ``top_forced_waits_alone`` built and passing.  |
-|                                            | ``top_forced_waits``, in which the zero-token  |
-|                                            | partition's own fills also wait for entries,   |
-|                                            | is a listed known failure                      |
+| DR-22                                      | ``top_forced_waits`` and                       |
+|                                            | ``top_forced_waits_alone`` built and passing   |
 +--------------------------------------------+------------------------------------------------+
 | DR-34 to DR-39                             | ``memport_reg_*`` built and passing, apart     |
 |                                            | from ``memport_reg_small_share``, the          |

@@ -1205,6 +1205,13 @@ rule of section 5.8, so when an older entry of its line has not received
 its B, that older entry is forced first, unless it is charged to the
 waiting operation's own partition.
 
+The drain for a full WBB serves the waiting fills, walker set ops and
+write-arounds of a bank in turn by kind, and the fills round-robin over
+the MSHRs. An operation is served only while the bank has an entry that
+may issue and that it may force. An operation whose only such entries are
+its own partition's is passed over, so it never holds up the operations
+behind it, and it waits for its own tokens or for a free entry.
+
 A forced line is charged by its class at issue (section 8.3), so a held
 line takes 64 bytes from both buckets, down to their bottom (section 8.2).
 The maximum bucket repays that debt by time, and the partition issues

@@ -339,7 +339,8 @@ is forced instead, under the same exception.
   ``s_wr_pending`` high that is not charged to the waiting operation's own
   partition is forced, one at a time per bank, and the entry
   freed by its B is reserved for the waiting operation (sections 6.1, 6.5
-  and 8.3).
+  and 8.3). The waiting operations are served in turn by kind, the fills
+  round-robin over the MSHRs, and one with no such entry is passed over.
 * An MSHR whose memory read waits for an entry's B (memory after
   write-back), or a released data movement that waits for an entry's B
   (the WBB wait notice of section 6.2), forces that entry.

@@ -554,6 +554,7 @@ module hw_l2_miss_wbb #(
       .walk_wait         (walk_wait_reg),
       .around_wait       (around_wait_reg),
       .around_part       (around_part_reg),
+      .pick_taken        (drain_start),
       .pick_valid_reg    (pick_valid_reg),
       .pick_kind_reg     (pick_kind_reg),
       .pick_part_reg     (pick_part_reg),

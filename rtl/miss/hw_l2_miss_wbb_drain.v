@@ -27,6 +27,7 @@ module hw_l2_miss_wbb_drain #(
     input  wire                       walk_wait,
     input  wire                       around_wait,
     input  wire [         PART_W-1:0] around_part,
+    input  wire                       pick_taken,
     output reg                        pick_valid_reg,
     output reg  [                1:0] pick_kind_reg,
     output reg  [         PART_W-1:0] pick_part_reg,
@@ -81,36 +82,83 @@ module hw_l2_miss_wbb_drain #(
   endfunction
 
   // ===========================================================================
+  // Partitions with entries to force
+  // ===========================================================================
+  // A waiter can be served when some pending entry is charged to another
+  // partition. Comparing each waiter with the first pending entry alone is
+  // enough, given a flag for pending entries that all share its partition.
+  wire [ENTRIES-1:0] pending_first;
+  reg  [ PART_W-1:0] first_part;
+  reg                pending_shared;
+  wire               pending_any;
+
+  assign pending_first = pending & ~(pending -{{(ENTRIES - 1) {1'b0}}, 1'b1});
+  assign pending_any   = |pending;
+
+  always @* begin
+    first_part = {PART_W{1'b0}};
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (pending_first[i]) begin
+        first_part = first_part | entry_partition[i*PART_W+:PART_W];
+      end
+    end
+    pending_shared = 1'b1;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (pending[i] && (entry_partition[i*PART_W+:PART_W] != first_part)) begin
+        pending_shared = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Waiter choice
   // ===========================================================================
   // The waiter is chosen one cycle ahead of the entry it forces, so the oldest
-  // entry search starts from flops
+  // entry search starts from flops. A waiter whose only pending entries are
+  // its own partition's is passed over, so it never holds up the waiters
+  // behind it.
+  reg [MSHR_BITS-1:0] fill_last_reg;
+  reg [    MSHRS-1:0] fill_ready;
+  reg [    MSHRS-1:0] fill_after;
   reg                 fill_waiting;
-  reg [    MSHRS-1:0] fill_short;
   reg [   PART_W-1:0] fill_wait_part;
   reg [MSHR_BITS-1:0] fill_wait_mshr;
+  reg                 walk_ready;
+  reg                 around_ready;
   reg [          1:0] drain_pick_kind;
   reg                 drain_pick_valid;
   reg [   PART_W-1:0] drain_pick_part;
 
   always @* begin
     for (i = 0; i < MSHRS; i = i + 1) begin
-      fill_short[i] = fill_eligible[i] && (fill_two[i] ? !free_two : !free_one);
+      fill_ready[i] = fill_eligible[i] && (fill_two[i] ? !free_two : !free_one) && pending_any &&
+          (!pending_shared || (mshr_partition[i*PART_W+:PART_W] != first_part));
+      fill_after[i] = fill_ready[i] && (i > fill_last_reg);
     end
-    fill_waiting   = |fill_short;
+    fill_waiting   = |fill_ready;
+
+    // Fills round-robin from the MSHR after the one served last
     fill_wait_part = {PART_W{1'b0}};
     fill_wait_mshr = {MSHR_BITS{1'b0}};
     for (i = MSHRS - 1; i >= 0; i = i - 1) begin
-      if (fill_short[i]) begin
+      if (fill_ready[i] && !(|fill_after)) begin
         fill_wait_part = mshr_partition[i*PART_W+:PART_W];
         fill_wait_mshr = i[MSHR_BITS-1:0];
       end
     end
+    for (i = MSHRS - 1; i >= 0; i = i - 1) begin
+      if (fill_after[i]) begin
+        fill_wait_part = mshr_partition[i*PART_W+:PART_W];
+        fill_wait_mshr = i[MSHR_BITS-1:0];
+      end
+    end
+    walk_ready = walk_wait && pending_any;
+    around_ready = around_wait && pending_any && (!pending_shared || (around_part != first_part));
 
     // Rotating choice among the three kinds of waiter
     drain_pick_valid = 1'b0;
-    drain_pick_kind  = WAITER_FILL;
-    drain_pick_part  = {PART_W{1'b0}};
+    drain_pick_kind = WAITER_FILL;
+    drain_pick_part = {PART_W{1'b0}};
     for (i = 0; i < 3; i = i + 1) begin
       if (!drain_pick_valid) begin
         case ((drain_turn + i[1:0]) % 3)
@@ -122,13 +170,13 @@ module hw_l2_miss_wbb_drain #(
             end
           end
           1: begin
-            if (walk_wait) begin
+            if (walk_ready) begin
               drain_pick_valid = 1'b1;
               drain_pick_kind  = WAITER_WALK;
             end
           end
           default: begin
-            if (around_wait) begin
+            if (around_ready) begin
               drain_pick_valid = 1'b1;
               drain_pick_kind  = WAITER_AROUND;
               drain_pick_part  = around_part;
@@ -136,6 +184,14 @@ module hw_l2_miss_wbb_drain #(
           end
         endcase
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_last_reg <= {MSHR_BITS{1'b0}};
+    end else if (pick_taken && (pick_kind_reg == WAITER_FILL)) begin
+      fill_last_reg <= pick_mshr_reg;
     end
   end
 
