@@ -1103,7 +1103,12 @@ every other write candidate. Guaranteed candidates go before excess ones,
 round-robin over partitions within each class, and a held candidate is
 issued only when it is forced. Among the guaranteed candidates, those of
 partitions whose minimum bucket is more than B less one line go first,
-round-robin among themselves. Within a partition, candidates are taken
+round-robin among themselves. An excess write makes its partition owe
+one excess turn on AR, and the excess round-robin on AR passes over a
+partition until it has paid its owed turns. A partition owes at most 15
+turns. When every excess read candidate belongs to a partition that owes
+turns, the turn is served as usual and each of those partitions pays one.
+Within a partition, candidates are taken
 in the order of bank and then MSHR or WBB entry, starting after the one
 the partition issued last. Reads and writes draw on the same buckets.
 An issued line takes from the buckets of its charged partition as listed
@@ -1128,6 +1133,11 @@ Its bucket then reaches the top of four lines within about 64 issues, and
 the refill above the top returns as excess, split equally, which pulls
 every share toward equal. Serving a bucket near its top first spends that
 refill while it is still held.
+
+Writes issue as their partitions' victims come, and without owed turns
+the AW excess would follow the partition with more dirty lines while the
+AR excess is still split equally. Owed turns keep the excess of both
+channels together equal among partitions that have reads waiting.
 
 An excess issue uses bandwidth that no guaranteed candidate wanted, so it
 leaves the minimum bucket alone. A partition that has used an idle port
@@ -1260,11 +1270,12 @@ c = ``PART_BW.MAX`` x T / 8 bytes is the refill of its maximum bucket.
    partition when these sum to less.
 3. The expected bytes of the partition are g + e.
 
-Step 2 splits the excess equally because each channel serves the excess
-class round-robin. It is exact when the backlogged partitions all have
-candidates on the same channels. When only some of them have writes, the
-excess of AW goes to those, and each partition is then checked only to lie
-between g and c.
+Step 2 splits the excess equally because the excess class is served
+round-robin, and an excess write takes its partition's next excess turn on
+AR (section 8.3). It is exact when every backlogged partition has a read
+candidate in every cycle. When some backlogged partitions have writes
+alone, the excess of AW goes to those, and each partition is then checked
+only to lie between g and c.
 
 The outcome of the rule in the cases that verification must cover is
 listed in the next table. The examples use a memory that accepts one line

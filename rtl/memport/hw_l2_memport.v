@@ -135,6 +135,7 @@ module hw_l2_memport #(
   localparam integer READS = NUM_BANKS * MSHRS_PER_BANK;
   localparam integer WRITES = NUM_BANKS * WBB_ENTRIES;
   localparam integer BURST_W = 8;
+  localparam integer OWED_W = 4;
 
   // ===========================================================================
   // Reset gating of the AXI handshakes
@@ -166,6 +167,10 @@ module hw_l2_memport #(
   reg                       wr_issue_valid_reg;
   reg  [        PART_W-1:0] charge_rd_partition_reg;
   reg  [        PART_W-1:0] charge_wr_partition_reg;
+  wire [NUM_PARTITIONS-1:0] rd_owed;
+  wire [NUM_PARTITIONS-1:0] rd_owed_paid;
+  wire [NUM_PARTITIONS-1:0] wr_owed_paid;
+  wire                      unused_wr_owed_paid = ^wr_owed_paid;
 
   // ===========================================================================
   // Read pick and AR
@@ -198,6 +203,7 @@ module hw_l2_memport #(
       .s_min_ok    (min_ok),
       .s_max_ok    (max_ok),
       .s_min_full  (min_full),
+      .s_owed      (rd_owed),
       .m_valid     (rd_pick_valid),
       .m_ready     (rd_pick_ready),
       .m_bank      (rd_pick_bank),
@@ -205,6 +211,7 @@ module hw_l2_memport #(
       .m_partition (rd_pick_partition),
       .m_payload   (rd_pick_line),
       .m_charge_min(rd_pick_charge_min),
+      .m_owed_paid (rd_owed_paid),
       .m_backlog   (rd_backlog)
   );
 
@@ -307,6 +314,7 @@ module hw_l2_memport #(
       .s_min_ok    (min_ok),
       .s_max_ok    (max_ok),
       .s_min_full  (min_full),
+      .s_owed      ({NUM_PARTITIONS{1'b0}}),
       .m_valid     (wr_pick_valid),
       .m_ready     (wr_pick_ready),
       .m_bank      (wr_pick_bank),
@@ -314,6 +322,7 @@ module hw_l2_memport #(
       .m_partition (wr_pick_partition),
       .m_payload   (wr_pick_line),
       .m_charge_min(wr_pick_charge_min),
+      .m_owed_paid (wr_owed_paid),
       .m_backlog   (wr_backlog)
   );
 
@@ -368,6 +377,43 @@ module hw_l2_memport #(
   assign m_wr_issue_entry      = wr_issue_entry_reg;
   assign m_charge_wr_valid     = wr_issue_valid_reg;
   assign m_charge_wr_partition = charge_wr_partition_reg;
+
+  // ===========================================================================
+  // Excess turns owed on AR
+  // ===========================================================================
+  // An excess write makes its partition owe one excess turn on AR. Writes
+  // issue as their victims come, and without this the AW excess would follow
+  // the partition with more dirty lines rather than split equally.
+  reg     [OWED_W-1:0] owed_reg  [0:NUM_PARTITIONS-1];
+  reg                  owed_add  [0:NUM_PARTITIONS-1];
+  integer              owed_part;
+
+  always @* begin
+    for (owed_part = 0; owed_part < NUM_PARTITIONS; owed_part = owed_part + 1) begin
+      owed_add[owed_part] = wr_issue && !wr_pick_charge_min &&
+          (wr_pick_partition == owed_part[PART_W-1:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (owed_part = 0; owed_part < NUM_PARTITIONS; owed_part = owed_part + 1) begin
+      if (!rst_n) begin
+        owed_reg[owed_part] <= {OWED_W{1'b0}};
+      end else if (owed_add[owed_part] && !rd_owed_paid[owed_part] && !(&owed_reg[owed_part])) begin
+        owed_reg[owed_part] <= owed_reg[owed_part] + 1'b1;
+      end else if (!owed_add[owed_part] && rd_owed_paid[owed_part] &&
+                   (owed_reg[owed_part] != {OWED_W{1'b0}})) begin
+        owed_reg[owed_part] <= owed_reg[owed_part] - 1'b1;
+      end
+    end
+  end
+
+  genvar owed_index;
+  generate
+    for (owed_index = 0; owed_index < NUM_PARTITIONS; owed_index = owed_index + 1) begin : g_owed
+      assign rd_owed[owed_index] = |owed_reg[owed_index];
+    end
+  endgenerate
 
   // ===========================================================================
   // Regulator

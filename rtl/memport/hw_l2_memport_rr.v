@@ -10,6 +10,7 @@ module hw_l2_memport_rr #(
     input  wire [N-1:0] request,
     input  wire         advance,
     output wire [N-1:0] grant,
+    output wire [N-1:0] passed,
     output wire         any
 );
 
@@ -20,6 +21,7 @@ module hw_l2_memport_rr #(
   wire [2*N-1:0] doubled_prefix;
   wire [2*N-1:0] doubled_first;
   wire           masked_any;
+  wire [  N-1:0] below_grant;
 
   // The masked requests sit below the full set in one priority vector, so
   // the wrap needs no wide select. The prefix of the first set bit equals
@@ -32,6 +34,11 @@ module hw_l2_memport_rr #(
 
   assign grant          = doubled_first[N-1:0] | doubled_first[2*N-1:N];
   assign any            = |request;
+
+  // Positions from the turn pointer up to the grant, wrapping past the top
+  // when no request sits above the last grant
+  assign below_grant    = ~(masked_any ? doubled_prefix[N-1:0] : doubled_prefix[2*N-1:N]);
+  assign passed         = masked_any ? (above_reg & below_grant) : (above_reg | below_grant);
 
   always @(posedge clk) begin
     if (!rst_n) begin

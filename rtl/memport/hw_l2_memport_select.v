@@ -22,6 +22,7 @@ module hw_l2_memport_select #(
     input  wire [             NUM_PARTITIONS-1:0] s_min_ok,
     input  wire [             NUM_PARTITIONS-1:0] s_max_ok,
     input  wire [             NUM_PARTITIONS-1:0] s_min_full,
+    input  wire [             NUM_PARTITIONS-1:0] s_owed,
     // Pick
     output wire                                   m_valid,
     input  wire                                   m_ready,
@@ -30,6 +31,7 @@ module hw_l2_memport_select #(
     output wire [                     PART_W-1:0] m_partition,
     output reg  [                  PAYLOAD_W-1:0] m_payload,
     output wire                                   m_charge_min,
+    output wire [             NUM_PARTITIONS-1:0] m_owed_paid,
     // Partitions with a candidate left to issue
     output wire [             NUM_PARTITIONS-1:0] m_backlog
 );
@@ -79,7 +81,14 @@ module hw_l2_memport_select #(
   wire [       NUM_PARTITIONS-1:0] guaranteed_ready;
   wire [       NUM_PARTITIONS-1:0] guaranteed_full;
   wire [       NUM_PARTITIONS-1:0] guaranteed_request;
+  wire [       NUM_PARTITIONS-1:0] excess_ready;
+  wire [       NUM_PARTITIONS-1:0] excess_fresh;
   wire [       NUM_PARTITIONS-1:0] excess_request;
+  wire [       NUM_PARTITIONS-1:0] excess_passed;
+  wire [           CANDIDATES-1:0] forced_passed;
+  wire [       NUM_PARTITIONS-1:0] guaranteed_passed;
+  wire                             excess_load;
+  wire                             unused_passed = ^{forced_passed, guaranteed_passed};
   wire [           CANDIDATES-1:0] forced_grant;
   wire [       NUM_PARTITIONS-1:0] guaranteed_grant;
   wire [       NUM_PARTITIONS-1:0] excess_grant;
@@ -109,7 +118,16 @@ module hw_l2_memport_select #(
   // guaranteed partition the same turns, so a large share overflows its
   // shallow bucket and its lost refill comes back as excess split equally.
   assign guaranteed_request = (|guaranteed_full) ? guaranteed_full : guaranteed_ready;
-  assign excess_request = has_candidate & ~s_min_ok & s_max_ok;
+
+  // A partition that owes excess turns is passed over in the excess
+  // round-robin, and each turn it is passed over pays one. When every excess
+  // partition owes turns, a turn is served as usual and each of them pays one.
+  assign excess_ready = has_candidate & ~s_min_ok & s_max_ok;
+  assign excess_fresh = excess_ready & ~s_owed;
+  assign excess_request = (|excess_fresh) ? excess_fresh : excess_ready;
+  assign excess_load = load && !forced_any && !guaranteed_any && excess_any;
+  assign m_owed_paid = !excess_load ? {NUM_PARTITIONS{1'b0}} :
+      (|excess_fresh) ? (excess_ready & s_owed & excess_passed) : excess_ready;
   assign class_grant = guaranteed_any ? guaranteed_grant : excess_grant;
   assign pick_any = forced_any || guaranteed_any || excess_any;
 
@@ -124,6 +142,7 @@ module hw_l2_memport_select #(
       .request(forced_request),
       .advance(load),
       .grant  (forced_grant),
+      .passed (forced_passed),
       .any    (forced_any)
   );
 
@@ -135,6 +154,7 @@ module hw_l2_memport_select #(
       .request(guaranteed_request),
       .advance(load && !forced_any),
       .grant  (guaranteed_grant),
+      .passed (guaranteed_passed),
       .any    (guaranteed_any)
   );
 
@@ -146,6 +166,7 @@ module hw_l2_memport_select #(
       .request(excess_request),
       .advance(load && !forced_any && !guaranteed_any),
       .grant  (excess_grant),
+      .passed (excess_passed),
       .any    (excess_any)
   );
 
