@@ -22,8 +22,8 @@ the architecture's protocol, found the faults DR-31 to DR-33 and four more
 already listed (DR-13 to DR-16). Their rules are stated in the
 specification. The refill rule of the regulator was later rewritten so that
 the minimum buckets follow the delivered rate, and a review of the changed
-rules found DR-34 to DR-39. DR-40 was found by the top-level share tests
-and reviewed in the same way.
+rules found DR-34 to DR-39. DR-40 and DR-41 were found by the top-level share
+tests and reviewed in the same way.
 
 2 Findings
 ==========
@@ -400,6 +400,16 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | stayed at its top and lost refill, |              |                                    |                                |
 |       | and it got 16.2% against 18.75%.   |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-41 | Two backlogged partitions at MIN   | share target | An excess write makes its          | ``top_share_2p_rate5_write``:  |
+|       | 64, MAX 256 and MIN 32, MAX 96 on  |              | partition owe its next excess turn | worst window 0.2%.             |
+|       | a memory taking one line every     |              | on AR, so the excess of both       |                                |
+|       | five cycles, with 60% writes. In   |              | channels is split equally          |                                |
+|       | the window where only the first    |              | (Highworth-L2 Specification,       |                                |
+|       | had dirty victims, its write-backs |              | section 8.3).                      |                                |
+|       | took the AW excess while the AR    |              |                                    |                                |
+|       | excess was still split equally,    |              |                                    |                                |
+|       | and it got 61.2% against 56.25%.   |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 3 Status of the Covering Tests
 ==============================
@@ -436,7 +446,8 @@ no row, is a listed known failure.
 |                                            | whole-line case of DR-36, which is a listed    |
 |                                            | known failure                                  |
 +--------------------------------------------+------------------------------------------------+
-| DR-40                                      | ``top_share_8p_rate5_mixed`` built and passing |
+| DR-40, DR-41                               | ``top_share_8p_rate5_mixed`` and               |
+|                                            | ``top_share_2p_rate5_write`` built and passing |
 +--------------------------------------------+------------------------------------------------+
 | DR-17                                      | the allocation engine's unit tests lay out     |
 |                                            | masks from overlapping old masks               |
