@@ -22,8 +22,8 @@ the architecture's protocol, found the faults DR-31 to DR-33 and four more
 already listed (DR-13 to DR-16). Their rules are stated in the
 specification. The refill rule of the regulator was later rewritten so that
 the minimum buckets follow the delivered rate, and a review of the changed
-rules found DR-34 to DR-39. DR-40 was found by the top-level share tests
-and reviewed in the same way. DR-41 was found by working the
+rules found DR-34 to DR-39. DR-40 and DR-42 were found by the top-level
+share tests and reviewed in the same way. DR-41 was found by working the
 reserved-minimum bound through a latency-class load.
 
 2 Findings
@@ -219,7 +219,9 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | 525,000 cycles for a's refill,     |              | movement, and every entry a        |                                |
 |       | since only fills and walker ops    |              | completion counts. The             |                                |
 |       | forced a drain.                    |              | own-partition exception of DR-21   |                                |
-|       |                                    |              | applies.                           |                                |
+|       |                                    |              | applies. A waiter with no entry it |                                |
+|       |                                    |              | may force is passed over and never |                                |
+|       |                                    |              | holds up the others.               |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-23 | Partition A (minimum 75%) used the | share target | The minimum bucket refills by      | ``memport_late_start``         |
 |       | idle port alone, and every excess  |              | issued lines and an excess issue   | (memport testbench): A alone,  |
@@ -399,21 +401,31 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | stayed at its top and lost refill, |              |                                    |                                |
 |       | and it got 16.2% against 18.75%.   |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-41 | A latency-class partition hits in  | 16-cycle     | The condition now excludes only    | ``top_min_entry_loaded``:      |
-|       | every bank. Most misses within a   | bound        | older urgent lookups taken after   | misses within a minimum under  |
-|       | reserved minimum have an older     |              | cycle 2 (Highworth-L2              | a latency-class and a          |
-|       | urgent lookup of their bank not    |              | Specification, section 7.4), since | streaming tenant. The bank     |
-|       | taken two cycles before their      |              | the input may take any op before L | checker asserts that an urgent |
-|       | handshake, so section 7.4 excluded |              | is presented. A count of waiting   | lookup is taken within nine    |
-|       | them. Worked through with the      |              | older lookups does not fit (worked | cycles of its presentation.    |
-|       | input's exact data and tag slots,  |              | case in 7.4). The first urgent     |                                |
-|       | the table of 7.4 also failed: a    |              | lookup of another set that can be  |                                |
-|       | walker op in its slot after a fill |              | taken now goes ahead of a walker   |                                |
+| DR-41 | A latency-class partition hits in  | 16-cycle     | The condition now excludes only    | ``top_min_entry_loaded`` and   |
+|       | every bank. Most misses within a   | bound        | older urgent lookups taken after   | ``top_min_entry_bound``:       |
+|       | reserved minimum have an older     |              | cycle 2 (Highworth-L2              | misses within a minimum under  |
+|       | urgent lookup of their bank not    |              | Specification, section 7.4), since | a latency-class and a          |
+|       | taken two cycles before their      |              | the input may take any op before L | streaming tenant, each         |
+|       | handshake, so section 7.4 excluded |              | is presented. A count of waiting   | condition judged from port     |
+|       | them. Worked through with the      |              | older lookups does not fit (worked | events. The bank checker       |
+|       | input's exact data and tag slots,  |              | case in 7.4). The first urgent     | asserts that an urgent lookup  |
+|       | the table of 7.4 also failed: a    |              | lookup of another set that can be  | is taken within nine cycles of |
+|       | walker op in its slot after a fill |              | taken now goes ahead of a walker   | its presentation.              |
 |       | in its turn held L to cycle 13,    |              | op in its priority slot (section   |                                |
 |       | and a commit hold begun before L   |              | 5.3). A commit hold begun before   |                                |
 |       | was presented lasts until every    |              | L's presentation is a condition.   |                                |
 |       | bank's exempt lookup has written   |              |                                    |                                |
 |       | its tags.                          |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-42 | Two backlogged partitions at MIN   | share target | An excess write makes its          | ``top_share_2p_rate5_write``:  |
+|       | 64, MAX 256 and MIN 32, MAX 96 on  |              | partition owe its next excess turn | worst window 0.2%.             |
+|       | a memory taking one line every     |              | on AR, so the excess of both       |                                |
+|       | five cycles, with 60% writes. In   |              | channels is split equally          |                                |
+|       | the window where only the first    |              | (Highworth-L2 Specification,       |                                |
+|       | had dirty victims, its write-backs |              | section 8.3).                      |                                |
+|       | took the AW excess while the AR    |              |                                    |                                |
+|       | excess was still split equally,    |              |                                    |                                |
+|       | and it got 61.2% against 56.25%.   |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 3 Status of the Covering Tests
@@ -443,19 +455,19 @@ no row, is a listed known failure.
 | DR-12, DR-21, DR-23                        | ``top_share_90_10``, ``memport_forced_own``    |
 |                                            | and ``memport_late_start`` built and passing   |
 +--------------------------------------------+------------------------------------------------+
-| DR-22                                      | ``top_forced_waits_alone`` built and passing.  |
-|                                            | ``top_forced_waits``, in which the zero-token  |
-|                                            | partition's own fills also wait for entries,   |
-|                                            | is a listed known failure                      |
+| DR-22                                      | ``top_forced_waits`` and                       |
+|                                            | ``top_forced_waits_alone`` built and passing   |
 +--------------------------------------------+------------------------------------------------+
 | DR-34 to DR-39                             | ``memport_reg_*`` built and passing, apart     |
 |                                            | from ``memport_reg_small_share``, the          |
 |                                            | whole-line case of DR-36, which is a listed    |
 |                                            | known failure                                  |
 +--------------------------------------------+------------------------------------------------+
-| DR-40                                      | ``top_share_8p_rate5_mixed`` built and passing |
+| DR-40, DR-42                               | ``top_share_8p_rate5_mixed`` and               |
+|                                            | ``top_share_2p_rate5_write`` built and passing |
 +--------------------------------------------+------------------------------------------------+
-| DR-41                                      | ``top_min_entry_loaded`` built and passing,    |
+| DR-41                                      | ``top_min_entry_loaded`` and                   |
+|                                            | ``top_min_entry_bound`` built and passing,     |
 |                                            | and the wait assertion of the bank checker     |
 |                                            | runs in every top-level test                   |
 +--------------------------------------------+------------------------------------------------+

@@ -339,7 +339,8 @@ is forced instead, under the same exception.
   ``s_wr_pending`` high that is not charged to the waiting operation's own
   partition is forced, one at a time per bank, and the entry
   freed by its B is reserved for the waiting operation (sections 6.1, 6.5
-  and 8.3).
+  and 8.3). The waiting operations are served in turn by kind, the fills
+  round-robin over the MSHRs, and one with no such entry is passed over.
 * An MSHR whose memory read waits for an entry's B (memory after
   write-back), or a released data movement that waits for an entry's B
   (the WBB wait notice of section 6.2), forces that entry.
@@ -502,7 +503,12 @@ candidates, round-robin over partitions within each class. Among the
 guaranteed candidates, a partition whose minimum bucket is above B - 512
 goes first, read from the same bucket values as the class. Held
 candidates that are not forced wait. Reads and writes are selected separately and
-draw on the same buckets. The settings below come from the control unit
+draw on the same buckets. Each write issued as excess adds one to an owed
+count of its partition (at most 15). The excess round-robin on AR passes
+over a partition whose count is not zero, and every turn it passes over
+takes one from the count. When every excess read candidate belongs to a
+partition with owed turns, the pick is made as usual and each of those
+partitions pays one. The settings below come from the control unit
 (section 8.1).
 
 .. list-table:: Regulator configuration (control unit to memory port)
