@@ -80,15 +80,6 @@ module hw_l2_admit_table #(
 );
 
 
-  // Bit of a per-partition vector, for any partition count
-  function part_bit;
-    input [NUM_PARTITIONS-1:0] vector;
-    input [PART_W-1:0] partition;
-    begin
-      part_bit = |(vector & ({{(NUM_PARTITIONS - 1) {1'b0}}, 1'b1} << partition));
-    end
-  endfunction
-
   localparam integer OUT_W = `HW_L2_OUT_W;
   localparam integer OP_W = `HW_L2_OP_W;
   localparam [ENTRY_W:0] ONE_COUNT = 1;
@@ -156,6 +147,48 @@ module hw_l2_admit_table #(
   endgenerate
 
   // ---------------------------------------------------------------------------
+  // Per-bank partition vectors, indexed by bank and partition
+  // ---------------------------------------------------------------------------
+  // Each vector is padded to every bank and partition number, so that an
+  // entry looks its bit up with one index instead of selecting its bank's
+  // vector first.
+  localparam integer PART_SLOTS = 1 << PART_W;
+  localparam integer BANK_SLOTS = 1 << BANK_W;
+  localparam integer KEY_W = BANK_W + PART_W;
+
+  wire [BANK_SLOTS*PART_SLOTS-1:0] urgent_table;
+  wire [BANK_SLOTS*PART_SLOTS-1:0] grant_table;
+  wire [BANK_SLOTS*PART_SLOTS-1:0] woken_table;
+
+  generate
+    for (bank = 0; bank < BANK_SLOTS; bank = bank + 1) begin : g_bank_table
+      if (bank >= NUM_BANKS) begin : g_none
+        assign urgent_table[bank*PART_SLOTS+:PART_SLOTS] = {PART_SLOTS{1'b0}};
+        assign grant_table[bank*PART_SLOTS+:PART_SLOTS]  = {PART_SLOTS{1'b0}};
+        assign woken_table[bank*PART_SLOTS+:PART_SLOTS]  = {PART_SLOTS{1'b0}};
+      end else if (PART_SLOTS > NUM_PARTITIONS) begin : g_pad
+        localparam integer PAD = PART_SLOTS - NUM_PARTITIONS;
+        assign urgent_table[bank*PART_SLOTS+:PART_SLOTS] = {
+          {PAD{1'b0}}, urgent_vector[bank*NUM_PARTITIONS+:NUM_PARTITIONS]
+        };
+        assign grant_table[bank*PART_SLOTS+:PART_SLOTS] = {
+          {PAD{1'b0}}, grant_vector[bank*NUM_PARTITIONS+:NUM_PARTITIONS]
+        };
+        assign woken_table[bank*PART_SLOTS+:PART_SLOTS] = {
+          {PAD{1'b0}}, woken_vector[bank*NUM_PARTITIONS+:NUM_PARTITIONS]
+        };
+      end else begin : g_full
+        assign urgent_table[bank*PART_SLOTS+:PART_SLOTS] =
+            urgent_vector[bank*NUM_PARTITIONS+:NUM_PARTITIONS];
+        assign grant_table[bank*PART_SLOTS+:PART_SLOTS] =
+            grant_vector[bank*NUM_PARTITIONS+:NUM_PARTITIONS];
+        assign woken_table[bank*PART_SLOTS+:PART_SLOTS] =
+            woken_vector[bank*NUM_PARTITIONS+:NUM_PARTITIONS];
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
   // Rank: number of older entries
   // ---------------------------------------------------------------------------
   wire [ENTRY_W:0] count_after_done;
@@ -209,26 +242,27 @@ module hw_l2_admit_table #(
       localparam [ENTRY_W-1:0] INDEX = entry;
 
       // Bank signals of this entry
-      reg                          bank_out_valid;
-      reg     [       ENTRY_W-1:0] bank_out_entry;
-      reg     [         OUT_W-1:0] my_code;
-      reg     [       INDEX_W-1:0] out_slot;
-      reg                          bank_effect;
-      reg                          my_pick;
-      reg                          my_drop;
-      reg                          my_take;
-      reg                          bank_release_mshr;
-      reg                          bank_release_wbb;
-      reg     [       INDEX_W-1:0] bank_mshr;
-      reg     [       INDEX_W-1:0] bank_wbb;
-      reg     [NUM_PARTITIONS-1:0] bank_urgent;
-      reg     [NUM_PARTITIONS-1:0] bank_grant;
-      reg     [NUM_PARTITIONS-1:0] bank_woken;
-      reg                          bank_wbb_free;
-      reg     [        PART_W-1:0] bank_base;
-      reg                          window_hit;
-      integer                      b;
-      integer                      slot;
+      reg                           bank_out_valid;
+      reg     [        ENTRY_W-1:0] bank_out_entry;
+      reg     [          OUT_W-1:0] my_code;
+      reg     [        INDEX_W-1:0] out_slot;
+      reg                           bank_effect;
+      reg                           my_pick;
+      reg                           my_drop;
+      reg                           my_take;
+      reg                           bank_release_mshr;
+      reg                           bank_release_wbb;
+      reg     [        INDEX_W-1:0] bank_mshr;
+      reg     [        INDEX_W-1:0] bank_wbb;
+      reg                           bank_wbb_free;
+      reg     [         PART_W-1:0] bank_base;
+      reg     [      WIN_SLOTS-1:0] bank_window_valid;
+      reg     [WIN_SLOTS*SET_W-1:0] bank_window_set;
+      reg                           bank_disp_valid;
+      reg     [          SET_W-1:0] bank_disp_set;
+      reg                           window_hit;
+      integer                       b;
+      integer                       slot;
       always @* begin
         bank_out_valid = 1'b0;
         bank_out_entry = {ENTRY_W{1'b0}};
@@ -242,12 +276,12 @@ module hw_l2_admit_table #(
         bank_release_wbb = 1'b0;
         bank_mshr = {INDEX_W{1'b0}};
         bank_wbb = {INDEX_W{1'b0}};
-        bank_urgent = {NUM_PARTITIONS{1'b0}};
-        bank_grant = {NUM_PARTITIONS{1'b0}};
-        bank_woken = {NUM_PARTITIONS{1'b0}};
         bank_wbb_free = 1'b0;
         bank_base = {PART_W{1'b0}};
-        window_hit = 1'b0;
+        bank_window_valid = {WIN_SLOTS{1'b0}};
+        bank_window_set = {(WIN_SLOTS * SET_W) {1'b0}};
+        bank_disp_valid = 1'b0;
+        bank_disp_set = {SET_W{1'b0}};
         for (b = 0; b < NUM_BANKS; b = b + 1) begin
           if ((NUM_BANKS == 1) || (bank_reg[entry] == b[BANK_W-1:0])) begin
             bank_out_valid = out_valid[b];
@@ -262,18 +296,20 @@ module hw_l2_admit_table #(
             bank_release_wbb = release_wbb_valid[b];
             bank_mshr = release_mshr[b*INDEX_W+:INDEX_W];
             bank_wbb = release_wbb[b*INDEX_W+:INDEX_W];
-            bank_urgent = urgent_vector[b*NUM_PARTITIONS+:NUM_PARTITIONS];
-            bank_grant = grant_vector[b*NUM_PARTITIONS+:NUM_PARTITIONS];
-            bank_woken = woken_vector[b*NUM_PARTITIONS+:NUM_PARTITIONS];
             bank_wbb_free = wbb_free[b];
             bank_base = rr_base[b*PART_W+:PART_W];
-            window_hit = disp_valid[b] && (disp_set[b*SET_W+:SET_W] == set_reg[entry]);
-            for (slot = 0; slot < WIN_SLOTS; slot = slot + 1) begin
-              if (window_valid[b*WIN_SLOTS+slot] &&
-                  (window_set[(b*WIN_SLOTS+slot)*SET_W+:SET_W] == set_reg[entry])) begin
-                window_hit = 1'b1;
-              end
-            end
+            bank_window_valid = window_valid[b*WIN_SLOTS+:WIN_SLOTS];
+            bank_window_set = window_set[b*WIN_SLOTS*SET_W+:WIN_SLOTS*SET_W];
+            bank_disp_valid = disp_valid[b];
+            bank_disp_set = disp_set[b*SET_W+:SET_W];
+          end
+        end
+
+        // Window of the entry's bank, selected before the set compares
+        window_hit = bank_disp_valid && (bank_disp_set == set_reg[entry]);
+        for (slot = 0; slot < WIN_SLOTS; slot = slot + 1) begin
+          if (bank_window_valid[slot] && (bank_window_set[slot*SET_W+:SET_W] == set_reg[entry])) begin
+            window_hit = 1'b1;
           end
         end
       end
@@ -289,17 +325,12 @@ module hw_l2_admit_table #(
       wire released = waiting && (waits_wbb ? (bank_release_wbb && (bank_wbb == wait_slot)) :
           (bank_release_mshr && (bank_mshr == wait_slot)));
 
-      // Chain releases seen by this entry
+      // Chain releases seen by this entry. The predecessor on the
+      // partition-and-set chain is always in the entry's own bank.
       reg set_pred_released;
-      integer event_bank;
       always @* begin
-        set_pred_released = done_valid && (done_entry == set_pred_reg[entry]);
-        for (event_bank = 0; event_bank < NUM_BANKS; event_bank = event_bank + 1) begin
-          if (effect_valid[event_bank] &&
-              (out_entry[event_bank*ENTRY_W+:ENTRY_W] == set_pred_reg[entry])) begin
-            set_pred_released = 1'b1;
-          end
-        end
+        set_pred_released = (done_valid && (done_entry == set_pred_reg[entry])) ||
+            (bank_effect && (bank_out_entry == set_pred_reg[entry]));
       end
       wire line_pred_released = done_valid && (done_entry == line_pred_reg[entry]);
 
@@ -426,13 +457,14 @@ module hw_l2_admit_table #(
       // Eligibility
       // -----------------------------------------------------------------------
       wire [PART_W-1:0] my_part = part_reg[entry];
-      wire urgent = part_bit(bank_urgent, my_part);
+      wire [KEY_W-1:0] my_key = {(NUM_BANKS == 1) ? {BANK_W{1'b0}} : bank_reg[entry], my_part};
+      wire urgent = urgent_table[my_key];
       wire ready_lookup = (state_reg[entry] == ST_READY) &&
           (move_reg[entry] || (!set_wait_reg[entry] && !line_wait_reg[entry] &&
           (!write_reg[entry] || wdata_reg[entry])));
       wire retried = (state_reg[entry] == ST_RETRY);
-      wire ready_retry = retried && part_bit(bank_grant, my_part);
-      wire woken_only = retried && !ready_retry && part_bit(bank_woken, my_part);
+      wire ready_retry = retried && grant_table[my_key];
+      wire woken_only = retried && !ready_retry && woken_table[my_key];
       wire ready_wbb = (state_reg[entry] == ST_RETRY_WBB) && bank_wbb_free;
       wire selectable = init_done && !picked_reg[entry];
       wire ready = ready_lookup || ready_retry || ready_wbb;
