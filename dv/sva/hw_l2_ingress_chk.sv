@@ -16,6 +16,8 @@ module hw_l2_ingress_chk #(
     input logic                           s_axi_arready,
     input logic                           s_axi_awvalid,
     input logic                           s_axi_awready,
+    input logic [                    5:0] s_axi_ar_part,
+    input logic [                    5:0] s_axi_aw_part,
     input logic                           s_axi_wvalid,
     input logic                           s_axi_wready,
     input logic                           s_axi_rvalid,
@@ -443,6 +445,73 @@ module hw_l2_ingress_chk #(
   else $error("ingress: s_axi_part_full %h, expected %h", s_axi_part_full, full_expected);
 
   // ---------------------------------------------------------------------------
+  // Request table limits under a sender that keeps the flag rule
+  // ---------------------------------------------------------------------------
+  // The limits hold only while every new request has waited for its flag and
+  // the configuration has not changed since reset, so the checks stop after a
+  // break of either.
+  logic       ar_presented;
+  logic       aw_presented;
+  logic       rule_kept;
+  logic [5:0] ar_part;
+  logic [5:0] aw_part;
+  logic       ar_breaks;
+  logic       aw_breaks;
+
+  assign ar_part = s_axi_ar_part;
+  assign aw_part = s_axi_aw_part;
+  assign ar_breaks = s_axi_arvalid && !ar_presented && int'(ar_part) < NUM_PARTITIONS &&
+      s_axi_part_full[ar_part];
+  assign aw_breaks = s_axi_awvalid && !aw_presented && int'(aw_part) < NUM_PARTITIONS &&
+      s_axi_part_full[aw_part];
+
+  logic [  NUM_PARTITIONS-1:0] latency_q;
+  logic [8*NUM_PARTITIONS-1:0] limit_q;
+  logic [                 7:0] reserve_q;
+
+  always_ff @(posedge clk) begin
+    latency_q <= cfg_latency_class;
+    limit_q   <= cfg_req_limit;
+    reserve_q <= cfg_req_reserve;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_presented <= 1'b0;
+      aw_presented <= 1'b0;
+      rule_kept    <= 1'b1;
+    end else begin
+      ar_presented <= s_axi_arvalid && !s_axi_arready;
+      aw_presented <= s_axi_awvalid && !s_axi_awready;
+      if (ar_breaks || aw_breaks || cfg_latency_class != latency_q || cfg_req_limit != limit_q ||
+          cfg_req_reserve != reserve_q)
+        rule_kept <= 1'b0;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_limit
+    a_part_limit :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        rule_kept |-> part_count[p] <= int'(cfg_req_limit[p*8+:8]))
+    else
+      $error(
+          "ingress: partition %0d holds %0d entries, limit %0d",
+          p,
+          part_count[p],
+          cfg_req_limit[p*8+:8]
+      );
+  end
+
+  a_reserve_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      rule_kept && accept && acc_counted && !cfg_latency_class[acc_partition] |->
+      REQ_ENTRIES - used_next >= int'(cfg_req_reserve))
+  else $error("ingress: partition %0d took a reserved entry", acc_partition);
+
+  c_rule_kept_full :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) rule_kept && s_axi_part_full != '0);
+
+  // ---------------------------------------------------------------------------
   // Coverage
   // ---------------------------------------------------------------------------
   c_table_full :
@@ -478,6 +547,8 @@ bind hw_l2_ingress hw_l2_ingress_chk #(
     .s_axi_arvalid    (s_axi_arvalid),
     .s_axi_arready    (s_axi_arready),
     .s_axi_awvalid    (s_axi_awvalid),
+    .s_axi_ar_part    (s_axi_aruser[`HW_L2_USER_PART_LSB+:6]),
+    .s_axi_aw_part    (s_axi_awuser[`HW_L2_USER_PART_LSB+:6]),
     .s_axi_awready    (s_axi_awready),
     .s_axi_wvalid     (s_axi_wvalid),
     .s_axi_wready     (s_axi_wready),
