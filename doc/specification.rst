@@ -787,12 +787,20 @@ below. An entry is not dispatchable until both have released it.
 +--------------------+------------------------------------------------+--------------------------------------------+
 | Chain              | Predecessor                                    | Released when                              |
 +====================+================================================+============================================+
-| partition and set  | youngest older entry of the same partition,    | its lookup has taken effect (hit, merge,   |
-|                    | bank and set                                   | wait or allocate)                          |
+| partition and set  | youngest older entry of the same partition,    | its lookup can no longer be retried        |
+|                    | bank and set                                   |                                            |
 +--------------------+------------------------------------------------+--------------------------------------------+
 | line and ID        | youngest older entry to the same line with the | its response has been taken by ingress     |
 |                    | same ID on the same channel                    |                                            |
 +--------------------+------------------------------------------------+--------------------------------------------+
+
+A lookup taken with a grant is never retried, so it releases its
+partition-and-set successor two cycles after its take. Any other lookup
+releases it in the outcome cycle (cycle 7 of section 13.2) unless the
+outcome is a retry, and the successor may be selected in that same cycle.
+Either way the successor reaches the bank input no earlier than the cycle
+after the predecessor's outcome, by which time the predecessor has taken
+effect (hit, merge, wait or allocate).
 
 A response with an error code counts as completion for both chains. A
 retry releases neither. Requests that fail the protocol checks are in no

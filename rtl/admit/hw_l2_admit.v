@@ -314,6 +314,8 @@ module hw_l2_admit #(
       .drop_entry        (drop_entry),
       .take_valid        (taken),
       .take_entry        (m_op_entry),
+      .take_code         (m_op_code),
+      .take_grant        (m_op_grant),
       .out_valid         (s_out_valid),
       .out_entry         (s_out_entry),
       .out_code          (s_out_code),

@@ -41,6 +41,8 @@ module hw_l2_admit_table #(
     input  wire [        NUM_BANKS*ENTRY_W-1:0] drop_entry,
     input  wire [                NUM_BANKS-1:0] take_valid,
     input  wire [        NUM_BANKS*ENTRY_W-1:0] take_entry,
+    input  wire [    NUM_BANKS*`HW_L2_OP_W-1:0] take_code,
+    input  wire [                NUM_BANKS-1:0] take_grant,
     // Outcomes, with the lookup flag of the matching take
     input  wire [                NUM_BANKS-1:0] out_valid,
     input  wire [        NUM_BANKS*ENTRY_W-1:0] out_entry,
@@ -145,6 +147,50 @@ module hw_l2_admit_table #(
           (code != `HW_L2_OUT_RETRY) && (code != `HW_L2_OUT_RETRY_WBB);
     end
   endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Lookups in the bank pipeline
+  // ---------------------------------------------------------------------------
+  // An outcome arrives four cycles after its take. A lookup taken with a
+  // grant cannot be retried, so its chain successor is released two cycles
+  // after the take, which brings it to the bank input no earlier than the
+  // cycle after the outcome. The successor of any other lookup may be
+  // selected in the outcome cycle, unless the outcome is a retry.
+
+  reg  [        NUM_BANKS-1:0] track1_valid_reg;
+  reg  [        NUM_BANKS-1:0] track1_grant_reg;
+  reg  [NUM_BANKS*ENTRY_W-1:0] track1_entry_reg;
+  reg  [        NUM_BANKS-1:0] track2_valid_reg;
+  reg  [        NUM_BANKS-1:0] track2_grant_reg;
+  reg  [NUM_BANKS*ENTRY_W-1:0] track2_entry_reg;
+  wire [        NUM_BANKS-1:0] take_lookup;
+  wire [        NUM_BANKS-1:0] out_retry;
+
+  generate
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_bank_track
+      wire [ OP_W-1:0] code = take_code[bank*OP_W+:OP_W];
+      wire [OUT_W-1:0] outcome = out_code[bank*OUT_W+:OUT_W];
+      assign take_lookup[bank] = (code == `HW_L2_OP_READ) || (code == `HW_L2_OP_WRITE);
+      assign out_retry[bank]   = (outcome == `HW_L2_OUT_RETRY) || (outcome == `HW_L2_OUT_RETRY_WBB);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      track1_valid_reg <= {NUM_BANKS{1'b0}};
+      track2_valid_reg <= {NUM_BANKS{1'b0}};
+    end else begin
+      track1_valid_reg <= take_valid & take_lookup;
+      track2_valid_reg <= track1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    track1_grant_reg <= take_grant;
+    track1_entry_reg <= take_entry;
+    track2_grant_reg <= track1_grant_reg;
+    track2_entry_reg <= track1_entry_reg;
+  end
 
   // ---------------------------------------------------------------------------
   // Per-bank partition vectors, indexed by bank and partition
@@ -261,6 +307,10 @@ module hw_l2_admit_table #(
       reg                           bank_disp_valid;
       reg     [          SET_W-1:0] bank_disp_set;
       reg                           window_hit;
+      reg                           bank_retry;
+      reg                           bank_track_valid;
+      reg                           bank_track_grant;
+      reg     [        ENTRY_W-1:0] bank_track_entry;
       integer                       b;
       integer                       slot;
       always @* begin
@@ -282,6 +332,10 @@ module hw_l2_admit_table #(
         bank_window_set = {(WIN_SLOTS * SET_W) {1'b0}};
         bank_disp_valid = 1'b0;
         bank_disp_set = {SET_W{1'b0}};
+        bank_retry = 1'b0;
+        bank_track_valid = 1'b0;
+        bank_track_grant = 1'b0;
+        bank_track_entry = {ENTRY_W{1'b0}};
         for (b = 0; b < NUM_BANKS; b = b + 1) begin
           if ((NUM_BANKS == 1) || (bank_reg[entry] == b[BANK_W-1:0])) begin
             bank_out_valid = out_valid[b];
@@ -302,6 +356,10 @@ module hw_l2_admit_table #(
             bank_window_set = window_set[b*WIN_SLOTS*SET_W+:WIN_SLOTS*SET_W];
             bank_disp_valid = disp_valid[b];
             bank_disp_set = disp_set[b*SET_W+:SET_W];
+            bank_retry = out_retry[b];
+            bank_track_valid = track2_valid_reg[b];
+            bank_track_grant = track2_grant_reg[b];
+            bank_track_entry = track2_entry_reg[b*ENTRY_W+:ENTRY_W];
           end
         end
 
@@ -332,6 +390,15 @@ module hw_l2_admit_table #(
         set_pred_released = (done_valid && (done_entry == set_pred_reg[entry])) ||
             (bank_effect && (bank_out_entry == set_pred_reg[entry]));
       end
+      wire set_pred_tracked = bank_track_valid && (bank_track_entry == set_pred_reg[entry]);
+      wire set_pred_sure = set_pred_tracked && bank_track_grant;
+      wire self_sure = bank_track_valid && bank_track_grant && (bank_track_entry == INDEX);
+
+      // Predecessor one cycle before its outcome, then in its outcome cycle
+      reg set_pred_due_reg;
+      reg set_pred_out_reg;
+      wire set_chain_free = !set_wait_reg[entry] ||
+          (set_pred_out_reg && bank_out_valid && !bank_retry);
       wire line_pred_released = done_valid && (done_entry == line_pred_reg[entry]);
 
       assign valid[entry] = (state_reg[entry] != ST_FREE);
@@ -389,6 +456,8 @@ module hw_l2_admit_table #(
           set_tail_reg[entry]   <= 1'b0;
           set_effect_reg[entry] <= 1'b0;
           set_wait_reg[entry]   <= 1'b0;
+          set_pred_due_reg      <= 1'b0;
+          set_pred_out_reg      <= 1'b0;
           line_tail_reg[entry]  <= 1'b0;
           line_wait_reg[entry]  <= 1'b0;
           move_reg[entry]       <= 1'b0;
@@ -397,6 +466,8 @@ module hw_l2_admit_table #(
           set_tail_reg[entry]   <= 1'b1;
           set_effect_reg[entry] <= 1'b0;
           set_wait_reg[entry]   <= set_wait_new;
+          set_pred_due_reg      <= 1'b0;
+          set_pred_out_reg      <= 1'b0;
           line_tail_reg[entry]  <= 1'b1;
           line_wait_reg[entry]  <= line_wait_new;
           move_reg[entry]       <= 1'b0;
@@ -408,12 +479,17 @@ module hw_l2_admit_table #(
           if (alloc_valid && (line_match[entry] || done_select[entry])) begin
             line_tail_reg[entry] <= 1'b0;
           end
-          if (set_release_now[entry]) begin
+          // A sure release reaches the allocation check only from the next
+          // cycle. A new request goes straight to the second pick stage and
+          // would otherwise reach the bank input in the outcome cycle.
+          if (set_release_now[entry] || self_sure) begin
             set_effect_reg[entry] <= 1'b1;
           end
-          if (set_pred_released) begin
+          if (set_pred_released || set_pred_sure) begin
             set_wait_reg[entry] <= 1'b0;
           end
+          set_pred_due_reg <= set_pred_tracked && !bank_track_grant;
+          set_pred_out_reg <= set_pred_due_reg;
           if (line_pred_released) begin
             line_wait_reg[entry] <= 1'b0;
           end
@@ -460,7 +536,7 @@ module hw_l2_admit_table #(
       wire [KEY_W-1:0] my_key = {(NUM_BANKS == 1) ? {BANK_W{1'b0}} : bank_reg[entry], my_part};
       wire urgent = urgent_table[my_key];
       wire ready_lookup = (state_reg[entry] == ST_READY) &&
-          (move_reg[entry] || (!set_wait_reg[entry] && !line_wait_reg[entry] &&
+          (move_reg[entry] || (set_chain_free && !line_wait_reg[entry] &&
           (!write_reg[entry] || wdata_reg[entry])));
       wire retried = (state_reg[entry] == ST_RETRY);
       wire ready_retry = retried && grant_table[my_key];
