@@ -112,7 +112,7 @@ module hw_l2_admit #(
   localparam integer GROUP_SIZE = (REQ_ENTRIES > 16) ? 16 : REQ_ENTRIES;
   localparam integer NUM_GROUPS = REQ_ENTRIES / GROUP_SIZE;
   localparam integer NUM_CANDS = NUM_GROUPS + 1;
-  localparam integer CAND_W = 2 * ENTRY_W + 2 * PART_W + SET_W + TAG_W + OP_W + 1;
+  localparam integer CAND_W = 2 * ENTRY_W + 2 * PART_W + SET_W + OP_W + 1;
   localparam integer FLIGHT_W = ENTRY_W + PART_W + 2;
   localparam integer FLIGHT_DEPTH = WIN_SLOTS;
   localparam integer FLIGHT_COUNT_W = $clog2(FLIGHT_DEPTH + 1);
@@ -196,6 +196,8 @@ module hw_l2_admit #(
   // Group winners and the newest request, per bank
   wire [       NUM_GROUPS*NUM_BANKS-1:0] group_urgent_valid;
   wire [NUM_GROUPS*NUM_BANKS*CAND_W-1:0] group_urgent_cand;
+  wire [       NUM_GROUPS*NUM_BANKS-1:0] group_urgent_more;
+  wire [       NUM_GROUPS*NUM_BANKS-1:0] group_second_more;
   wire [       NUM_GROUPS*NUM_BANKS-1:0] group_second_valid;
   wire [NUM_GROUPS*NUM_BANKS*CAND_W-1:0] group_second_cand;
   wire [       NUM_GROUPS*NUM_BANKS-1:0] group_normal_valid;
@@ -260,7 +262,6 @@ module hw_l2_admit #(
       newest_rel,
       s_req_partition,
       s_req_set,
-      s_req_tag,
       {1'b0, 1'b0, s_req_write},
       1'b0
     };
@@ -380,7 +381,6 @@ module hw_l2_admit #(
           .FIRST_ENTRY(FIRST),
           .BANK_W     (BANK_W),
           .SET_W      (SET_W),
-          .TAG_W      (TAG_W),
           .ENTRY_W    (ENTRY_W),
           .PART_W     (PART_W),
           .OP_W       (OP_W),
@@ -396,12 +396,13 @@ module hw_l2_admit #(
           .entry_bank  (entry_bank[FIRST*BANK_W+:GROUP_SIZE*BANK_W]),
           .entry_part  (entry_part[FIRST*PART_W+:GROUP_SIZE*PART_W]),
           .entry_set   (entry_set[FIRST*SET_W+:GROUP_SIZE*SET_W]),
-          .entry_tag   (entry_tag[FIRST*TAG_W+:GROUP_SIZE*TAG_W]),
           .entry_op    (entry_op[FIRST*OP_W+:GROUP_SIZE*OP_W]),
           .urgent_valid(group_urgent_valid[group*NUM_BANKS+:NUM_BANKS]),
           .urgent_cand (group_urgent_cand[group*NUM_BANKS*CAND_W+:NUM_BANKS*CAND_W]),
+          .urgent_more (group_urgent_more[group*NUM_BANKS+:NUM_BANKS]),
           .second_valid(group_second_valid[group*NUM_BANKS+:NUM_BANKS]),
           .second_cand (group_second_cand[group*NUM_BANKS*CAND_W+:NUM_BANKS*CAND_W]),
+          .second_more (group_second_more[group*NUM_BANKS+:NUM_BANKS]),
           .normal_valid(group_normal_valid[group*NUM_BANKS+:NUM_BANKS]),
           .normal_cand (group_normal_cand[group*NUM_BANKS*CAND_W+:NUM_BANKS*CAND_W])
       );
@@ -467,11 +468,24 @@ module hw_l2_admit #(
       localparam [BANK_W-1:0] BANK = bank;
 
       wire [OP_W-1:0] op_code = m_op_code[bank*OP_W+:OP_W];
+
+      // The tag is read from the table by the presented entry instead of being
+      // carried through both pick stages, which saves most of their width.
+      // An entry's tag does not change while it is presented.
+      assign m_op_tag[bank*TAG_W+:TAG_W] = entry_tag[m_op_entry[bank*ENTRY_W+:ENTRY_W]*TAG_W+:TAG_W];
       assign op_is_write[bank] = (op_code == `HW_L2_OP_WRITE) || (op_code == `HW_L2_OP_MOVE_WRITE);
+
+      // Urgent writes waiting at the other bank inputs keep the write slot
+      reg [NUM_BANKS-1:0] urgent_write_others;
+      always @* begin
+        urgent_write_others       = write_hold_urgent;
+        urgent_write_others[bank] = 1'b0;
+      end
 
       // Candidates: group winners, then the newest request
       wire [NUM_CANDS-1:0] urgent_valid;
       wire [NUM_CANDS*CAND_W-1:0] urgent_cand;
+      wire [NUM_CANDS-1:0] urgent_more;
       wire [NUM_CANDS-1:0] normal_valid;
       wire [NUM_CANDS*CAND_W-1:0] normal_cand;
       wire newest_here = newest_valid_reg && (newest_bank_reg == BANK);
@@ -486,11 +500,14 @@ module hw_l2_admit #(
             group_urgent_valid[index*NUM_BANKS+bank];
         assign urgent_cand[index*CAND_W+:CAND_W] = first_loaded ?
             group_second_cand[(index*NUM_BANKS+bank)*CAND_W+:CAND_W] : first;
+        assign urgent_more[index] = first_loaded ? group_second_more[index*NUM_BANKS+bank] :
+            group_urgent_more[index*NUM_BANKS+bank];
         assign normal_valid[index] = group_normal_valid[index*NUM_BANKS+bank];
         assign normal_cand[index*CAND_W+:CAND_W] =
             group_normal_cand[(index*NUM_BANKS+bank)*CAND_W+:CAND_W];
       end
       assign urgent_valid[NUM_GROUPS] = newest_here && newest_urgent_reg;
+      assign urgent_more[NUM_GROUPS] = 1'b0;
       assign normal_valid[NUM_GROUPS] = newest_here && !newest_urgent_reg;
       assign urgent_cand[NUM_GROUPS*CAND_W+:CAND_W] = newest_cand_reg;
       assign normal_cand[NUM_GROUPS*CAND_W+:CAND_W] = newest_cand_reg;
@@ -501,7 +518,6 @@ module hw_l2_admit #(
           .REQ_ENTRIES   (REQ_ENTRIES),
           .NUM_CANDS     (NUM_CANDS),
           .SET_W         (SET_W),
-          .TAG_W         (TAG_W),
           .ENTRY_W       (ENTRY_W),
           .PART_W        (PART_W),
           .OP_W          (OP_W),
@@ -514,6 +530,7 @@ module hw_l2_admit #(
           .init_done        (cfg_init_done),
           .urgent_valid     (urgent_valid),
           .urgent_cand      (urgent_cand),
+          .urgent_more      (urgent_more),
           .normal_valid     (normal_valid),
           .normal_cand      (normal_cand),
           .done_valid       (done_valid_reg),
@@ -523,6 +540,8 @@ module hw_l2_admit #(
           .grant_now        (grant_now[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .urgent_next      (urgent_next[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .write_allow      (write_allow[bank]),
+          .write_blocked    (|urgent_write_others),
+          .wbb_free         (s_wbb_free[bank]),
           .write_want       (write_want[bank]),
           .write_urgent     (write_urgent[bank]),
           .write_hold       (write_hold[bank]),
@@ -535,7 +554,6 @@ module hw_l2_admit #(
           .m_op_code        (m_op_code[bank*OP_W+:OP_W]),
           .m_op_partition   (m_op_partition[bank*PART_W+:PART_W]),
           .m_op_set         (m_op_set[bank*SET_W+:SET_W]),
-          .m_op_tag         (m_op_tag[bank*TAG_W+:TAG_W]),
           .m_op_grant       (m_op_grant[bank]),
           .m_op_latency     (m_op_latency[bank]),
           .m_op_urgent      (m_op_urgent[bank]),

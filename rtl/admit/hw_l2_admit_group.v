@@ -11,13 +11,12 @@ module hw_l2_admit_group #(
     parameter integer FIRST_ENTRY = 0,
     parameter integer BANK_W      = 2,
     parameter integer SET_W       = 10,
-    parameter integer TAG_W       = 22,
     // Derived widths
     parameter integer ENTRY_W     = $clog2(REQ_ENTRIES),
     parameter integer PART_W      = `HW_L2_PART_W,
     parameter integer OP_W        = `HW_L2_OP_W,
-    // Winner fields: entry, rank, rel, partition, set, tag, op, retry
-    parameter integer CAND_W      = 2 * ENTRY_W + 2 * PART_W + SET_W + TAG_W + OP_W + 1
+    // Winner fields: entry, rank, rel, partition, set, op, retry
+    parameter integer CAND_W      = 2 * ENTRY_W + 2 * PART_W + SET_W + OP_W + 1
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -30,13 +29,14 @@ module hw_l2_admit_group #(
     input  wire [ GROUP_SIZE*BANK_W-1:0] entry_bank,
     input  wire [ GROUP_SIZE*PART_W-1:0] entry_part,
     input  wire [  GROUP_SIZE*SET_W-1:0] entry_set,
-    input  wire [  GROUP_SIZE*TAG_W-1:0] entry_tag,
     input  wire [   GROUP_SIZE*OP_W-1:0] entry_op,
     // Winners of each bank, registered
     output reg  [         NUM_BANKS-1:0] urgent_valid,
     output reg  [  NUM_BANKS*CAND_W-1:0] urgent_cand,
+    output reg  [         NUM_BANKS-1:0] urgent_more,
     output reg  [         NUM_BANKS-1:0] second_valid,
     output reg  [  NUM_BANKS*CAND_W-1:0] second_cand,
+    output reg  [         NUM_BANKS-1:0] second_more,
     output reg  [         NUM_BANKS-1:0] normal_valid,
     output reg  [  NUM_BANKS*CAND_W-1:0] normal_cand
 );
@@ -48,61 +48,75 @@ module hw_l2_admit_group #(
   // ---------------------------------------------------------------------------
   // An urgent entry loses to an older urgent entry of its bank. A normal entry
   // loses to a normal entry of its bank nearer the round-robin base, or as near
-  // and older. Ranks are distinct, so every bank has at most one winner.
-  // The second winner is the next oldest urgent entry after the winner, and
-  // stands in when the second stage has just loaded the first.
+  // and older. Ranks are distinct, so every bank has at most one winner, and
+  // each pair is compared once: seen from the other entry the order is the
+  // complement. The second winner is the oldest urgent entry after the winner
+  // and stands in when the second stage has just loaded the first.
+  localparam integer PAIRS = GROUP_SIZE * GROUP_SIZE;
+
+  wire [PAIRS-1:0] same_bank;
+  wire [PAIRS-1:0] older;
+  wire [PAIRS-1:0] nearer;
+
+  genvar entry;
+  genvar other;
+  generate
+    for (entry = 0; entry < GROUP_SIZE; entry = entry + 1) begin : g_row
+      for (other = 0; other < GROUP_SIZE; other = other + 1) begin : g_pair
+        localparam integer PAIR = entry * GROUP_SIZE + other;
+        localparam integer MIRROR = other * GROUP_SIZE + entry;
+
+        if (other < entry) begin : g_compare
+          wire [ENTRY_W-1:0] my_rank = entry_rank[entry*ENTRY_W+:ENTRY_W];
+          wire [ENTRY_W-1:0] other_rank = entry_rank[other*ENTRY_W+:ENTRY_W];
+          wire [  KEY_W-1:0] my_key = {entry_rel[entry*PART_W+:PART_W], my_rank};
+          wire [  KEY_W-1:0] other_key = {entry_rel[other*PART_W+:PART_W], other_rank};
+
+          assign same_bank[PAIR] = (entry_bank[other*BANK_W+:BANK_W] == entry_bank[entry*BANK_W+:BANK_W]);
+          assign older[PAIR] = (other_rank < my_rank);
+          assign nearer[PAIR] = (other_key < my_key);
+        end else if (other > entry) begin : g_mirror
+          assign same_bank[PAIR] = same_bank[MIRROR];
+          assign older[PAIR] = !older[MIRROR];
+          assign nearer[PAIR] = !nearer[MIRROR];
+        end else begin : g_self
+          assign same_bank[PAIR] = 1'b0;
+          assign older[PAIR] = 1'b0;
+          assign nearer[PAIR] = 1'b0;
+        end
+      end
+    end
+  endgenerate
+
   wire [GROUP_SIZE-1:0] urgent_win;
+  wire [GROUP_SIZE-1:0] urgent_behind;
   wire [GROUP_SIZE-1:0] second_win;
+  wire [GROUP_SIZE-1:0] second_behind;
   wire [GROUP_SIZE-1:0] normal_win;
   wire [CAND_W-1:0] cand[0:GROUP_SIZE-1];
 
-  genvar entry;
   generate
     for (entry = 0; entry < GROUP_SIZE; entry = entry + 1) begin : g_entry
       localparam integer POSITION = FIRST_ENTRY + entry;
       localparam [ENTRY_W-1:0] INDEX = POSITION[ENTRY_W-1:0];
 
-      wire    [ENTRY_W-1:0] my_rank = entry_rank[entry*ENTRY_W+:ENTRY_W];
-      wire    [  KEY_W-1:0] my_key = {entry_rel[entry*PART_W+:PART_W], my_rank};
-      wire    [ BANK_W-1:0] my_bank = entry_bank[entry*BANK_W+:BANK_W];
-
-      reg                   urgent_lose;
-      reg                   second_lose;
-      reg                   second_seen;
-      reg                   normal_lose;
-      integer               other;
-      always @* begin
-        urgent_lose = 1'b0;
-        second_lose = 1'b0;
-        second_seen = 1'b0;
-        normal_lose = 1'b0;
-        for (other = 0; other < GROUP_SIZE; other = other + 1) begin
-          if ((other != entry) && (entry_bank[other*BANK_W+:BANK_W] == my_bank)) begin
-            if (req_urgent[other] && (entry_rank[other*ENTRY_W+:ENTRY_W] < my_rank)) begin
-              urgent_lose = 1'b1;
-            end
-            if (req_urgent[other] && (entry_rank[other*ENTRY_W+:ENTRY_W] < my_rank)) begin
-              second_lose = second_lose || second_seen;
-              second_seen = 1'b1;
-            end
-            if (req_normal[other] &&
-                ({entry_rel[other*PART_W+:PART_W], entry_rank[other*ENTRY_W+:ENTRY_W]} < my_key)) begin
-              normal_lose = 1'b1;
-            end
-          end
-        end
-      end
+      wire [GROUP_SIZE-1:0] rivals = same_bank[entry*GROUP_SIZE+:GROUP_SIZE];
+      wire [GROUP_SIZE-1:0] older_rivals = rivals & older[entry*GROUP_SIZE+:GROUP_SIZE];
+      wire urgent_lose = |(req_urgent & older_rivals);
+      wire second_lose = |(req_urgent & ~urgent_win & older_rivals);
+      wire normal_lose = |(req_normal & rivals & nearer[entry*GROUP_SIZE+:GROUP_SIZE]);
 
       assign urgent_win[entry] = req_urgent[entry] && !urgent_lose;
+      assign urgent_behind[entry] = req_urgent[entry] && urgent_lose;
       assign second_win[entry] = req_urgent[entry] && urgent_lose && !second_lose;
+      assign second_behind[entry] = req_urgent[entry] && second_lose;
       assign normal_win[entry] = req_normal[entry] && !normal_lose;
       assign cand[entry] = {
         INDEX,
-        my_rank,
+        entry_rank[entry*ENTRY_W+:ENTRY_W],
         entry_rel[entry*PART_W+:PART_W],
         entry_part[entry*PART_W+:PART_W],
         entry_set[entry*SET_W+:SET_W],
-        entry_tag[entry*TAG_W+:TAG_W],
         entry_op[entry*OP_W+:OP_W],
         entry_retry[entry]
       };
@@ -113,7 +127,9 @@ module hw_l2_admit_group #(
   // Winner fields per bank
   // ---------------------------------------------------------------------------
   reg [NUM_BANKS-1:0] urgent_valid_next;
+  reg [NUM_BANKS-1:0] urgent_more_next;
   reg [NUM_BANKS-1:0] second_valid_next;
+  reg [NUM_BANKS-1:0] second_more_next;
   reg [NUM_BANKS*CAND_W-1:0] second_cand_next;
   reg [NUM_BANKS-1:0] normal_valid_next;
   reg [NUM_BANKS*CAND_W-1:0] urgent_cand_next;
@@ -123,7 +139,9 @@ module hw_l2_admit_group #(
   integer member;
   always @* begin
     urgent_valid_next = {NUM_BANKS{1'b0}};
+    urgent_more_next  = {NUM_BANKS{1'b0}};
     second_valid_next = {NUM_BANKS{1'b0}};
+    second_more_next  = {NUM_BANKS{1'b0}};
     second_cand_next  = {(NUM_BANKS * CAND_W) {1'b0}};
     normal_valid_next = {NUM_BANKS{1'b0}};
     urgent_cand_next  = {(NUM_BANKS * CAND_W) {1'b0}};
@@ -135,6 +153,12 @@ module hw_l2_admit_group #(
             urgent_valid_next[bank] = 1'b1;
             urgent_cand_next[bank*CAND_W+:CAND_W] = urgent_cand_next[bank*CAND_W+:CAND_W] |
                 cand[member];
+          end
+          if (urgent_behind[member]) begin
+            urgent_more_next[bank] = 1'b1;
+          end
+          if (second_behind[member]) begin
+            second_more_next[bank] = 1'b1;
           end
           if (second_win[member]) begin
             second_valid_next[bank] = 1'b1;
@@ -154,11 +178,15 @@ module hw_l2_admit_group #(
   always @(posedge clk) begin
     if (!rst_n) begin
       urgent_valid <= {NUM_BANKS{1'b0}};
+      urgent_more  <= {NUM_BANKS{1'b0}};
       second_valid <= {NUM_BANKS{1'b0}};
+      second_more  <= {NUM_BANKS{1'b0}};
       normal_valid <= {NUM_BANKS{1'b0}};
     end else begin
       urgent_valid <= urgent_valid_next;
+      urgent_more  <= urgent_more_next;
       second_valid <= second_valid_next;
+      second_more  <= second_more_next;
       normal_valid <= normal_valid_next;
     end
   end

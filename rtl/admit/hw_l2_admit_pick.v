@@ -9,14 +9,13 @@ module hw_l2_admit_pick #(
     parameter integer REQ_ENTRIES    = 128,
     parameter integer NUM_CANDS      = 9,
     parameter integer SET_W          = 10,
-    parameter integer TAG_W          = 22,
     // Derived widths
     parameter integer ENTRY_W        = $clog2(REQ_ENTRIES),
     parameter integer PART_W         = `HW_L2_PART_W,
     parameter integer OP_W           = `HW_L2_OP_W,
     parameter integer WIN_SLOTS      = `HW_L2_WIN_SLOTS,
     parameter integer WEIGHT_W       = 4,
-    parameter integer CAND_W         = 2 * ENTRY_W + 2 * PART_W + SET_W + TAG_W + OP_W + 1
+    parameter integer CAND_W         = 2 * ENTRY_W + 2 * PART_W + SET_W + OP_W + 1
 ) (
     input  wire                               clk,
     input  wire                               rst_n,
@@ -24,6 +23,7 @@ module hw_l2_admit_pick #(
     // Candidates, the last one the request presented in the previous cycle
     input  wire [              NUM_CANDS-1:0] urgent_valid,
     input  wire [       NUM_CANDS*CAND_W-1:0] urgent_cand,
+    input  wire [              NUM_CANDS-1:0] urgent_more,
     input  wire [              NUM_CANDS-1:0] normal_valid,
     input  wire [       NUM_CANDS*CAND_W-1:0] normal_cand,
     // Completion of the previous cycle, to age the rank of the held op
@@ -37,6 +37,8 @@ module hw_l2_admit_pick #(
     input  wire [         NUM_PARTITIONS-1:0] grant_now,
     input  wire [         NUM_PARTITIONS-1:0] urgent_next,
     input  wire                               write_allow,
+    input  wire                               write_blocked,
+    input  wire                               wbb_free,
     output wire                               write_want,
     output wire                               write_urgent,
     output wire                               write_hold,
@@ -51,7 +53,6 @@ module hw_l2_admit_pick #(
     output reg  [                   OP_W-1:0] m_op_code,
     output reg  [                 PART_W-1:0] m_op_partition,
     output reg  [                  SET_W-1:0] m_op_set,
-    output reg  [                  TAG_W-1:0] m_op_tag,
     output reg                                m_op_grant,
     output reg                                m_op_latency,
     output reg                                m_op_urgent,
@@ -77,8 +78,7 @@ module hw_l2_admit_pick #(
   // Candidate fields, least significant first
   localparam integer RETRY_LSB = 0;
   localparam integer OP_LSB = RETRY_LSB + 1;
-  localparam integer TAG_LSB = OP_LSB + OP_W;
-  localparam integer SET_LSB = TAG_LSB + TAG_W;
+  localparam integer SET_LSB = OP_LSB + OP_W;
   localparam integer PART_LSB = SET_LSB + SET_W;
   localparam integer REL_LSB = PART_LSB + PART_W;
   localparam integer RANK_LSB = REL_LSB + PART_W;
@@ -155,12 +155,17 @@ module hw_l2_admit_pick #(
   // older than the newest request, and its rank is aged like the held one.
   localparam integer ALL_CANDS = NUM_CANDS + 1;
 
-  reg               recall_valid_reg;
-  reg               recall_urgent_reg;
-  reg  [CAND_W-1:0] recall_cand_reg;
+  reg recall_valid_reg;
+  reg recall_urgent_reg;
+  reg [CAND_W-1:0] recall_cand_reg;
 
   wire [ALL_CANDS-1:0] urgent_valid_all = {recall_valid_reg && recall_urgent_reg, urgent_valid};
-  wire [ALL_CANDS-1:0] normal_valid_all = {recall_valid_reg && !recall_urgent_reg, normal_valid};
+  wire [ALL_CANDS-1:0] urgent_more_all = {1'b0, urgent_more};
+  // A recalled write-back move waits for m_wbb_free like its first pick
+  wire recall_move_write = (recall_cand_reg[OP_LSB+:OP_W] == `HW_L2_OP_MOVE_WRITE);
+  wire [ALL_CANDS-1:0] normal_valid_all = {
+    recall_valid_reg && !recall_urgent_reg && (!recall_move_write || wbb_free), normal_valid
+  };
   wire [ALL_CANDS*CAND_W-1:0] urgent_cand_all = {recall_cand_reg, urgent_cand};
   wire [ALL_CANDS*CAND_W-1:0] normal_cand_all = {recall_cand_reg, normal_cand};
 
@@ -172,7 +177,15 @@ module hw_l2_admit_pick #(
   // skipped while its set is in the exported window or is the set of the op
   // in the dispatch register, which the bank takes this cycle at the
   // earliest. A retried candidate needs a grant.
+  //
+  // A group winner that fails these checks but has younger urgent entries
+  // behind it blocks every younger candidate, because one of those entries
+  // may be the oldest one eligible. For the read order an urgent write with
+  // entries behind it blocks in the same way.
   wire [ALL_CANDS-1:0] urgent_ok;
+  wire [ALL_CANDS-1:0] urgent_block;
+  wire [ALL_CANDS-1:0] read_ok;
+  wire [ALL_CANDS-1:0] read_block;
   wire [ALL_CANDS-1:0] normal_ok;
   wire [ALL_CANDS-1:0] normal_urgent;
   wire [ALL_CANDS*PART_W-1:0] normal_rel;
@@ -206,6 +219,11 @@ module hw_l2_admit_pick #(
       assign normal_rel[cand*PART_W+:PART_W] = n_rel;
       assign normal_urgent[cand] = n_lookup && part_bit(urgent_next, n_fields[PART_LSB+:PART_W]);
       assign urgent_ok[cand] = urgent_valid_all[cand] && !u_in_register && u_granted && u_still;
+      assign urgent_block[cand] = urgent_valid_all[cand] && !u_in_register && !(u_granted && u_still) &&
+          urgent_more_all[cand];
+      wire u_write = (u_fields[OP_LSB+:OP_W] == `HW_L2_OP_WRITE);
+      assign read_ok[cand] = urgent_ok[cand] && !u_write;
+      assign read_block[cand] = urgent_block[cand] || (urgent_ok[cand] && u_write && urgent_more_all[cand]);
       assign normal_ok[cand] = normal_valid_all[cand] && !n_in_register && !n_blocked && n_granted &&
           (!base_moved || (n_rel == {PART_W{1'b0}}));
     end
@@ -216,6 +234,7 @@ module hw_l2_admit_pick #(
   // ---------------------------------------------------------------------------
   // The newest candidate is younger than every group winner.
   wire [ALL_CANDS-1:0] urgent_win;
+  wire [ALL_CANDS-1:0] read_win;
   wire [ALL_CANDS-1:0] normal_win;
 
   generate
@@ -225,16 +244,23 @@ module hw_l2_admit_pick #(
       wire [PART_W-1:0] n_rel = normal_rel[cand*PART_W+:PART_W];
 
       reg u_lose;
+      reg r_lose;
       reg n_lose;
+      reg u_older;
       integer other;
       always @* begin
         u_lose = 1'b0;
+        r_lose = 1'b0;
         n_lose = 1'b0;
         for (other = 0; other < ALL_CANDS; other = other + 1) begin
           if (other != cand) begin
-            if (urgent_ok[other] && ((cand == NEWEST) ||
-                ((other != NEWEST) && (urgent_cand_all[other*CAND_W+RANK_LSB+:ENTRY_W] < u_rank)))) begin
+            u_older = (cand == NEWEST) ||
+                ((other != NEWEST) && (urgent_cand_all[other*CAND_W+RANK_LSB+:ENTRY_W] < u_rank));
+            if ((urgent_ok[other] || urgent_block[other]) && u_older) begin
               u_lose = 1'b1;
+            end
+            if ((read_ok[other] || read_block[other]) && u_older) begin
+              r_lose = 1'b1;
             end
             if (normal_ok[other] &&
                 ((normal_rel[other*PART_W+:PART_W] < n_rel) ||
@@ -247,21 +273,27 @@ module hw_l2_admit_pick #(
       end
 
       assign urgent_win[cand] = urgent_ok[cand] && !u_lose;
+      assign read_win[cand]   = read_ok[cand] && !r_lose;
       assign normal_win[cand] = normal_ok[cand] && !n_lose;
     end
   endgenerate
 
   reg [CAND_W-1:0] urgent_pick;
+  reg [CAND_W-1:0] read_pick;
   reg [CAND_W-1:0] normal_pick;
   reg [PART_W-1:0] normal_pick_rel;
   integer member;
   always @* begin
     urgent_pick = {CAND_W{1'b0}};
+    read_pick = {CAND_W{1'b0}};
     normal_pick = {CAND_W{1'b0}};
     normal_pick_rel = {PART_W{1'b0}};
     for (member = 0; member < ALL_CANDS; member = member + 1) begin
       if (urgent_win[member]) begin
         urgent_pick = urgent_pick | urgent_cand_all[member*CAND_W+:CAND_W];
+      end
+      if (read_win[member]) begin
+        read_pick = read_pick | urgent_cand_all[member*CAND_W+:CAND_W];
       end
       if (normal_win[member]) begin
         normal_pick = normal_pick | normal_cand_all[member*CAND_W+:CAND_W];
@@ -270,7 +302,10 @@ module hw_l2_admit_pick #(
     end
   end
 
-  wire any_urgent = |urgent_ok;
+  wire any_urgent = (|urgent_ok) || (|urgent_block);
+  wire urgent_found = |urgent_win;
+  wire read_found = |read_win;
+  wire read_newest = read_win[NEWEST];
   wire any_normal = |normal_ok;
   wire urgent_newest = urgent_win[NEWEST];
   wire normal_newest = normal_win[NEWEST];
@@ -290,22 +325,37 @@ module hw_l2_admit_pick #(
   wire [PART_W-1:0] held_rel = m_op_partition - rr_base;
 
   wire urgent_first = !urgent_newest && (urgent_pick[RANK_LSB+:ENTRY_W] < held_rank_reg);
+  wire read_first = !read_newest && (read_pick[RANK_LSB+:ENTRY_W] < held_rank_reg);
   wire normal_first = (normal_pick_rel < held_rel) ||
       ((normal_pick_rel == held_rel) && !normal_newest &&
        (normal_pick[RANK_LSB+:ENTRY_W] < held_rank_reg));
+  // The held op is judged by its urgency in the next cycle, so a partition
+  // that leaves the urgent class does not keep its op ahead of urgent ones.
+  wire held_urgent_next = held_lookup && part_bit(urgent_next, m_op_partition);
   wire beats_held = !held_ok ||
-      (m_op_urgent ? (any_urgent && urgent_first) :
+      (held_urgent_next ? (any_urgent && urgent_first) :
        (any_urgent || (any_normal && normal_first)));
+  wire read_beats_held = !held_ok || !held_urgent_next || read_first;
 
+  // An urgent write that waits for the write slot behind an urgent write of
+  // another bank gives way to the oldest urgent read while an op is held, so
+  // that it never keeps older reads behind that op. An idle bank waits for
+  // the slot instead, because the read would be presented after the write
+  // may have had its turn. The slot state is taken from the bank inputs, not
+  // from the write arbiter, to keep the arbiter off the pick select.
+  wire urgent_write = |(urgent_win & ~read_ok);
+  wire use_read = urgent_write && write_blocked && held_ok;
   wire use_urgent = any_urgent;
   wire normal_pick_urgent = |(normal_win & normal_urgent);
-  wire [CAND_W-1:0] pick = use_urgent ? urgent_pick : normal_pick;
-  wire pick_newest = use_urgent ? urgent_newest : normal_newest;
+  wire [CAND_W-1:0] first_pick = use_urgent ? urgent_pick : normal_pick;
+  wire [OP_W-1:0] first_op = first_pick[OP_LSB+:OP_W];
+  wire first_write = (first_op == `HW_L2_OP_WRITE) || (first_op == `HW_L2_OP_MOVE_WRITE);
+  wire [CAND_W-1:0] pick = use_read ? read_pick : first_pick;
+  wire pick_newest = use_read ? read_newest : use_urgent ? urgent_newest : normal_newest;
 
   wire [ENTRY_W-1:0] pick_index = pick[ENTRY_LSB+:ENTRY_W];
   wire [OP_W-1:0] pick_op = pick[OP_LSB+:OP_W];
   wire [PART_W-1:0] pick_part = pick[PART_LSB+:PART_W];
-  wire pick_write = (pick_op == `HW_L2_OP_WRITE) || (pick_op == `HW_L2_OP_MOVE_WRITE);
   wire pick_needs_grant = (pick_op != `HW_L2_OP_MOVE_WRITE);
 
   // ---------------------------------------------------------------------------
@@ -313,11 +363,13 @@ module hw_l2_admit_pick #(
   // ---------------------------------------------------------------------------
   // A held write that loses the write slot to an urgent write of another bank
   // is withdrawn.
-  wire load = init_done && (any_urgent || any_normal) && beats_held && (!pick_write || write_allow);
+  wire load_first = beats_held && (!first_write || write_allow) && (!any_urgent || urgent_found);
+  wire load_read = read_found && read_beats_held;
+  wire load = init_done && (any_urgent || any_normal) && (use_read ? load_read : load_first);
   wire keep = !load && held_ok && (!held_write || write_allow);
 
-  assign write_want = (any_urgent || any_normal) && pick_write;
-  assign write_urgent = init_done && any_urgent && beats_held && pick_write;
+  assign write_want = (any_urgent || any_normal) && first_write;
+  assign write_urgent = init_done && urgent_found && beats_held && first_write;
   assign write_hold = waiting && held_write;
   assign write_hold_urgent = write_hold && m_op_urgent;
   assign pick_valid = load;
@@ -343,13 +395,12 @@ module hw_l2_admit_pick #(
       m_op_code      <= pick_op;
       m_op_partition <= pick_part;
       m_op_set       <= pick[SET_LSB+:SET_W];
-      m_op_tag       <= pick[TAG_LSB+:TAG_W];
       m_op_grant     <= pick_needs_grant && part_bit(grant_now, pick_part);
       m_op_urgent    <= use_urgent || normal_pick_urgent;
       retry_reg      <= pick[RETRY_LSB];
     end else begin
       m_op_grant  <= held_grant;
-      m_op_urgent <= held_lookup && part_bit(urgent_next, m_op_partition);
+      m_op_urgent <= held_urgent_next;
     end
     m_op_latency <= load ? pick_latency : held_latency;
   end
@@ -378,14 +429,13 @@ module hw_l2_admit_pick #(
   end
 
   always @(posedge clk) begin
-    recall_urgent_reg <= held_lookup && part_bit(urgent_next, m_op_partition);
-    recall_cand_reg   <= {
+    recall_urgent_reg <= held_urgent_next;
+    recall_cand_reg <= {
       m_op_entry,
       held_rank_reg - (held_ages ? RANK_ONE : {ENTRY_W{1'b0}}),
       m_op_partition - rr_base,
       m_op_partition,
       m_op_set,
-      m_op_tag,
       m_op_code,
       retry_reg
     };
