@@ -996,6 +996,16 @@ younger one that has not been taken. A grant is made when its op is taken
 at the bank input, and a pick that is presented but not taken counts
 neither as a grant nor toward the partition's weight.
 
+Two cases depart from this order. An urgent write that cannot have the
+write slot because an urgent write of another bank waits at its input gives
+way to the oldest urgent read of its bank, which replaces a younger op
+waiting at the input. An idle bank input stays idle instead, so that the
+write is presented as soon as the slot frees. And when the oldest urgent
+lookup found by the first pick stage has lost its grant or its urgency by
+the second, while other urgent lookups of its group of 16 entries wait
+behind it, admission keeps the bank input as it is for that cycle rather
+than present a lookup that may not be the oldest eligible one.
+
 8 Memory Port and Regulator
 ===========================
 

@@ -669,7 +669,9 @@ within five cycles of its take.
      - requester
    * - ``m_op_set``, ``m_op_tag``
      - ``SET_W``, ``TAG_W`` each
-     - line of the request (the bank is b)
+     - line of the request (the bank is b). ``m_op_tag`` is not a register
+       of its own. It is selected from the request table's registers by
+       ``m_op_entry``.
    * - ``m_op_grant``
      - 1 each
      - the op carries an MSHR grant for its partition in bank b
