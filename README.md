@@ -133,7 +133,6 @@ Each line below is a check not yet run, a missed target or a weakness found
 and left open.
 
 - `top_latency_class` misses its target by one cycle: the 99th-percentile latency-class hit latency is 17 cycles against 16 (19 at two banks, `top_latency_class_b2`). The tail comes from reads that follow an older read of the same partition to the same line, whose release in admission takes one cycle more than the same-set window requires. Releasing in the outcome's cycle gives 15 cycles but left admission 100 ps short of the clock. Both tests are listed in `dv/known_failures.txt`.
-- `admit_quota_b4_p64_e128` fails: urgent lookups are passed over in three cases. A group's first urgent winner that has lost its grant or urgency since the first pick stage hides the younger urgent entries of its group, a second such winner can hide a third, and an urgent write blocked by the single write slot holds older urgent reads back. Offering both urgent winners of every group cut the reports from 19 to 3 or 4 but broke other admission tests and timing, so it was not kept.
 - The reserved-minimum bound of the specification excludes every request with an older urgent request of its bank not yet taken. With the bank input rules as they stand, a narrower exclusion costs up to 6 cycles per older urgent lookup, so the bound was not narrowed, and under heavy urgent load it covers few requests.
 - Four bandwidth share cases miss 5%: eight partitions at one line every 2 cycles (`top_share_8p_rate2`, 24.9%; every partition holds about two MSHRs per bank whatever its share, and the pool is empty in about half the cycles, so the large share has a read candidate only 40% of the time), eight partitions with writes at one line every 3 cycles (`top_share_8p_rate3_write`, 16.6%), two partitions with dirty victims at one line every 5 cycles (`top_share_2p_rate5_write`, 12.0%; the write excess follows the partition with more dirty victims, while the expected-share rule splits it equally) and four partitions at one line every 5 cycles (`top_share_4p_rate5_mixed`, 5.2%, one window 13 lines over). All are listed in `dv/known_failures.txt`. The regulator's own tests pass apart from `memport_reg_small_share`, where a 2/256 share gets 12 lines of a window against 12.8 (6.2%), a whole-line limit.
 - The monitor curve tests lay their traffic out so that every set sees the same sequence, so they measure the monitors' counting exactly but not the sampling error of 1 in 128 sampling.
