@@ -22,21 +22,34 @@ typedef struct {
   longint      done;
 } bound_req_t;
 
-bound_req_t        bound_reqs      [  $];
+bound_req_t        bound_reqs       [  $];
 bit                bound_watch;
 int                bound_fast = -1;
 int                bound_part = -1;
-int                bound_by_rid    [256]          [$];
-int                bound_by_bid    [256]          [$];
-bit                bound_r_burst   [256];
-int                bound_aw_order  [  $];
+int                bound_by_rid     [256]          [$];
+int                bound_by_bid     [256]          [$];
+bit                bound_r_burst    [256];
+int                bound_aw_order   [  $];
 int                bound_w_ahead;
-longint            bound_mem_done  [logic [63:0]];
-logic       [63:0] bound_mem_line  [ 64];
+longint            bound_mem_done   [logic [63:0]];
+logic       [63:0] bound_mem_line   [ 64];
+
+// Mask commits started on APB, and whether the allocator may apply on its own
+longint            bound_commits    [  $];
+bit                bound_auto_apply;
+
+always @(posedge clk) begin
+  if (rst_n && bound_watch && s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite &&
+      !s_apb_pslverr) begin
+    if (s_apb_paddr inside {REG_MASK_COMMIT, ADDR_ALLOC_APPLY}) bound_commits.push_back(cycle);
+    if (s_apb_paddr == ADDR_ALLOC_CTRL && s_apb_pwdata[1:0] == 2'b11) bound_auto_apply = 1;
+  end
+end
 
 // Log a request of a watched partition and return its index, or -1
 function automatic int bound_log(input int partition, input bit write, input int id,
                                  input logic [63:0] addr);
+  /*verilator no_inline_task*/
   bound_req_t entry;
   if (!(partition inside {bound_fast, bound_part})) return -1;
   entry.partition      = partition;
@@ -114,6 +127,7 @@ end
 // (reserved-minimum and hit pipeline tables of the specification). A request
 // with neither bound is open until its response, or to the end of the run.
 function automatic longint bound_take_limit(input int index, input longint entry_cycle[$]);
+  /*verilator no_inline_task*/
   if (entry_cycle[index] >= 0) return entry_cycle[index] - 4;
   if (!bound_reqs[index].write && bound_reqs[index].first_beat >= 0)
     return bound_reqs[index].first_beat - 6;
@@ -124,6 +138,7 @@ endfunction
 // Latest cycle in which a request of the measured partition can still be
 // waiting to take effect: its allocation, or its response
 function automatic longint bound_effect_limit(input int index, input longint entry_cycle[$]);
+  /*verilator no_inline_task*/
   if (entry_cycle[index] >= 0) return entry_cycle[index];
   if (bound_reqs[index].done >= 0) return bound_reqs[index].done;
   return cycle;
@@ -135,6 +150,7 @@ endfunction
 // bank input within the alternation of fills and urgent lookups, and the 32
 // cycles allowed after the memory's last R beat cover that wait with margin.
 function automatic longint bound_hold_limit(input int index);
+  /*verilator no_inline_task*/
   longint limit;
   logic [63:0] line;
   limit = bound_reqs[index].done >= 0 ? bound_reqs[index].done : cycle;
@@ -152,6 +168,7 @@ endfunction
 task automatic feed_bound_misses(input int core, input int partition, input int unsigned count,
                                  input int unsigned ways, input int fast,
                                  input logic [63:0] fast_lines[$], ref int unsigned issued_count);
+  /*verilator no_inline_task*/
   int unsigned per_set[int];
   for (int n = 0; n < int'(count); n++) begin
     int          bank;
@@ -181,7 +198,17 @@ task automatic feed_bound_misses(input int core, input int partition, input int 
   end
 endtask
 
+// Commits of unchanged masks at random times, each holding the bank inputs
+task automatic bound_commit_churn();
+  /*verilator no_inline_task*/
+  while (feeding) begin
+    wait_cycles($urandom_range(400, 150));
+    if (feeding) commit_masks();
+  end
+endtask
+
 task automatic test_min_entry_bound();
+  /*verilator no_inline_task*/
   int                         minimum;
   int                         part_ways_count;
   int                         p;
@@ -193,7 +220,7 @@ task automatic test_min_entry_bound();
   int unsigned                entered;
   int unsigned                worst;
   int                         worst_excluded;
-  int unsigned                failed_condition[7];
+  int unsigned                failed_condition[8];
   int unsigned                ahead_count     [4];
   int                         ahead_worst     [4];
   int unsigned                behind_recent;
@@ -233,13 +260,15 @@ task automatic test_min_entry_bound();
   bound_reqs.delete();
   bound_aw_order.delete();
   bound_w_ahead = 0;
+  bound_commits.delete();
+  bound_auto_apply = 0;
   bound_fast = fast;
   bound_part = p;
   bound_watch = 1;
 
   // Load: hits and misses of five partitions on every bank, latency-class
   // hits and a streaming tenant that takes every MSHR above the minima
-  u_ddr.set_read_latency(40, 100, 0);
+  u_ddr.set_read_latency(60, 140, 0);
   u_cu.w_delay_max = 6;
   for (int c = 2; c < 7; c++) begin
     cores[c].partitions.delete();
@@ -259,6 +288,7 @@ task automatic test_min_entry_bound();
   fork
     feed_latency_hits(7, fast, fast_lines);
     feed_tenant(1, tenant);
+    bound_commit_churn();
   join_none
   wait_cycles(1000);
 
@@ -303,7 +333,7 @@ task automatic test_min_entry_bound();
     int         waiting;
     int         recent;
     int         wait_time;
-    bit         ok             [7];
+    bit         ok             [8];
     if (bound_reqs[l].partition != p) continue;
     miss = bound_reqs[l];
     if (entry_cycle[l] >= 0) entered++;
@@ -360,8 +390,16 @@ task automatic test_min_entry_bound();
     ok[3] = waiting == 0;
     ok[6] = init_seen;
 
+    // No commit hold begun before cycle 3 still in force at cycle 3. A hold
+    // lasts about 11 cycles, so writes from cycle -16 to 2 are held against it.
+    ok[7] = !bound_auto_apply;
+    foreach (bound_commits[c])
+    if (bound_commits[c] >= miss.handshake - 16 && bound_commits[c] <= miss.handshake + 2)
+      ok[7] = 0;
+
     // Misses held out by older urgent lookups alone, by how many may wait
-    if (ok[0] && ok[1] && ok[2] && !ok[3] && ok[4] && ok[5] && ok[6] && entry_cycle[l] >= 0) begin
+    if (ok[0] && ok[1] && ok[2] && !ok[3] && ok[4] && ok[5] && ok[6] && ok[7] &&
+        entry_cycle[l] >= 0) begin
       int level;
       level = waiting > 3 ? 3 : waiting;
       ahead_count[level]++;
@@ -369,7 +407,7 @@ task automatic test_min_entry_bound();
         ahead_worst[level] = int'(entry_cycle[l] - miss.handshake);
     end
 
-    if (!(ok[0] && ok[1] && ok[2] && ok[3] && ok[4] && ok[5] && ok[6])) begin
+    if (!(ok[0] && ok[1] && ok[2] && ok[3] && ok[4] && ok[5] && ok[6] && ok[7])) begin
       foreach (ok[k]) if (!ok[k]) failed_condition[k]++;
       if (entry_cycle[l] >= 0 && int'(entry_cycle[l] - miss.handshake) > worst_excluded)
         worst_excluded = int'(entry_cycle[l] - miss.handshake);
@@ -410,9 +448,10 @@ task automatic test_min_entry_bound();
         samples / 2
         ));
   $display(
-      "tb_top: bound conditions failed: start %0d, minimum %0d, set or chain %0d, older urgent %0d, urgent write %0d, set taken %0d, INIT_DONE %0d, slowest entry of those held out %0d cycles",
+      "tb_top: bound conditions failed: start %0d, minimum %0d, set or chain %0d, older urgent %0d, urgent write %0d, set taken %0d, INIT_DONE %0d, commit %0d, slowest entry of those held out %0d cycles",
       failed_condition[0], failed_condition[1], failed_condition[2], failed_condition[3],
-      failed_condition[4], failed_condition[5], failed_condition[6], worst_excluded);
+      failed_condition[4], failed_condition[5], failed_condition[6], failed_condition[7],
+      worst_excluded);
   $display(
       "tb_top: held out by older urgent lookups only, by the number possibly untaken at cycle 2: 1: %0d (slowest %0d cycles), 2: %0d (%0d), 3 or more: %0d (%0d)",
       ahead_count[1], ahead_worst[1], ahead_count[2], ahead_worst[2], ahead_count[3],
@@ -447,6 +486,7 @@ logic        [63:0] forced_aw_line   [256] [$];
 bit                 forced_feeding;
 
 function automatic bit forced_line(input logic [63:0] addr);
+  /*verilator no_inline_task*/
   return forced_part >= 0 && (tag_of(addr) >> 12) == 64'(forced_part);
 endfunction
 
@@ -482,6 +522,7 @@ always @(posedge clk) begin
 end
 
 function automatic int forced_held();
+  /*verilator no_inline_task*/
   return int'(forced_handed) - int'(forced_drained);
 endfunction
 
@@ -490,6 +531,7 @@ endfunction
 // six writes outstanding, whose fills wait for WBB entries of their own.
 // Otherwise a writes one line at a time and only while the WBB has room.
 task automatic feed_forced(input int core, input int partition, input bit own_waiting);
+  /*verilator no_inline_task*/
   int unsigned k;
   k = 0;
   while (forced_feeding) begin
@@ -508,6 +550,7 @@ endtask
 
 // Wait until every entry of bank 0's WBB is one of a's
 task automatic forced_wait_full(input string what);
+  /*verilator no_inline_task*/
   int unsigned waited;
   waited = 0;
   while (forced_held() < WBB_ENTRIES && waited < 5000) begin
@@ -526,6 +569,7 @@ endtask
 // One wait: its length and one of a's lines issued by force during it
 function automatic void forced_result(input string what, input longint start, input longint finish,
                                       input int unsigned issued_before, ref int worst);
+  /*verilator no_inline_task*/
   int length;
   length = finish < 0 ? 99999 : int'(finish - start);
   if (length > worst) worst = length;
@@ -538,6 +582,7 @@ endfunction
 
 // Cycle of the response of the last request accepted from a core
 task automatic forced_response(input int core, input int unsigned limit, output longint finish);
+  /*verilator no_inline_task*/
   int unsigned waited;
   waited = 0;
   finish = -1;
@@ -550,6 +595,7 @@ task automatic forced_response(input int core, input int unsigned limit, output 
 endtask
 
 task automatic test_forced_waits();
+  /*verilator no_inline_task*/
   int                 a;
   int                 r;
   int                 worst;
@@ -683,6 +729,7 @@ endtask
 // average. Tags carry the partition above a 16-bit line index.
 task automatic curve_uneven(input int core, input int partition, input int group,
                             input int unsigned lines, input int unsigned count);
+  /*verilator no_inline_task*/
   int unsigned place[];
   place = new[lines];
   foreach (place[j]) place[j] = $urandom % GLOBAL_SETS;
@@ -700,6 +747,7 @@ task automatic curve_uneven(input int core, input int partition, input int group
 endtask
 
 task automatic test_monitor_curve_uneven();
+  /*verilator no_inline_task*/
   int              partition    [NUM_GROUPS];
   int unsigned     lines        [NUM_GROUPS];
   int unsigned     count;
@@ -789,10 +837,12 @@ endtask
 // Dispatch
 // =============================================================================
 function automatic bit is_bound_test(input string name);
+  /*verilator no_inline_task*/
   return name inside {"top_min_entry_bound", "top_forced_waits", "top_monitor_curve_uneven"};
 endfunction
 
 task automatic run_bound_test(input string name);
+  /*verilator no_inline_task*/
   case (name)
     "top_min_entry_bound": test_min_entry_bound();
     "top_forced_waits": test_forced_waits();
