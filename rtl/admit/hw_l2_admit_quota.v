@@ -283,7 +283,8 @@ module hw_l2_admit_quota #(
         min_next[index] = change_here ? min_change_value : minimum;
       end
 
-      assign urgent_next[index] = cfg_latency_class[index] || (used_next[index] < min_next[index]);
+      assign urgent_next[index] = cfg_latency_class[index] ||
+          (change_here ? (used_next[index] < min_change_value) : below_min);
 
       wire [COUNT_W:0] used_next_wide = {1'b0, used_next[index]};
       wire [COUNT_W:0] min_next_wide = {1'b0, min_next[index]};

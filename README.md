@@ -118,7 +118,7 @@ slack is the synthesis tool's estimate before placement.
 | Unit | Cells | Registers | Macros | Worst setup slack after the 235 ps margin | Make target |
 |------|-------|-----------|--------|-------------------------------------------|-------------|
 | `hw_l2_ingress` | 92,504 | 11,506 | 17 | +2 ps | `make synth` |
-| `hw_l2_admit` | 386,193 | 19,834 | 0 | -252 ps (the clock itself missed by 17 ps) | `make synth` |
+| `hw_l2_admit` | 384,630 | 19,834 | 0 | -208 ps (27 ps of margin) | `make synth` |
 | `hw_l2_bank` (one bank) | 50,173 | 12,266 | 136 | +7 ps | `make synth` |
 | `hw_l2_miss` (one bank) | 88,825 | 19,881 | 24 | +14 ps | `make synth` |
 | `hw_l2_memport` | 63,977 | 9,884 | 0 | +24 ps | `make synth` |
@@ -177,7 +177,7 @@ and left open.
 - The reserved-minimum bound of the specification excludes every request with an older urgent request of its bank not yet taken. With the bank input rules as they stand, a narrower exclusion costs up to 6 cycles per older urgent lookup, so the bound was not narrowed, and under heavy urgent load it covers few requests.
 - Four bandwidth share cases miss 5%: eight partitions at one line every 2 cycles (`top_share_8p_rate2`, 24.9%; every partition holds about two MSHRs per bank whatever its share, and the pool is empty in about half the cycles, so the large share has a read candidate only 40% of the time), eight partitions with writes at one line every 3 cycles (`top_share_8p_rate3_write`, 16.6%), two partitions with dirty victims at one line every 5 cycles (`top_share_2p_rate5_write`, 12.0%; the write excess follows the partition with more dirty victims, while the expected-share rule splits it equally) and four partitions at one line every 5 cycles (`top_share_4p_rate5_mixed`, 5.2%, one window 13 lines over). All are listed in `dv/known_failures.txt`. The regulator's own tests pass apart from `memport_reg_small_share`, where a 2/256 share gets 12 lines of a window against 12.8 (6.2%), a whole-line limit.
 - The monitor curve tests lay their traffic out so that every set sees the same sequence, so they measure the monitors' counting exactly but not the sampling error of 1 in 128 sampling.
-- Timing: admission misses the clock itself by 17 ps before the 235 ps margin, with about 386,000 cells of which the request table is about half. Its worst paths run from the MSHR minima inputs and from the grant returned by a lookup outcome through the grant and urgency counts into the second pick stage's order and the held op's rank. Comparing the counts with the minima one cycle ahead for the urgency as well as for the grants gave -208 ps, but that version was not kept so that the count proof does not depend on the comparison registers. The full top synthesized with its units kept whole misses 425 MHz by 85 ps (-320 ps after the margin): its worst paths run from the miss units' freed-slot registers and admission's own picked partition through the quota sums into the request table's pick, and ingress's R outputs miss the margin by 15 ps. Bank, miss, ingress and memory port meet the margin by under 25 ps.
+- Timing: admission keeps only 27 ps of the 235 ps margin, with about 385,000 cells of which the request table is about half. Its worst paths run from the grant returned by a lookup outcome and from the MSHR minima inputs through the grant and urgency counts into the second pick stage's order and the held op's rank. The full top synthesized with its units kept whole misses 425 MHz by 85 ps (-320 ps after the margin): its worst paths run from the miss units' freed-slot registers and admission's own picked partition through the quota sums into the request table's pick, and ingress's R outputs miss the margin by 15 ps. Bank, miss, ingress and memory port meet the margin by under 25 ps.
 - `make coverage` is built but runs outside CI: the top-level testbench takes about 13 minutes to convert in Verilator and produces one very large function, so no full coverage run has finished. A partial merge of the unit tests and 15 top-level tests gave 96.8% of lines and 96.1% of branches, and 24 of the 42 cover-point rows have no cover property yet.
 - `make formal` proves four of the nine properties of the verification plan (one completely, three to a bound). The quota, exact occupancy, request table and progress properties are checked in simulation only.
 - `make pnr` fails on hold in the bank: -291.9 ps at WC and -148.5 ps at BC, on 753 and 2,042 endpoints. The failing paths run from input ports (50 ps minimum delay) to the first registers, whose clock arrives 356 ps after the clock port at WC through the tree that spans the 15 macros. Hold repair stopped at its buffer limit after about 35,000 buffers. The RTL is not at fault. The likely remedy is to time the ports against a clock that follows the built tree, as a neighbouring block with a like tree would launch and capture them, and then to lay every block out again with that constraint.
