@@ -789,12 +789,20 @@ below. An entry is not dispatchable until both have released it.
 +--------------------+------------------------------------------------+--------------------------------------------+
 | Chain              | Predecessor                                    | Released when                              |
 +====================+================================================+============================================+
-| partition and set  | youngest older entry of the same partition,    | its lookup has taken effect (hit, merge,   |
-|                    | bank and set                                   | wait or allocate)                          |
+| partition and set  | youngest older entry of the same partition,    | its lookup can no longer be retried        |
+|                    | bank and set                                   |                                            |
 +--------------------+------------------------------------------------+--------------------------------------------+
 | line and ID        | youngest older entry to the same line with the | its response has been taken by ingress     |
 |                    | same ID on the same channel                    |                                            |
 +--------------------+------------------------------------------------+--------------------------------------------+
+
+A lookup taken with a grant is never retried, so it releases its
+partition-and-set successor two cycles after its take. Any other lookup
+releases it in the outcome cycle (cycle 7 of section 13.2) unless the
+outcome is a retry, and the successor may be selected in that same cycle.
+Either way the successor reaches the bank input no earlier than the cycle
+after the predecessor's outcome, by which time the predecessor has taken
+effect (hit, merge, wait or allocate).
 
 A response with an error code counts as completion for both chains. A
 retry releases neither. Requests that fail the protocol checks are in no
@@ -1042,6 +1050,16 @@ each pick, so an older urgent lookup that becomes eligible replaces a
 younger one that has not been taken. A grant is made when its op is taken
 at the bank input, and a pick that is presented but not taken counts
 neither as a grant nor toward the partition's weight.
+
+Two cases depart from this order. An urgent write that cannot have the
+write slot because an urgent write of another bank waits at its input gives
+way to the oldest urgent read of its bank, which replaces a younger op
+waiting at the input. An idle bank input stays idle instead, so that the
+write is presented as soon as the slot frees. And when the oldest urgent
+lookup found by the first pick stage has lost its grant or its urgency by
+the second, while other urgent lookups of its group of 16 entries wait
+behind it, admission keeps the bank input as it is for that cycle rather
+than present a lookup that may not be the oldest eligible one.
 
 8 Memory Port and Regulator
 ===========================

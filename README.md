@@ -118,7 +118,7 @@ slack is the synthesis tool's estimate before placement.
 | Unit | Cells | Registers | Macros | Worst setup slack after the 235 ps margin | Make target |
 |------|-------|-----------|--------|-------------------------------------------|-------------|
 | `hw_l2_ingress` | 92,504 | 11,506 | 17 | +2 ps | `make synth` |
-| `hw_l2_admit` | 419,163 | 20,756 | 0 | -206 ps (29 ps of margin) | `make synth` |
+| `hw_l2_admit` | 384,630 | 19,834 | 0 | -208 ps (27 ps of margin) | `make synth` |
 | `hw_l2_bank` (one bank) | 50,173 | 12,266 | 136 | +7 ps | `make synth` |
 | `hw_l2_miss` (one bank) | 88,825 | 19,881 | 24 | +14 ps | `make synth` |
 | `hw_l2_memport` | 63,977 | 9,884 | 0 | +24 ps | `make synth` |
@@ -174,11 +174,10 @@ Each line below is a check not yet run, a missed target or a weakness found
 and left open.
 
 - `top_latency_class` misses its target by one cycle: the 99th-percentile latency-class hit latency is 17 cycles against 16 (19 at two banks, `top_latency_class_b2`). The tail comes from reads that follow an older read of the same partition to the same line, whose release in admission takes one cycle more than the same-set window requires. Releasing in the outcome's cycle gives 15 cycles but left admission 100 ps short of the clock. Both tests are listed in `dv/known_failures.txt`.
-- `admit_quota_b4_p64_e128` fails: urgent lookups are passed over in three cases. A group's first urgent winner that has lost its grant or urgency since the first pick stage hides the younger urgent entries of its group, a second such winner can hide a third, and an urgent write blocked by the single write slot holds older urgent reads back. Offering both urgent winners of every group cut the reports from 19 to 3 or 4 but broke other admission tests and timing, so it was not kept.
 - The reserved-minimum bound of the specification excludes every request with an older urgent request of its bank not yet taken. With the bank input rules as they stand, a narrower exclusion costs up to 6 cycles per older urgent lookup, so the bound was not narrowed, and under heavy urgent load it covers few requests.
 - Four bandwidth share cases miss 5%: eight partitions at one line every 2 cycles (`top_share_8p_rate2`, 24.9%; every partition holds about two MSHRs per bank whatever its share, and the pool is empty in about half the cycles, so the large share has a read candidate only 40% of the time), eight partitions with writes at one line every 3 cycles (`top_share_8p_rate3_write`, 16.6%), two partitions with dirty victims at one line every 5 cycles (`top_share_2p_rate5_write`, 12.0%; the write excess follows the partition with more dirty victims, while the expected-share rule splits it equally) and four partitions at one line every 5 cycles (`top_share_4p_rate5_mixed`, 5.2%, one window 13 lines over). All are listed in `dv/known_failures.txt`. The regulator's own tests pass apart from `memport_reg_small_share`, where a 2/256 share gets 12 lines of a window against 12.8 (6.2%), a whole-line limit.
 - The monitor curve tests lay their traffic out so that every set sees the same sequence, so they measure the monitors' counting exactly but not the sampling error of 1 in 128 sampling.
-- Timing: admission keeps only 29 ps of the 235 ps margin (its table and group logic, about 420,000 cells). The full top synthesized with its units kept whole misses 425 MHz by 85 ps (-320 ps after the margin): its worst paths run from the miss units' freed-slot registers and admission's own picked partition through the quota sums into the request table's pick, and ingress's R outputs miss the margin by 15 ps. Bank, miss, ingress and memory port meet the margin by under 25 ps.
+- Timing: admission keeps only 27 ps of the 235 ps margin, with about 385,000 cells of which the request table is about half. Its worst paths run from the grant returned by a lookup outcome and from the MSHR minima inputs through the grant and urgency counts into the second pick stage's order and the held op's rank. The full top synthesized with its units kept whole misses 425 MHz by 85 ps (-320 ps after the margin): its worst paths run from the miss units' freed-slot registers and admission's own picked partition through the quota sums into the request table's pick, and ingress's R outputs miss the margin by 15 ps. Bank, miss, ingress and memory port meet the margin by under 25 ps.
 - `make coverage` is built but runs outside CI: the top-level testbench takes about 13 minutes to convert in Verilator and produces one very large function, so no full coverage run has finished. A partial merge of the unit tests and 15 top-level tests gave 96.8% of lines and 96.1% of branches, and 24 of the 42 cover-point rows have no cover property yet.
 - `make formal` proves four of the nine properties of the verification plan (one completely, three to a bound). The quota, exact occupancy, request table and progress properties are checked in simulation only.
 - `make pnr` fails on hold in the bank: -291.9 ps at WC and -148.5 ps at BC, on 753 and 2,042 endpoints. The failing paths run from input ports (50 ps minimum delay) to the first registers, whose clock arrives 356 ps after the clock port at WC through the tree that spans the 15 macros. Hold repair stopped at its buffer limit after about 35,000 buffers. The RTL is not at fault. A second run of the bank, outside `make pnr`, timed the ports against a virtual clock whose latency follows the built tree, as a neighbouring block with a like tree would launch and capture them. It met hold at WC (+13.2 ps, setup +606.5 ps) and missed it at BC by 72.9 ps (setup +959.7 ps), with every net routed and no DRC violation. That constraint is not adopted, because every block would have to be laid out again with it.
