@@ -1575,7 +1575,12 @@ task automatic test_reset_first_access();
     // Reset with traffic in flight, requests queued for the first cycle after
     rst_n = 1'b0;
     wait_cycles(3);
-    foreach (cores[c]) cores[c].directed.delete();
+    // A random request drawn before the traffic stopped may still be a core's
+    // head, and would be shown in place of the directed read
+    foreach (cores[c]) begin
+      cores[c].directed.delete();
+      cores[c].head = null;
+    end
     addr = line_addr(round % NUM_BANKS, round, part_tag(1, 1400 + round));
     read_req(0, 0, addr, 1);
     write_req(1, 16, line_addr(round % NUM_BANKS, round, part_tag(1, 1410 + round)), 1,
