@@ -1214,17 +1214,19 @@ Tests that fail are listed with their reason in ``dv/known_failures.txt``
 and run without failing CI.
 
 The tests of the regulator, the maintenance walker, the sweeper, the
-allocator, monitor rebinding and the register header pass. Of the share
-tests, ``top_share_90_10``, ``top_share_2p_rate3``,
-``top_share_4p_rate2_write``, ``top_share_4p_rate3_minmax`` and
-``top_share_8p_rate5_mixed`` pass, and the four others miss the 5% figure
-and are listed with their measured causes. The monitor curve tests pass
-with the live and snapshot counters exact on the sampled sets, but their
-traffic gives every set the same sequence, so they do not exercise the
-sampling error. The latency-class tail and the admission ordering test are
-listed failures.
+allocator, monitor rebinding and the register header pass, and so do the
+admission ordering test, the latency-class tail at four banks, the
+reserved-minimum conditions under load (``top_min_entry_bound``) and the
+forced waits of DR-22. Of the share tests, ``top_share_8p_rate2`` and
+``top_share_8p_rate3_write`` miss the 5% figure and are listed with their
+measured causes, as are the latency-class tail at two banks and the
+monitor curve under uneven traffic (``top_monitor_curve_uneven``), whose
+error is that of 1-in-128 set sampling.
 
-``make coverage`` is built and runs outside CI, because the top-level
-testbench does not yet build in Verilator in reasonable time (section 8.4).
-Four of the nine formal properties are proved, one completely and three to
-the depths of section 10, and the others are checked in simulation only.
+``make coverage`` builds the top-level testbench in Verilator and runs to
+the end, but stays outside CI: ten of the 42 cover-point rows are not hit,
+nine selected tests failed in Verilator at the revision of section 8.4, and
+the run takes longer than CI's budget allows beside the simulator's tests. The formal
+proofs of section 10 cover ordering, the quotas, the request table limits,
+exact occupancy, the masks, placement and the window. Progress within the
+reserved-minimum bound is checked in simulation only.
