@@ -79,6 +79,7 @@ eight cores. The tools each target uses, with their versions, are listed in
 | `make coverage` | line, branch and cover-point figures in Verilator (`dv/coverage/`) | no, see known issues |
 | `make model` | the two Murphi protocol models | no |
 | `make synth` | synthesis of each unit and of the full top at 425 MHz, ASAP7 slow corner, with the RAM macros (needs `FLOW_HOME`) | no |
+| `make pnr` | synthesis, layout at the slow and fast corners, sign-off and equivalence of each unit at the layout build, and gate-level runs of the allocation engine (needs `FLOW_HOME`) | no, a release step |
 
 ## Results
 
@@ -90,17 +91,18 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 |-------------|--------|--------|--------------------|
 | Unloaded read hit, AR handshake to first R beat | 10 cycles | worst 9 cycles over 1,000 hits | `make test` (`top_hit_latency`) |
 | Hits spread over the banks | 0.9 lines per cycle | 1.000 lines per cycle over 20,000 cycles | `make test` (`top_hit_throughput`) |
-| Latency-class hits, other partitions saturating every bank, 99th percentile | 16 cycles | 17 cycles over 10,017 hits, 19 at two banks (missed, see known issues) | `make test` (`top_latency_class`, `top_latency_class_b2`) |
+| Latency-class hits, other partitions saturating every bank, 99th percentile | 16 cycles | 15 cycles over 10,017 hits; 17 at two banks (missed, see known issues) | `make test` (`top_latency_class`, `top_latency_class_b2`) |
 | Miss streams at 64, 128, 256 and 1,024-byte strides, clean victims, memory port busy | 85% | 86.7%, 86.5%, 86.3%, 85.5% | `make test` (`top_miss_stride_*_clean`) |
 | The same streams with dirty victims, R plus W beats per cycle | 85% | 100.0% at every stride, the regulator's cap at its reset shares | `make test` (`top_miss_stride_*_dirty`) |
-| Miss within its partition's reserved minimum, handshake to MSHR entry | 16 cycles | worst 13 cycles (13 with fills and quota pressure, 12 with every bank saturated and a streaming tenant holding the spare MSHRs) | `make test` (`top_min_entry`, `top_min_entry_stress`, `top_min_entry_loaded`) |
-| Bandwidth shares, memory oversubscribed, worst 8,192-cycle window against the expected share | 5% | 0.6% (90/10, DR-12), 0.1% (two partitions, one line every 3 cycles), 2.6% (four, every 2 cycles, writes), 0.2% (four, MIN below MAX), 1.5% (eight, every 5 cycles); four other cases missed, see known issues | `make test` (`top_share_*`) |
-| Monitor miss curves against the full-cache LRU figure, every way count with 1,000 misses | 10% | 0.0% for loops, Zipf reuse and streams at 1 in 128, 16 and 4 sampling (traffic that repeats every set, see known issues) | `make test` (`top_monitor_curve_*`) |
+| Miss within its partition's reserved minimum, handshake to MSHR entry | 16 cycles | worst 13 cycles (13 with fills and quota pressure, 12 with every bank saturated and a streaming tenant holding the spare MSHRs); with every condition of the specification judged from port events under a latency-class and a streaming tenant, 237 of 300 misses qualify and the slowest enters in 13 cycles | `make test` (`top_min_entry`, `top_min_entry_stress`, `top_min_entry_loaded`, `top_min_entry_bound`) |
+| Bandwidth shares, memory oversubscribed, worst 8,192-cycle window against the expected share | 5% | 0.6% (90/10, DR-12), 0.1% (two partitions, one line every 3 cycles), 0.1% (two, dirty victims, every 5 cycles), 2.6% (four, every 2 cycles, writes), 0.2% (four, MIN below MAX), 3.4% (four, every 5 cycles, mixed), 1.5% (eight, every 5 cycles); two eight-partition cases missed, see known issues | `make test` (`top_share_*`) |
+| Monitor miss curves against the full-cache LRU figure, every way count with 1,000 misses | 10% | 0.0% for loops, Zipf reuse and streams at 1 in 128, 16 and 4 sampling, with traffic that repeats every set; 52.5% worst with Zipf reuse over lines on random sets at 1 in 128 (missed, see known issues) | `make test` (`top_monitor_curve_*`) |
 | Address-range clean with other partitions' reserved minima holding every miss slot | | done in 805 cycles | `make test` (`top_clean_min_hold`) |
 | Memory port alone, 64 MSHRs recycling, 128-cycle latency | | 88.9% busy | `make test` (`memport_busy_b4_p64`) |
-| Unit and top-level tests | | 249 passed, 0 failed, 8 listed known failures | `make test` |
+| Unit and top-level tests | | 256 passed, 0 failed, 5 listed known failures | `make test` |
 | Planted faults (deliberate test bugs), 30 over the eight units | | 30 in the table: 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
-| Formal properties of the formal build | | allocator masks disjoint proved by PDR; bank placement and same-set window to depth 16 and ingress per-ID order with no loss or duplicate to depth 11, each bounded | `make formal` |
+| Formal properties of the formal build | | proved by PDR: allocator masks disjoint, miss-slot quotas and reserved grants, request table limits at the flags; bounded: pool count (depth 9), whole-ingress table limits (10), ingress per-ID order with no loss or duplicate (11), bank placement and same-set window (16), exact occupancy (18) | `make formal` |
+| Line and branch coverage of the RTL, cover points of the verification plan (outside CI) | 90%, every point | 98.8% of lines, 98.7% of branches, 32 of 42 cover points (missed, see known issues) | `make coverage` |
 | Message protocol model (two request entries, one set, two ways, three lines, two partitions, two MSHRs, one WBB entry) | | no error, 8,306,157 states | `make model` |
 | Bank pipeline protocol model, cycle by cycle | | no error, 3,561,672 states | `make model` |
 
@@ -119,13 +121,13 @@ slack is the synthesis tool's estimate before placement.
 |------|-------|-----------|--------|-------------------------------------------|-------------|
 | `hw_l2_ingress` | 92,504 | 11,506 | 17 | +2 ps | `make synth` |
 | `hw_l2_admit` | 384,630 | 19,834 | 0 | -208 ps (27 ps of margin) | `make synth` |
-| `hw_l2_bank` (one bank) | 50,173 | 12,266 | 136 | +7 ps | `make synth` |
-| `hw_l2_miss` (one bank) | 88,825 | 19,881 | 24 | +14 ps | `make synth` |
-| `hw_l2_memport` | 63,977 | 9,884 | 0 | +24 ps | `make synth` |
+| `hw_l2_bank` (one bank) | 48,607 | 12,267 | 136 | +22 ps | `make synth` |
+| `hw_l2_miss` (one bank) | 89,337 | 19,885 | 24 | +20 ps | `make synth` |
+| `hw_l2_memport` | 65,495 | 10,140 | 0 | +3 ps | `make synth` |
 | `hw_l2_umon` | 63,396 | 14,347 | 7 | +68 ps | `make synth` |
 | `hw_l2_alloc` | 16,605 | 3,280 | 0 | +278 ps | `make synth` |
 | `hw_l2_ctrl` | 25,653 | 6,264 | 0 | +108 ps | `make synth` |
-| `hw_l2_top`, the default 4 MiB build, units kept whole | 1,240,491 | 194,538 | 664 | -320 ps (the clock itself missed by 85 ps) | `make synth` |
+| `hw_l2_top`, the default 4 MiB build, units kept whole, measured on an earlier revision | 1,240,491 | 194,538 | 664 | -320 ps (the clock itself missed by 85 ps) | `make synth` |
 
 ### Layout
 
@@ -173,21 +175,21 @@ reset).
 Each line below is a check not yet run, a missed target or a weakness found
 and left open.
 
-- `top_latency_class` misses its target by one cycle: the 99th-percentile latency-class hit latency is 17 cycles against 16 (19 at two banks, `top_latency_class_b2`). The tail comes from reads that follow an older read of the same partition to the same line, whose release in admission takes one cycle more than the same-set window requires. Releasing in the outcome's cycle gives 15 cycles but left admission 100 ps short of the clock. Both tests are listed in `dv/known_failures.txt`.
-- The reserved-minimum bound of the specification excludes every request with an older urgent request of its bank not yet taken. With the bank input rules as they stand, a narrower exclusion costs up to 6 cycles per older urgent lookup, so the bound was not narrowed, and under heavy urgent load it covers few requests.
-- Four bandwidth share cases miss 5%: eight partitions at one line every 2 cycles (`top_share_8p_rate2`, 24.9%; every partition holds about two MSHRs per bank whatever its share, and the pool is empty in about half the cycles, so the large share has a read candidate only 40% of the time), eight partitions with writes at one line every 3 cycles (`top_share_8p_rate3_write`, 16.6%), two partitions with dirty victims at one line every 5 cycles (`top_share_2p_rate5_write`, 12.0%; the write excess follows the partition with more dirty victims, while the expected-share rule splits it equally) and four partitions at one line every 5 cycles (`top_share_4p_rate5_mixed`, 5.2%, one window 13 lines over). All are listed in `dv/known_failures.txt`. The regulator's own tests pass apart from `memport_reg_small_share`, where a 2/256 share gets 12 lines of a window against 12.8 (6.2%), a whole-line limit.
-- The monitor curve tests lay their traffic out so that every set sees the same sequence, so they measure the monitors' counting exactly but not the sampling error of 1 in 128 sampling.
-- Timing: admission keeps only 27 ps of the 235 ps margin, with about 385,000 cells of which the request table is about half. Its worst paths run from the grant returned by a lookup outcome and from the MSHR minima inputs through the grant and urgency counts into the second pick stage's order and the held op's rank. The full top synthesized with its units kept whole misses 425 MHz by 85 ps (-320 ps after the margin): its worst paths run from the miss units' freed-slot registers and admission's own picked partition through the quota sums into the request table's pick, and ingress's R outputs miss the margin by 15 ps. Bank, miss, ingress and memory port meet the margin by under 25 ps.
-- `make coverage` is built but runs outside CI: the top-level testbench takes about 13 minutes to convert in Verilator and produces one very large function, so no full coverage run has finished. A partial merge of the unit tests and 15 top-level tests gave 96.8% of lines and 96.1% of branches, and 24 of the 42 cover-point rows have no cover property yet.
-- `make formal` proves four of the nine properties of the verification plan (one completely, three to a bound). The quota, exact occupancy, request table and progress properties are checked in simulation only.
+- `top_latency_class_b2` misses its target at two banks by one cycle: the 99th-percentile latency-class hit latency is 17 cycles against 16 (15 at four banks, which passes). A read whose same-partition, same-set predecessor was dispatched without a grant reaches the bank six cycles after the predecessor's take instead of five; reaching five would need the pick stage to withdraw a presented op. The test is listed in `dv/known_failures.txt`.
+- The reserved-minimum bound (Specification, section 7.4) now excludes only older urgent lookups of the bank taken after the second cycle of the miss, and a mask commit begun before the miss is presented. A count of waiting older urgent lookups could not be made a condition: one such lookup still waiting after cycle 2 can let a fill open the window of the miss's set and cost about six cycles, so a worked case ends at cycle 17. A count would need admission to tell the bank the set of the urgent lookup behind the one it presents. The worst case was found with an exhaustive search of the bank input that was not committed and does not cover commit holds, response-queue or write-back push slots.
+- Two bandwidth share cases miss 5%: eight partitions at one line every 2 cycles (`top_share_8p_rate2`, 24.9%; every partition holds about two MSHRs per bank whatever its share, and the pool is empty in about half the cycles, so the large share has a read candidate only 40% of the time) and eight partitions with writes at one line every 3 cycles (`top_share_8p_rate3_write`, 8.9%, the same MSHR shortage). Both are listed in `dv/known_failures.txt`. The regulator's own tests pass apart from `memport_reg_small_share`, where a 2/256 share gets 12 lines of a window against 12.8 (6.2%), a whole-line limit.
+- Monitor curves miss 10% under traffic that differs from set to set (`top_monitor_curve_uneven`, 52.5% worst, at 1 way of group 0, and 9.4% to 23.5% at other way counts; 24.9% worst with 64 sampled sets). The curves are exact on the sampled sets, so the error is that of sampling 32 sets, which see sequences of their own. The test is listed in `dv/known_failures.txt`.
+- Timing: admission misses the 235 ps margin by 208 ps (27 ps of real margin) with 384,630 cells, after two restructurings of its pick path. Its worst paths run from the grant returned by a lookup outcome and from the MSHR minima inputs through the grant and urgency counts into the second pick stage's order and the held op's rank. The request table is about half of the cells, and its window check and per-entry partition lookups about 121,000 of them. The tag sent to a bank is now selected from the table by the presented entry, and at the unit's ports that output was 126 ps short of its 400 ps output delay on one build. The memory port keeps the margin by 3 ps. The full-top figure in the synthesis table was measured on an earlier revision, before the latest admission, bank, miss and memory port changes.
+- Admission presents a newly eligible urgent lookup with one cycle to spare against the admission testbench's four-cycle ordering slack, so rare races (the write slot freeing in the cycle the fallback read is presented) may remain.
+- `make coverage` runs to its end but fails and stays outside CI: 10 of the 42 cover-point rows are not hit (ECC on merges, copies and write-backs, several forced-drain cases, a full response buffer, a commit held by an urgent lookup, the control unit's counter carry), and nine selected tests failed in Verilator only (three on the ingress checker's channel assertion under reset, two allocation tests whose stimulus follows Verilator's random stream, and admission unit tests run before the admission changes landed). The run took 1,592 s on the shared machine, too long beside the simulator's tests for CI's budget.
+- `make formal` does not prove progress within the reserved-minimum bound, which needs admission and the bank together, and the pool count is proved to depth 9 only. Under load the quota and occupancy proofs ran close to their 540 s task limit.
 - `make pnr` fails on hold in the bank: -291.9 ps at WC and -148.5 ps at BC, on 753 and 2,042 endpoints. The failing paths run from input ports (50 ps minimum delay) to the first registers, whose clock arrives 356 ps after the clock port at WC through the tree that spans the 15 macros. Hold repair stopped at its buffer limit after about 35,000 buffers. The RTL is not at fault. A second run of the bank, outside `make pnr`, timed the ports against a virtual clock whose latency follows the built tree, as a neighbouring block with a like tree would launch and capture them. It met hold at WC (+13.2 ps, setup +606.5 ps) and missed it at BC by 72.9 ps (setup +959.7 ps), with every net routed and no DRC violation. That constraint is not adopted, because every block would have to be laid out again with it.
-- Layout (`make pnr`) covers ingress, the memory port, the monitors, the allocation engine, the control unit and one bank. Admission (419,163 cells at default) and miss handling (88,490 cells at the layout build, 85,259 with 8 MSHRs and 8 write-back entries) are above the limit of about 60,000 cells set for one layout run on two cores, so they are not laid out, nor is the full top. Their timing is known from `make synth` alone.
-- Ingress is laid out with 64 request-table entries, half of the layout build's 128.
+- Layout (`make pnr`) covers ingress, the memory port, the monitors, the allocation engine, the control unit and one bank, laid out on an earlier revision, before the latest bank, miss and memory port changes. Admission and miss handling (88,490 cells at the layout build) are above the limit of about 60,000 cells set for one layout run on two cores, so they are not laid out, nor is the full top. Their timing is known from `make synth` alone. Ingress is laid out with 64 request-table entries, half of the layout build's 128.
 - No top-level test runs on a netlist. The gate-level runs cover the allocation engine alone, with its unit test.
 - `alloc_random_w16_p64` fails when the allocation engine starts from X instead of the random two-state start of the test runner (267 of 31,040 checks, seed 1), in the RTL and in both netlists alike. No control output is X after reset, and the test passes from random starts at seeds 1 to 5. The cause is not found.
+- Forced drain: a write-around waiting for a write-back entry has one register, which the latest retry notice overwrites, and a fill that needs two entries and holds one can keep the drain busy while only its own partition's entries are left. A partition that only writes can owe up to 15 AR turns and then skips them when it starts reading. The owed turns have no memory-port unit test or checker assertion.
 - The reference model still loosens its checks (counted in each random test's log) on deep overlaps of one line; directed tests fail on any loosening.
-- Design review row DR-22 has no covering test of its own (`top_forced_waits`).
 - The ctrl share of the planted faults was drawn before the maintenance walker and sweeper existed, so none of the 30 faults sits on their lines. The memory port's share was topped up after the regulator removed two of its lines.
 - The message protocol model runs with two request table entries, because three did not finish within five minutes. Neither model checks liveness beyond stuck states, and three rules of the specification (write merges into a pending MSHR, released writes merging into a non-installing MSHR, the match-again allocation) are not modelled.
 - The reference model and the testbench handle only 40-bit addresses.
-- `duplicates` reports repeated port lists between units, checkers and formal harnesses, per-channel check code in the testbenches, and small helper functions (oldest-first pick, one-hot encode) repeated in the write-back buffer's modules; they are left as they are.
+- `duplicates` reports repeated port lists between units, checkers, formal harnesses and the gate-level reset testbench, the set-up of the two ingress formal harnesses, per-channel check code in the testbenches, repeated cover-property shapes, and small helper functions (oldest-first pick, one-hot encode) repeated in the write-back buffer's modules; they are left as they are.
