@@ -778,8 +778,10 @@ merges into it in the same way, and a released ``MOVE_READ`` waits on it.
 The outcome drives the scheduling state of the entry as follows:
 
 * ``HIT``, ``MERGE``, ``WAIT_MSHR`` and ``ALLOC`` of a lookup (``READ`` or
-  ``WRITE``) release its partition-and-set chain. A data movement never
-  releases it again, and ``RETRY`` releases nothing.
+  ``WRITE``) release its partition-and-set chain. A lookup taken with a
+  grant cannot be retried, so it releases the chain two cycles after its
+  take instead, ahead of its outcome (Specification, section 6.1). A data
+  movement never releases it again, and ``RETRY`` releases nothing.
 * ``ALLOC`` turns the op's grant into a held slot of the partition in that
   bank in the same cycle. Every other outcome of an op with a grant returns
   the grant. ``ALLOC`` only occurs with a grant.
