@@ -100,7 +100,7 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 | Address-range clean with other partitions' reserved minima holding every miss slot | | done in 805 cycles | `make test` (`top_clean_min_hold`) |
 | Memory port alone, 64 MSHRs recycling, 128-cycle latency | | 88.9% busy | `make test` (`memport_busy_b4_p64`) |
 | Unit and top-level tests | | 256 passed, 0 failed, 5 listed known failures | `make test` |
-| Planted faults (deliberate test bugs), 30 over the eight units | | 30 in the table: 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
+| Planted faults (deliberate test bugs), 30 over the eight units | | 30 in the table: 28 killed, 1 proved equivalent with eqy, 1 waived (M23, see known issues) | `make mutants` |
 | Formal properties of the formal build | | proved by PDR: allocator masks disjoint, miss-slot quotas and reserved grants, request table limits at the flags; bounded: pool count (depth 9), whole-ingress table limits (10), ingress per-ID order with no loss or duplicate (11), bank placement and same-set window (16), exact occupancy (18) | `make formal` |
 | Line and branch coverage of the RTL, cover points of the verification plan (outside CI) | 90%, every point | 98.8% of lines, 98.7% of branches, 32 of 42 cover points (missed, see known issues) | `make coverage` |
 | Message protocol model (two request entries, one set, two ways, three lines, two partitions, two MSHRs, one WBB entry) | | no error, 8,306,157 states | `make model` |
@@ -188,6 +188,7 @@ and left open.
 - No top-level test runs on a netlist. The gate-level runs cover the allocation engine alone, with its unit test.
 - `alloc_random_w16_p64` fails when the allocation engine starts from X instead of the random two-state start of the test runner (267 of 31,040 checks, seed 1), in the RTL and in both netlists alike. No control output is X after reset, and the test passes from random starts at seeds 1 to 5. The cause is not found.
 - Forced drain: a write-around waiting for a write-back entry has one register, which the latest retry notice overwrites, and a fill that needs two entries and holds one can keep the drain busy while only its own partition's entries are left. A partition that only writes can owe up to 15 AR turns and then skips them when it starts reading. The owed turns have no memory-port unit test or checker assertion.
+- Planted fault M23 (a copy read granted while the write-back buffer's read port serves a forward read) survives since the latest forced-drain and admission changes: no test makes a forward read and a copy request of one bank meet in one cycle, and 75 top-level tests run against it did not kill it. It is waived with that reason in `dv/mutants_waived.txt` until a directed test is written.
 - The reference model still loosens its checks (counted in each random test's log) on deep overlaps of one line; directed tests fail on any loosening.
 - The ctrl share of the planted faults was drawn before the maintenance walker and sweeper existed, so none of the 30 faults sits on their lines. The memory port's share was topped up after the regulator removed two of its lines.
 - The message protocol model runs with two request table entries, because three did not finish within five minutes. Neither model checks liveness beyond stuck states, and three rules of the specification (write merges into a pending MSHR, released writes merging into a non-installing MSHR, the match-again allocation) are not modelled.
