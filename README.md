@@ -65,8 +65,9 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs the targets below that are marked as CI, in about 32 minutes on
-eight cores. The tools each target uses, with their versions, are listed in
+It runs the targets below that are marked as CI, in about 40 minutes on
+eight cores (32 minutes up to the planted faults on a clean clone, then
+about 6 minutes of proofs). The tools each target uses, with their versions, are listed in
 `tools/README.rst`.
 
 | Target | What it does | CI |
