@@ -118,10 +118,26 @@ module hw_l2_admit #(
   localparam integer FLIGHT_COUNT_W = $clog2(FLIGHT_DEPTH + 1);
 
   // ---------------------------------------------------------------------------
+  // Configuration copies
+  // ---------------------------------------------------------------------------
+  // Copies for the pick, not reset, so that no control register output reaches
+  // the pick in the cycle it changes
+  reg [         NUM_PARTITIONS-1:0] latency_class_reg;
+  reg [NUM_PARTITIONS*WEIGHT_W-1:0] weight_reg;
+  reg [ NUM_PARTITIONS*COUNT_W-1:0] mshr_max_reg;
+
+  always @(posedge clk) begin
+    latency_class_reg <= cfg_latency_class;
+    weight_reg        <= cfg_weight;
+    mshr_max_reg      <= cfg_mshr_max;
+  end
+
+  // ---------------------------------------------------------------------------
   // Applied minima
   // ---------------------------------------------------------------------------
   // A changed minimum is applied to the pools one partition per cycle, lowest
-  // first, so every pool moves by one term at a time.
+  // first, so every pool moves by one term at a time. The change reaches only
+  // registers of the quota units, never the pick of its own cycle.
   reg  [NUM_PARTITIONS*COUNT_W-1:0] min_applied_reg;
   wire [        NUM_PARTITIONS-1:0] min_differs;
   wire [        NUM_PARTITIONS-1:0] min_first;
@@ -139,6 +155,7 @@ module hw_l2_admit #(
 
   assign min_first = min_differs & (~min_differs + {{(NUM_PARTITIONS - 1) {1'b0}}, 1'b1});
   assign min_change_valid = |min_differs;
+
   // Minima padded to every partition number
   localparam integer PART_SLOTS = 1 << PART_W;
 
@@ -187,10 +204,14 @@ module hw_l2_admit #(
   wire [                  NUM_BANKS-1:0] write_allow;
   wire [                  NUM_BANKS-1:0] write_turn;
   wire [                  NUM_BANKS-1:0] out_lookup;
-  wire [   NUM_BANKS*NUM_PARTITIONS-1:0] grant_now;
   wire [   NUM_BANKS*NUM_PARTITIONS-1:0] grant_possible;
+  // verilator lint_off UNUSEDSIGNAL
+  // The grant of the actual take is seen by the checker only
+  wire [   NUM_BANKS*NUM_PARTITIONS-1:0] grant_now;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [   NUM_BANKS*NUM_PARTITIONS-1:0] grant_hold;
+  wire [   NUM_BANKS*NUM_PARTITIONS-1:0] grant_load;
   wire [   NUM_BANKS*NUM_PARTITIONS-1:0] urgent_vector;
-  wire [   NUM_BANKS*NUM_PARTITIONS-1:0] urgent_next;
   reg  [   NUM_BANKS*NUM_PARTITIONS-1:0] woken_reg;
 
   // Group winners and the newest request, per bank
@@ -202,6 +223,8 @@ module hw_l2_admit #(
   wire [NUM_GROUPS*NUM_BANKS*CAND_W-1:0] group_second_cand;
   wire [       NUM_GROUPS*NUM_BANKS-1:0] group_normal_valid;
   wire [NUM_GROUPS*NUM_BANKS*CAND_W-1:0] group_normal_cand;
+  wire [       NUM_GROUPS*NUM_BANKS-1:0] group_later_valid;
+  wire [NUM_GROUPS*NUM_BANKS*CAND_W-1:0] group_later_cand;
 
   wire [                  NUM_BANKS-1:0] m_op_valid_int;
   wire [                  NUM_BANKS-1:0] op_is_write;
@@ -278,7 +301,6 @@ module hw_l2_admit #(
   wire [ REQ_ENTRIES*BANK_W-1:0] entry_bank;
   wire [ REQ_ENTRIES*PART_W-1:0] entry_part;
   wire [  REQ_ENTRIES*SET_W-1:0] entry_set;
-  wire [  REQ_ENTRIES*TAG_W-1:0] entry_tag;
   wire [   REQ_ENTRIES*OP_W-1:0] entry_op;
 
   hw_l2_admit_table #(
@@ -332,6 +354,10 @@ module hw_l2_admit #(
       .urgent_vector     (urgent_vector),
       .grant_vector      (grant_possible),
       .woken_vector      (woken_reg),
+      .wake_valid        (s_wake_valid),
+      .wake_partition    (s_wake_partition),
+      .free_valid        (s_free_valid),
+      .free_partition    (s_free_partition),
       .wbb_free          (s_wbb_free),
       .window_valid      (s_window_valid),
       .window_set        (s_window_set),
@@ -346,8 +372,8 @@ module hw_l2_admit #(
       .entry_bank        (entry_bank),
       .entry_part        (entry_part),
       .entry_set         (entry_set),
-      .entry_tag         (entry_tag),
-      .entry_op          (entry_op)
+      .entry_op          (entry_op),
+      .present_tag       (m_op_tag)
   );
 
   // Completion of the previous cycle, which ages the ranks of group winners
@@ -404,7 +430,9 @@ module hw_l2_admit #(
           .second_cand (group_second_cand[group*NUM_BANKS*CAND_W+:NUM_BANKS*CAND_W]),
           .second_more (group_second_more[group*NUM_BANKS+:NUM_BANKS]),
           .normal_valid(group_normal_valid[group*NUM_BANKS+:NUM_BANKS]),
-          .normal_cand (group_normal_cand[group*NUM_BANKS*CAND_W+:NUM_BANKS*CAND_W])
+          .normal_cand (group_normal_cand[group*NUM_BANKS*CAND_W+:NUM_BANKS*CAND_W]),
+          .later_valid (group_later_valid[group*NUM_BANKS+:NUM_BANKS]),
+          .later_cand  (group_later_cand[group*NUM_BANKS*CAND_W+:NUM_BANKS*CAND_W])
       );
     end
   endgenerate
@@ -469,10 +497,6 @@ module hw_l2_admit #(
 
       wire [OP_W-1:0] op_code = m_op_code[bank*OP_W+:OP_W];
 
-      // The tag is read from the table by the presented entry instead of being
-      // carried through both pick stages, which saves most of their width.
-      // An entry's tag does not change while it is presented.
-      assign m_op_tag[bank*TAG_W+:TAG_W] = entry_tag[m_op_entry[bank*ENTRY_W+:ENTRY_W]*TAG_W+:TAG_W];
       assign op_is_write[bank] = (op_code == `HW_L2_OP_WRITE) || (op_code == `HW_L2_OP_MOVE_WRITE);
 
       // Urgent writes waiting at the other bank inputs keep the write slot
@@ -490,8 +514,8 @@ module hw_l2_admit #(
       wire [NUM_CANDS*CAND_W-1:0] normal_cand;
       wire newest_here = newest_valid_reg && (newest_bank_reg == BANK);
 
-      // A group whose urgent winner was loaded in the previous cycle offers
-      // its second winner instead
+      // A group whose urgent or normal winner is in the dispatch register
+      // offers the entry after it instead
       for (index = 0; index < NUM_GROUPS; index = index + 1) begin : g_cand
         wire [CAND_W-1:0] first = group_urgent_cand[(index*NUM_BANKS+bank)*CAND_W+:CAND_W];
         wire first_loaded = m_op_valid_int[bank] &&
@@ -502,9 +526,13 @@ module hw_l2_admit #(
             group_second_cand[(index*NUM_BANKS+bank)*CAND_W+:CAND_W] : first;
         assign urgent_more[index] = first_loaded ? group_second_more[index*NUM_BANKS+bank] :
             group_urgent_more[index*NUM_BANKS+bank];
-        assign normal_valid[index] = group_normal_valid[index*NUM_BANKS+bank];
-        assign normal_cand[index*CAND_W+:CAND_W] =
-            group_normal_cand[(index*NUM_BANKS+bank)*CAND_W+:CAND_W];
+        wire [CAND_W-1:0] normal_first = group_normal_cand[(index*NUM_BANKS+bank)*CAND_W+:CAND_W];
+        wire normal_loaded = m_op_valid_int[bank] &&
+            (normal_first[CAND_W-1-:ENTRY_W] == m_op_entry[bank*ENTRY_W+:ENTRY_W]);
+        assign normal_valid[index] = normal_loaded ? group_later_valid[index*NUM_BANKS+bank] :
+            group_normal_valid[index*NUM_BANKS+bank];
+        assign normal_cand[index*CAND_W+:CAND_W] = normal_loaded ?
+            group_later_cand[(index*NUM_BANKS+bank)*CAND_W+:CAND_W] : normal_first;
       end
       assign urgent_valid[NUM_GROUPS] = newest_here && newest_urgent_reg;
       assign urgent_more[NUM_GROUPS] = 1'b0;
@@ -537,8 +565,9 @@ module hw_l2_admit #(
           .done_rank        (done_rank_reg),
           .window_valid     (s_window_valid[bank*WIN_SLOTS+:WIN_SLOTS]),
           .window_set       (s_window_set[bank*WIN_SLOTS*SET_W+:WIN_SLOTS*SET_W]),
-          .grant_now        (grant_now[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
-          .urgent_next      (urgent_next[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
+          .grant_hold       (grant_hold[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
+          .grant_load       (grant_load[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
+          .urgent_now       (urgent_vector[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .write_allow      (write_allow[bank]),
           .write_blocked    (|urgent_write_others),
           .wbb_free         (s_wbb_free[bank]),
@@ -546,8 +575,8 @@ module hw_l2_admit #(
           .write_urgent     (write_urgent[bank]),
           .write_hold       (write_hold[bank]),
           .write_hold_urgent(write_hold_urgent[bank]),
-          .cfg_weight       (cfg_weight),
-          .cfg_latency_class(cfg_latency_class),
+          .cfg_weight       (weight_reg),
+          .cfg_latency_class(latency_class_reg),
           .m_op_valid       (m_op_valid_int[bank]),
           .m_op_ready       (m_op_ready[bank]),
           .m_op_entry       (m_op_entry[bank*ENTRY_W+:ENTRY_W]),
@@ -609,6 +638,7 @@ module hw_l2_admit #(
           .rst_n               (rst_n),
           .take_grant          (taken[bank] && m_op_grant[bank]),
           .take_partition      (m_op_partition[bank*PART_W+:PART_W]),
+          .pend_grant          (m_op_valid_int[bank] && m_op_grant[bank]),
           .out_grant           (out_grant),
           .out_alloc           (out_alloc),
           .out_partition       (flight_head[ENTRY_W+:PART_W]),
@@ -618,13 +648,14 @@ module hw_l2_admit #(
           .min_change_valid    (min_change_valid),
           .min_change_partition(min_change_partition),
           .min_change_value    (min_change_value),
-          .cfg_mshr_max        (cfg_mshr_max),
+          .cfg_mshr_max        (mshr_max_reg),
           .cfg_latency_class   (cfg_latency_class),
           .port_waiting        (s_port_waiting[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .grant_now           (grant_now[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .grant_possible      (grant_possible[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .urgent              (urgent_vector[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
-          .urgent_next         (urgent_next[bank*NUM_PARTITIONS+:NUM_PARTITIONS])
+          .grant_hold          (grant_hold[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
+          .grant_load          (grant_load[bank*NUM_PARTITIONS+:NUM_PARTITIONS])
       );
 
       // Early wake: retried requests of the partition stand at the second stage

@@ -38,7 +38,9 @@ module hw_l2_admit_group #(
     output reg  [  NUM_BANKS*CAND_W-1:0] second_cand,
     output reg  [         NUM_BANKS-1:0] second_more,
     output reg  [         NUM_BANKS-1:0] normal_valid,
-    output reg  [  NUM_BANKS*CAND_W-1:0] normal_cand
+    output reg  [  NUM_BANKS*CAND_W-1:0] normal_cand,
+    output reg  [         NUM_BANKS-1:0] later_valid,
+    output reg  [  NUM_BANKS*CAND_W-1:0] later_cand
 );
 
   localparam integer KEY_W = PART_W + ENTRY_W;
@@ -51,7 +53,8 @@ module hw_l2_admit_group #(
   // and older. Ranks are distinct, so every bank has at most one winner, and
   // each pair is compared once: seen from the other entry the order is the
   // complement. The second winner is the oldest urgent entry after the winner
-  // and stands in when the second stage has just loaded the first.
+  // and the later winner the normal entry after the normal winner. Each
+  // stands in when the second stage has just loaded the first.
   localparam integer PAIRS = GROUP_SIZE * GROUP_SIZE;
 
   wire [PAIRS-1:0] same_bank;
@@ -93,6 +96,7 @@ module hw_l2_admit_group #(
   wire [GROUP_SIZE-1:0] second_win;
   wire [GROUP_SIZE-1:0] second_behind;
   wire [GROUP_SIZE-1:0] normal_win;
+  wire [GROUP_SIZE-1:0] later_win;
   wire [CAND_W-1:0] cand[0:GROUP_SIZE-1];
 
   generate
@@ -105,12 +109,14 @@ module hw_l2_admit_group #(
       wire urgent_lose = |(req_urgent & older_rivals);
       wire second_lose = |(req_urgent & ~urgent_win & older_rivals);
       wire normal_lose = |(req_normal & rivals & nearer[entry*GROUP_SIZE+:GROUP_SIZE]);
+      wire later_lose = |(req_normal & ~normal_win & rivals & nearer[entry*GROUP_SIZE+:GROUP_SIZE]);
 
       assign urgent_win[entry] = req_urgent[entry] && !urgent_lose;
       assign urgent_behind[entry] = req_urgent[entry] && urgent_lose;
       assign second_win[entry] = req_urgent[entry] && urgent_lose && !second_lose;
       assign second_behind[entry] = req_urgent[entry] && second_lose;
       assign normal_win[entry] = req_normal[entry] && !normal_lose;
+      assign later_win[entry] = req_normal[entry] && normal_lose && !later_lose;
       assign cand[entry] = {
         INDEX,
         entry_rank[entry*ENTRY_W+:ENTRY_W],
@@ -134,6 +140,8 @@ module hw_l2_admit_group #(
   reg [NUM_BANKS-1:0] normal_valid_next;
   reg [NUM_BANKS*CAND_W-1:0] urgent_cand_next;
   reg [NUM_BANKS*CAND_W-1:0] normal_cand_next;
+  reg [NUM_BANKS-1:0] later_valid_next;
+  reg [NUM_BANKS*CAND_W-1:0] later_cand_next;
 
   integer bank;
   integer member;
@@ -146,6 +154,8 @@ module hw_l2_admit_group #(
     normal_valid_next = {NUM_BANKS{1'b0}};
     urgent_cand_next  = {(NUM_BANKS * CAND_W) {1'b0}};
     normal_cand_next  = {(NUM_BANKS * CAND_W) {1'b0}};
+    later_valid_next  = {NUM_BANKS{1'b0}};
+    later_cand_next   = {(NUM_BANKS * CAND_W) {1'b0}};
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
       for (member = 0; member < GROUP_SIZE; member = member + 1) begin
         if (entry_bank[member*BANK_W+:BANK_W] == bank[BANK_W-1:0]) begin
@@ -170,6 +180,11 @@ module hw_l2_admit_group #(
             normal_cand_next[bank*CAND_W+:CAND_W] = normal_cand_next[bank*CAND_W+:CAND_W] |
                 cand[member];
           end
+          if (later_win[member]) begin
+            later_valid_next[bank] = 1'b1;
+            later_cand_next[bank*CAND_W+:CAND_W] = later_cand_next[bank*CAND_W+:CAND_W] |
+                cand[member];
+          end
         end
       end
     end
@@ -182,12 +197,14 @@ module hw_l2_admit_group #(
       second_valid <= {NUM_BANKS{1'b0}};
       second_more  <= {NUM_BANKS{1'b0}};
       normal_valid <= {NUM_BANKS{1'b0}};
+      later_valid  <= {NUM_BANKS{1'b0}};
     end else begin
       urgent_valid <= urgent_valid_next;
       urgent_more  <= urgent_more_next;
       second_valid <= second_valid_next;
       second_more  <= second_more_next;
       normal_valid <= normal_valid_next;
+      later_valid  <= later_valid_next;
     end
   end
 
@@ -196,6 +213,7 @@ module hw_l2_admit_group #(
     urgent_cand <= urgent_cand_next;
     second_cand <= second_cand_next;
     normal_cand <= normal_cand_next;
+    later_cand  <= later_cand_next;
   end
 
 endmodule

@@ -32,10 +32,11 @@ module hw_l2_admit_pick #(
     // Window export of the bank
     input  wire [              WIN_SLOTS-1:0] window_valid,
     input  wire [        WIN_SLOTS*SET_W-1:0] window_set,
-    // Grants for an op taken in the next cycle, urgency of the next cycle and
-    // the write slot
-    input  wire [         NUM_PARTITIONS-1:0] grant_now,
-    input  wire [         NUM_PARTITIONS-1:0] urgent_next,
+    // Grants and urgency from the counts at the start of the cycle, grants
+    // after the take of the held op, and the write slot
+    input  wire [         NUM_PARTITIONS-1:0] grant_hold,
+    input  wire [         NUM_PARTITIONS-1:0] grant_load,
+    input  wire [         NUM_PARTITIONS-1:0] urgent_now,
     input  wire                               write_allow,
     input  wire                               write_blocked,
     input  wire                               wbb_free,
@@ -197,9 +198,9 @@ module hw_l2_admit_pick #(
       wire [CAND_W-1:0] n_fields = normal_cand_all[cand*CAND_W+:CAND_W];
       wire u_in_register = m_op_valid && (u_fields[ENTRY_LSB+:ENTRY_W] == m_op_entry);
       wire n_in_register = m_op_valid && (n_fields[ENTRY_LSB+:ENTRY_W] == m_op_entry);
-      wire u_granted = !u_fields[RETRY_LSB] || part_bit(grant_now, u_fields[PART_LSB+:PART_W]);
-      wire n_granted = !n_fields[RETRY_LSB] || part_bit(grant_now, n_fields[PART_LSB+:PART_W]);
-      wire u_still = part_bit(urgent_next, u_fields[PART_LSB+:PART_W]);
+      wire u_granted = !u_fields[RETRY_LSB] || part_bit(grant_hold, u_fields[PART_LSB+:PART_W]);
+      wire n_granted = !n_fields[RETRY_LSB] || part_bit(grant_hold, n_fields[PART_LSB+:PART_W]);
+      wire u_still = part_bit(urgent_now, u_fields[PART_LSB+:PART_W]);
       wire [PART_W-1:0] n_rel = n_fields[PART_LSB+:PART_W] - rr_base;
 
       reg n_blocked;
@@ -217,7 +218,7 @@ module hw_l2_admit_pick #(
       wire n_lookup = (n_op == `HW_L2_OP_READ) || (n_op == `HW_L2_OP_WRITE);
 
       assign normal_rel[cand*PART_W+:PART_W] = n_rel;
-      assign normal_urgent[cand] = n_lookup && part_bit(urgent_next, n_fields[PART_LSB+:PART_W]);
+      assign normal_urgent[cand] = n_lookup && part_bit(urgent_now, n_fields[PART_LSB+:PART_W]);
       assign urgent_ok[cand] = urgent_valid_all[cand] && !u_in_register && u_granted && u_still;
       assign urgent_block[cand] = urgent_valid_all[cand] && !u_in_register && !(u_granted && u_still) &&
           urgent_more_all[cand];
@@ -320,7 +321,7 @@ module hw_l2_admit_pick #(
   wire held_write = (m_op_code == `HW_L2_OP_WRITE) || (m_op_code == `HW_L2_OP_MOVE_WRITE);
   wire held_lookup = (m_op_code == `HW_L2_OP_READ) || (m_op_code == `HW_L2_OP_WRITE);
   wire held_needs_grant = (m_op_code != `HW_L2_OP_MOVE_WRITE);
-  wire held_grant = held_needs_grant && part_bit(grant_now, m_op_partition);
+  wire held_grant = held_needs_grant && part_bit(grant_hold, m_op_partition);
   wire held_ok = waiting && (!retry_reg || held_grant);
   wire [PART_W-1:0] held_rel = m_op_partition - rr_base;
 
@@ -329,13 +330,13 @@ module hw_l2_admit_pick #(
   wire normal_first = (normal_pick_rel < held_rel) ||
       ((normal_pick_rel == held_rel) && !normal_newest &&
        (normal_pick[RANK_LSB+:ENTRY_W] < held_rank_reg));
-  // The held op is judged by its urgency in the next cycle, so a partition
+  // The held op is judged by its partition's present urgency, so a partition
   // that leaves the urgent class does not keep its op ahead of urgent ones.
-  wire held_urgent_next = held_lookup && part_bit(urgent_next, m_op_partition);
+  wire held_urgent = held_lookup && part_bit(urgent_now, m_op_partition);
   wire beats_held = !held_ok ||
-      (held_urgent_next ? (any_urgent && urgent_first) :
+      (held_urgent ? (any_urgent && urgent_first) :
        (any_urgent || (any_normal && normal_first)));
-  wire read_beats_held = !held_ok || !held_urgent_next || read_first;
+  wire read_beats_held = !held_ok || !held_urgent || read_first;
 
   // An urgent write that waits for the write slot behind an urgent write of
   // another bank gives way to the oldest urgent read while an op is held, so
@@ -368,11 +369,22 @@ module hw_l2_admit_pick #(
   wire load = init_done && (any_urgent || any_normal) && (use_read ? load_read : load_first);
   wire keep = !load && held_ok && (!held_write || write_allow);
 
+  // Candidates are judged by the grants before this cycle's take, which is
+  // known too late for the order. When the held op is taken, the new op's
+  // grant is taken from the counts after the take, and a retried op that
+  // loses its grant that way is not loaded. The bank input then idles for
+  // one cycle.
+  wire pick_grant_idle = part_bit(grant_hold, pick_part);
+  wire pick_grant_taken = part_bit(grant_load, pick_part);
+  wire pick_grant = pick_needs_grant && (taken ? pick_grant_taken : pick_grant_idle);
+  wire cancel = taken && pick[RETRY_LSB] && pick_needs_grant && !pick_grant_taken;
+  wire load_valid = load && !cancel;
+
   assign write_want = (any_urgent || any_normal) && first_write;
   assign write_urgent = init_done && urgent_found && beats_held && first_write;
   assign write_hold = waiting && held_write;
   assign write_hold_urgent = write_hold && m_op_urgent;
-  assign pick_valid = load;
+  assign pick_valid = load_valid;
   assign pick_entry = pick_index;
   assign drop_valid = waiting && !keep;
   assign drop_entry = m_op_entry;
@@ -385,7 +397,7 @@ module hw_l2_admit_pick #(
     if (!rst_n) begin
       m_op_valid <= 1'b0;
     end else begin
-      m_op_valid <= load || keep;
+      m_op_valid <= load_valid || keep;
     end
   end
 
@@ -395,12 +407,12 @@ module hw_l2_admit_pick #(
       m_op_code      <= pick_op;
       m_op_partition <= pick_part;
       m_op_set       <= pick[SET_LSB+:SET_W];
-      m_op_grant     <= pick_needs_grant && part_bit(grant_now, pick_part);
+      m_op_grant     <= pick_grant;
       m_op_urgent    <= use_urgent || normal_pick_urgent;
       retry_reg      <= pick[RETRY_LSB];
     end else begin
       m_op_grant  <= held_grant;
-      m_op_urgent <= held_urgent_next;
+      m_op_urgent <= held_urgent;
     end
     m_op_latency <= load ? pick_latency : held_latency;
   end
@@ -429,7 +441,7 @@ module hw_l2_admit_pick #(
   end
 
   always @(posedge clk) begin
-    recall_urgent_reg <= held_urgent_next;
+    recall_urgent_reg <= held_urgent;
     recall_cand_reg <= {
       m_op_entry,
       held_rank_reg - (held_ages ? RANK_ONE : {ENTRY_W{1'b0}}),

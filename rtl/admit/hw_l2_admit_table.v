@@ -62,6 +62,10 @@ module hw_l2_admit_table #(
     input  wire [ NUM_BANKS*NUM_PARTITIONS-1:0] urgent_vector,
     input  wire [ NUM_BANKS*NUM_PARTITIONS-1:0] grant_vector,
     input  wire [ NUM_BANKS*NUM_PARTITIONS-1:0] woken_vector,
+    input  wire [                NUM_BANKS-1:0] wake_valid,
+    input  wire [         NUM_BANKS*PART_W-1:0] wake_partition,
+    input  wire [                NUM_BANKS-1:0] free_valid,
+    input  wire [         NUM_BANKS*PART_W-1:0] free_partition,
     input  wire [                NUM_BANKS-1:0] wbb_free,
     input  wire [      NUM_BANKS*WIN_SLOTS-1:0] window_valid,
     input  wire [NUM_BANKS*WIN_SLOTS*SET_W-1:0] window_set,
@@ -77,8 +81,9 @@ module hw_l2_admit_table #(
     output wire [       REQ_ENTRIES*BANK_W-1:0] entry_bank,
     output wire [       REQ_ENTRIES*PART_W-1:0] entry_part,
     output wire [        REQ_ENTRIES*SET_W-1:0] entry_set,
-    output wire [        REQ_ENTRIES*TAG_W-1:0] entry_tag,
-    output wire [  REQ_ENTRIES*`HW_L2_OP_W-1:0] entry_op
+    output wire [  REQ_ENTRIES*`HW_L2_OP_W-1:0] entry_op,
+    // Tag of the op in each bank's dispatch register
+    output reg  [          NUM_BANKS*TAG_W-1:0] present_tag
 );
 
 
@@ -235,6 +240,34 @@ module hw_l2_admit_table #(
   endgenerate
 
   // ---------------------------------------------------------------------------
+  // Wake state of a new request
+  // ---------------------------------------------------------------------------
+  // Each entry keeps its own copy of its partition's wake bit, set and
+  // cleared by the wake and free events of its bank, so that only the new
+  // request looks the bit up.
+  wire    [KEY_W-1:0] alloc_key = {(NUM_BANKS == 1) ? {BANK_W{1'b0}} : alloc_bank, alloc_partition};
+  reg                 alloc_wake;
+  reg                 alloc_free_event;
+  integer             alloc_bank_index;
+
+  always @* begin
+    alloc_wake = 1'b0;
+    alloc_free_event = 1'b0;
+    for (
+        alloc_bank_index = 0; alloc_bank_index < NUM_BANKS; alloc_bank_index = alloc_bank_index + 1
+    ) begin
+      if ((NUM_BANKS == 1) || (alloc_bank == alloc_bank_index[BANK_W-1:0])) begin
+        alloc_wake = wake_valid[alloc_bank_index] &&
+            (wake_partition[alloc_bank_index*PART_W+:PART_W] == alloc_partition);
+        alloc_free_event = free_valid[alloc_bank_index] &&
+            (free_partition[alloc_bank_index*PART_W+:PART_W] == alloc_partition);
+      end
+    end
+  end
+
+  wire alloc_woken = alloc_wake || (!alloc_free_event && woken_table[alloc_key]);
+
+  // ---------------------------------------------------------------------------
   // Rank: number of older entries
   // ---------------------------------------------------------------------------
   wire [ENTRY_W:0] count_after_done;
@@ -311,6 +344,10 @@ module hw_l2_admit_table #(
       reg                           bank_track_valid;
       reg                           bank_track_grant;
       reg     [        ENTRY_W-1:0] bank_track_entry;
+      reg                           bank_wake_valid;
+      reg     [         PART_W-1:0] bank_wake_partition;
+      reg                           bank_free_valid;
+      reg     [         PART_W-1:0] bank_free_partition;
       integer                       b;
       integer                       slot;
       always @* begin
@@ -336,6 +373,10 @@ module hw_l2_admit_table #(
         bank_track_valid = 1'b0;
         bank_track_grant = 1'b0;
         bank_track_entry = {ENTRY_W{1'b0}};
+        bank_wake_valid = 1'b0;
+        bank_wake_partition = {PART_W{1'b0}};
+        bank_free_valid = 1'b0;
+        bank_free_partition = {PART_W{1'b0}};
         for (b = 0; b < NUM_BANKS; b = b + 1) begin
           if ((NUM_BANKS == 1) || (bank_reg[entry] == b[BANK_W-1:0])) begin
             bank_out_valid = out_valid[b];
@@ -360,6 +401,10 @@ module hw_l2_admit_table #(
             bank_track_valid = track2_valid_reg[b];
             bank_track_grant = track2_grant_reg[b];
             bank_track_entry = track2_entry_reg[b*ENTRY_W+:ENTRY_W];
+            bank_wake_valid = wake_valid[b];
+            bank_wake_partition = wake_partition[b*PART_W+:PART_W];
+            bank_free_valid = free_valid[b];
+            bank_free_partition = free_partition[b*PART_W+:PART_W];
           end
         end
 
@@ -502,6 +547,23 @@ module hw_l2_admit_table #(
         end
       end
 
+      // Wake bit of the entry's partition in its bank
+      reg  woken_reg;
+      wire my_wake = bank_wake_valid && (bank_wake_partition == part_reg[entry]);
+      wire my_free = bank_free_valid && (bank_free_partition == part_reg[entry]);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          woken_reg <= 1'b0;
+        end else if (alloc_select[entry]) begin
+          woken_reg <= alloc_woken;
+        end else if (my_wake) begin
+          woken_reg <= 1'b1;
+        end else if (my_free) begin
+          woken_reg <= 1'b0;
+        end
+      end
+
       // Request fields, not reset
       always @(posedge clk) begin
         if (alloc_select[entry]) begin
@@ -540,7 +602,7 @@ module hw_l2_admit_table #(
           (!write_reg[entry] || wdata_reg[entry])));
       wire retried = (state_reg[entry] == ST_RETRY);
       wire ready_retry = retried && grant_table[my_key];
-      wire woken_only = retried && !ready_retry && woken_table[my_key];
+      wire woken_only = retried && !ready_retry && woken_reg;
       wire ready_wbb = (state_reg[entry] == ST_RETRY_WBB) && bank_wbb_free;
       wire selectable = init_done && !picked_reg[entry];
       wire ready = ready_lookup || ready_retry || ready_wbb;
@@ -558,9 +620,29 @@ module hw_l2_admit_table #(
       assign entry_bank[entry*BANK_W+:BANK_W] = bank_reg[entry];
       assign entry_part[entry*PART_W+:PART_W] = my_part;
       assign entry_set[entry*SET_W+:SET_W] = set_reg[entry];
-      assign entry_tag[entry*TAG_W+:TAG_W] = tag_reg[entry];
       assign entry_op[entry*OP_W+:OP_W] = {1'b0, move_reg[entry], write_reg[entry]};
     end
   endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Presented tags
+  // ---------------------------------------------------------------------------
+  // The picked flags mark exactly the entries in the dispatch registers, so
+  // the tag is gathered by them instead of by a mux on the presented entry,
+  // whose bits fan out to every entry.
+  integer present_bank;
+  integer present_entry;
+  always @* begin
+    present_tag = {(NUM_BANKS * TAG_W) {1'b0}};
+    for (present_bank = 0; present_bank < NUM_BANKS; present_bank = present_bank + 1) begin
+      for (present_entry = 0; present_entry < REQ_ENTRIES; present_entry = present_entry + 1) begin
+        if (picked_reg[present_entry] &&
+            ((NUM_BANKS == 1) || (bank_reg[present_entry] == present_bank[BANK_W-1:0]))) begin
+          present_tag[present_bank*TAG_W+:TAG_W] = present_tag[present_bank*TAG_W+:TAG_W] |
+              tag_reg[present_entry];
+        end
+      end
+    end
+  end
 
 endmodule
