@@ -37,7 +37,18 @@ module hw_l2_admit_chk #(
     input logic [      NUM_BANKS*WIN_SLOTS-1:0] s_window_valid,
     input logic [NUM_BANKS*WIN_SLOTS*SET_W-1:0] s_window_set,
     input logic                                 cfg_init_done,
-    input logic [                NUM_BANKS-1:0] pick_valid
+    input logic [                NUM_BANKS-1:0] pick_valid,
+    // Pick internals for the urgent order
+    input logic [              REQ_ENTRIES-1:0] req_urgent,
+    input logic [              REQ_ENTRIES-1:0] entry_retry,
+    input logic [ NUM_BANKS*NUM_PARTITIONS-1:0] urgent_vector,
+    input logic [ NUM_BANKS*NUM_PARTITIONS-1:0] grant_hold,
+    input logic [ NUM_BANKS*NUM_PARTITIONS-1:0] grant_now,
+    input logic                                 newest_valid,
+    input logic                                 newest_urgent,
+    input logic [                   BANK_W-1:0] newest_bank,
+    input logic [                NUM_BANKS-1:0] drop_valid,
+    input logic [        NUM_BANKS*ENTRY_W-1:0] drop_entry
 );
 
   localparam logic [2:0] OP_READ = 3'd0;
@@ -132,8 +143,212 @@ module hw_l2_admit_chk #(
   longint order_count;
   longint cycle;
 
+  // ---------------------------------------------------------------------------
+  // Urgent order at the bank input
+  // ---------------------------------------------------------------------------
+  // The candidates of a pick come from the request table of the previous
+  // cycle, the request accepted then and the op withdrawn then. The oldest
+  // one that is still urgent and granted is expected at the bank input in
+  // the next cycle, unless the op at the input is older and stays, or one of
+  // the three departures of the order applies. Age is the reference order.
+  localparam int GROUP_SIZE = (REQ_ENTRIES > 16) ? 16 : REQ_ENTRIES;
+  localparam int NO_ENTRY = -1;
+
+  logic [REQ_ENTRIES-1:0] req_urgent_q;
+  logic [NUM_BANKS-1:0] drop_q;
+  logic [NUM_BANKS*ENTRY_W-1:0] drop_entry_q;
+  logic [NUM_BANKS-1:0] drop_urgent_q;
+  logic [ENTRY_W-1:0] req_entry_q;
+
+  // Expectation of each bank for the next cycle
+  typedef enum int {
+    EXPECT_NONE,
+    EXPECT_ENTRY,
+    EXPECT_HELD
+  } expect_kind_t;
+
+  expect_kind_t expect_kind[NUM_BANKS];
+  int expect_entry[NUM_BANKS];
+  int expect_held[NUM_BANKS];
+  int expect_read[NUM_BANKS];
+  bit expect_group_hold[NUM_BANKS];
+  bit expect_write_slot[NUM_BANKS];
+  bit expect_no_grant[NUM_BANKS];
+
+  // Departures used at each bank in the last eight cycles, for the testbench
+  logic [7:0] departure_history[NUM_BANKS];
+
+  function automatic bit is_lookup(logic [2:0] code);
+    return (code == OP_READ) || (code == OP_WRITE);
+  endfunction
+
+  function automatic bit bank_urgent(int b, int e);
+    return urgent_vector[b*NUM_PARTITIONS+int'(entries[e].partition)];
+  endfunction
+
+  function automatic bit still_ok(int b, int e);
+    return bank_urgent(b, e) &&
+        (!entry_retry[e] || grant_hold[b*NUM_PARTITIONS+int'(entries[e].partition)]);
+  endfunction
+
+  task automatic judge_order();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      automatic bit presented = m_op_valid[b] === 1'b1;
+      automatic int now = int'(m_op_entry[b*ENTRY_W+:ENTRY_W]);
+      automatic bit used_departure = 1'b0;
+
+      // Result of the previous pick
+      if (expect_kind[b] != EXPECT_NONE) begin
+        automatic bit as_expected;
+        automatic bit excused;
+        if (expect_kind[b] == EXPECT_HELD) begin
+          as_expected = presented && (now == expect_held[b]);
+        end else begin
+          as_expected = presented && (now == expect_entry[b]);
+        end
+        excused = 1'b0;
+        if (!as_expected && expect_group_hold[b]) begin
+          excused = !presented || (now == expect_held[b]);
+        end
+        if (!as_expected && expect_write_slot[b]) begin
+          excused = excused || !presented || (now == expect_held[b]) || (now == expect_read[b]);
+        end
+        if (!as_expected && expect_no_grant[b]) begin
+          excused = excused || !presented;
+        end
+        used_departure = !as_expected && excused;
+        if (!as_expected && !excused) begin
+          if (expect_kind[b] == EXPECT_HELD) begin
+            $error(
+                "admit: bank %0d dropped urgent entry %0d although no older urgent lookup was a candidate",
+                b, expect_held[b]);
+          end else if (presented) begin
+            $error("admit: bank %0d presents entry %0d, the oldest urgent candidate was entry %0d",
+                   b, now, expect_entry[b]);
+          end else begin
+            $error("admit: bank %0d idle, the oldest urgent candidate was entry %0d", b,
+                   expect_entry[b]);
+          end
+        end
+      end
+      departure_history[b] <= {departure_history[b][6:0], used_departure};
+
+      // Candidates of this cycle's pick
+      expect_kind[b] = EXPECT_NONE;
+      expect_entry[b] = NO_ENTRY;
+      expect_held[b] = NO_ENTRY;
+      expect_read[b] = NO_ENTRY;
+      expect_group_hold[b] = 1'b0;
+      expect_write_slot[b] = 1'b0;
+      expect_no_grant[b] = 1'b0;
+      if (!cfg_init_done) continue;
+      begin
+        automatic int best = NO_ENTRY;
+        automatic int best_read = NO_ENTRY;
+        automatic int held = NO_ENTRY;
+        automatic bit held_ok = 1'b0;
+        automatic bit held_write = 1'b0;
+        automatic longint blocker = 64'h7fff_ffff_ffff_ffff;
+
+        if (presented) begin
+          held = now;
+          held_write = (m_op_code[b*3+:3] == OP_WRITE);
+          held_ok = !taken[b] && is_lookup(m_op_code[b*3+:3]) && entries[now].valid &&
+              still_ok(b, now);
+        end
+
+        for (int e = 0; e < REQ_ENTRIES; e++) begin
+          automatic bit candidate;
+          if (!entries[e].valid || (int'(entries[e].bank) != b) || (presented && (e == now)))
+            continue;
+          candidate = req_urgent_q[e] ||
+              (newest_valid && newest_urgent && (int'(newest_bank) == b) && (e == int'(req_entry_q))) ||
+              (drop_q[b] && drop_urgent_q[b] && (e == int'(drop_entry_q[b*ENTRY_W+:ENTRY_W])));
+          if (!candidate || !still_ok(b, e)) continue;
+          if ((best == NO_ENTRY) || (entries[e].order < entries[best].order)) best = e;
+          if (!entries[e].write &&
+              ((best_read == NO_ENTRY) || (entries[e].order < entries[best_read].order))) begin
+            best_read = e;
+          end
+        end
+
+        // Group winners that fail the second stage with urgent entries behind.
+        // A group whose winner is at the input offers the entry after it.
+        for (int first = 0; first < REQ_ENTRIES; first += GROUP_SIZE) begin
+          automatic int winner = NO_ENTRY;
+          automatic int runner = NO_ENTRY;
+          automatic int members = 0;
+          automatic int offered;
+          automatic int behind;
+          for (int e = first; e < first + GROUP_SIZE; e++) begin
+            if (!req_urgent_q[e] || !entries[e].valid || (int'(entries[e].bank) != b)) continue;
+            members++;
+            if ((winner == NO_ENTRY) || (entries[e].order < entries[winner].order)) begin
+              runner = winner;
+              winner = e;
+            end else if ((runner == NO_ENTRY) || (entries[e].order < entries[runner].order)) begin
+              runner = e;
+            end
+          end
+          if (presented && (winner == now)) begin
+            offered = runner;
+            behind  = members - 2;
+          end else begin
+            offered = winner;
+            behind  = members - 1;
+          end
+          if ((offered != NO_ENTRY) && (behind > 0) && (!still_ok(
+                  b, offered
+              ) || entries[offered].write) && (entries[offered].order < blocker)) begin
+            blocker = entries[offered].order;
+          end
+        end
+
+        if (best != NO_ENTRY) begin
+          if (held_ok && (entries[held].order < entries[best].order)) begin
+            expect_kind[b] = EXPECT_HELD;
+          end else begin
+            expect_kind[b] = EXPECT_ENTRY;
+          end
+        end else if (held_ok) begin
+          expect_kind[b] = EXPECT_HELD;
+        end
+        expect_entry[b] = best;
+        expect_held[b]  = held;
+        expect_read[b]  = best_read;
+        if (best != NO_ENTRY) begin
+          expect_group_hold[b] = blocker < entries[best].order;
+          expect_write_slot[b] = entries[best].write || held_write;
+          expect_no_grant[b] = taken[b] && entry_retry[best] &&
+              !grant_now[b*NUM_PARTITIONS+int'(entries[best].partition)];
+        end else begin
+          expect_write_slot[b] = held_write;
+        end
+      end
+    end
+  endtask
+
+  always_ff @(posedge clk) begin
+    req_urgent_q <= req_urgent;
+    drop_q       <= rules_off ? '0 : drop_valid;
+    drop_entry_q <= drop_entry;
+    req_entry_q  <= s_req_entry;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      drop_urgent_q[b] <= is_lookup(m_op_code[b*3+:3]) && entries[m_op_entry[b*ENTRY_W+:ENTRY_W]
+          ].valid && bank_urgent(b, int'(m_op_entry[b*ENTRY_W+:ENTRY_W]));
+    end
+  end
+
   // The reference is read only here, so it is updated in place
   always @(posedge clk) begin
+    if (rules_off) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        expect_kind[b] = EXPECT_NONE;
+        departure_history[b] <= '0;
+      end
+    end else begin
+      judge_order();
+    end
     if (!rst_n) begin
       for (int e = 0; e < REQ_ENTRIES; e++) entries[e].valid = 1'b0;
       for (int b = 0; b < NUM_BANKS; b++) flight[b].delete();
@@ -270,5 +485,15 @@ bind hw_l2_admit hw_l2_admit_chk #(
     .s_window_valid (s_window_valid),
     .s_window_set   (s_window_set),
     .cfg_init_done  (cfg_init_done),
-    .pick_valid     (pick_valid)
+    .pick_valid     (pick_valid),
+    .req_urgent     (req_urgent),
+    .entry_retry    (entry_retry),
+    .urgent_vector  (urgent_vector),
+    .grant_hold     (grant_hold),
+    .grant_now      (grant_now),
+    .newest_valid   (newest_valid_reg),
+    .newest_urgent  (newest_urgent_reg),
+    .newest_bank    (newest_bank_reg),
+    .drop_valid     (drop_valid),
+    .drop_entry     (drop_entry)
 );

@@ -634,6 +634,17 @@ module tb_admit #(
     return 0;
   endfunction
 
+  // The admission checker asserts the exact urgent order and marks the cycles
+  // in which one of the stated departures of that order was taken. The
+  // eligibility runs of this model are not told about them, so its urgent
+  // order check skips a bank for the few cycles after such a departure.
+  function automatic bit recent_departure(input int b);
+    logic [7:0] history;
+    history = dut.u_hw_l2_admit_chk.departure_history[b];
+    for (int age = 0; age <= pick_slack && age < 8; age++) if (history[age]) return 1;
+    return 0;
+  endfunction
+
   task automatic check_presentations();
     int nwrites;
     nwrites = 0;
@@ -645,6 +656,7 @@ module tb_admit #(
       bit x_lookup;
       bit x_urg_any;
       bit x_urg_all;
+      bit x_urg_late;
       if (!m_op_valid[b]) begin
         if (trace_serial != 0)
           for (int u = 0; u < NE; u++)
@@ -653,7 +665,7 @@ module tb_admit #(
                        e_st[u], e_run_u[u], e_run_n[u], exp_prev[b]);
         // Idle bank while an urgent request has been eligible for a while
         for (int u = 0; u < NE; u++)
-          if (order_check && e_valid[u] && e_bank[u] == b && e_run_u[u] >= pick_slack &&
+          if (order_check && e_valid[u] && e_bank[u] == b && e_run_u[u] >= pick_slack && !recent_departure(b) &&
               !(e_write[u] && write_elsewhere(b))) begin
             fail($sformatf("bank %0d idle in cycle %0d while urgent entry %0d (serial %0d) eligible for %0d cycles",
                            b, cyc, u, e_serial[u], e_run_u[u]));
@@ -680,6 +692,9 @@ module tb_admit #(
           urg_pre_cur[b][int'(m_op_partition[b*PART_W+:PART_W])] &&
           urg_post_prev2[b][int'(m_op_partition[b*PART_W+:PART_W])];
       x_urg = x_urg && x_lookup;
+      // Admission judges the class of the op at its input from registered
+      // counts and latency bits, one cycle behind the model's events
+      x_urg_late = x_urg_any && x_lookup;
       if (e_valid[x] && e_takes[x] == 0 && e_pres[x] < 0) e_pres[x] = cyc;
       if (trace_serial != 0)
         for (int u = 0; u < NE; u++)
@@ -723,7 +738,8 @@ module tb_admit #(
       for (int u = 0; u < NE; u++) begin
         if (u == x || !e_valid[u] || e_bank[u] != b) continue;
         if (e_write[u] && write_elsewhere(b)) continue;
-        if (e_run_u[u] >= pick_slack && (!x_urg || !e_valid[x] || e_serial[u] < e_serial[x]))
+        if (e_run_u[u] >= pick_slack && (!x_urg_late || !e_valid[x] || e_serial[u] < e_serial[x]) &&
+            !recent_departure(b))
           fail($sformatf("bank %0d cycle %0d: entry %0d (serial %0d, partition %0d, urgent %0d) presented while urgent entry %0d (serial %0d, partition %0d) eligible for %0d cycles",
                          b, cyc, x, e_serial[x], e_part[x], x_urg, u, e_serial[u], e_part[u], e_run_u[u]));
         else if (order_check && !x_urg && e_valid[x] && e_part[u] == e_part[x] && e_run_n[u] >= pick_slack &&
@@ -1006,7 +1022,10 @@ module tb_admit #(
         continue;
       end
       b = e_bank[e];
-      blocked = in_list(exp_cur[b], e_set[e]) || (last_take_cyc[b] == cyc && last_take_set[b] == e_set[e]);
+      // The op at the bank input was picked in an earlier cycle, so its set
+      // blocks the others of the set like the window does
+      blocked = in_list(exp_cur[b], e_set[e]) || (last_take_cyc[b] == cyc && last_take_set[b] == e_set[e]) ||
+          (m_op_valid[b] && int'(m_op_set[b*SET_W+:SET_W]) == e_set[e] && int'(m_op_entry[b*ENTRY_W+:ENTRY_W]) != e);
       if (disp[e] && urg[e] && (e == oldest_urg_lookup[b] || !blocked)) e_run_u[e]++;
       else e_run_u[e] = 0;
       if (disp[e] && !blocked) e_run_n[e]++;
