@@ -24,7 +24,9 @@ specification. The refill rule of the regulator was later rewritten so that
 the minimum buckets follow the delivered rate, and a review of the changed
 rules found DR-34 to DR-39. DR-40 and DR-42 were found by the top-level
 share tests and reviewed in the same way. DR-41 was found by working the
-reserved-minimum bound through a latency-class load.
+reserved-minimum bound through a latency-class load. The pick was later changed so that
+it reads only registered grant and class terms, and a review of the
+changed rules found DR-43 to DR-48.
 
 2 Findings
 ==========
@@ -427,6 +429,69 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | excess was still split equally,    |              |                                    |                                |
 |       | and it got 61.2% against 56.25%.   |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-43 | A lookup of partition P is picked  | text only    | Behaviour kept and stated. A grant | ``admit_quota_*`` and          |
+|       | in cycle t with the maximum of 16  |              | is made at the pick, a raised      | ``admit_random_*``: every      |
+|       | in force for that pick, and the    |              | minimum or lowered maximum is in   | grant is checked at its take   |
+|       | control unit lowers the maximum to |              | force from the pick that first     | against the minimum and        |
+|       | 3 in cycle t. The lookup is taken  |              | uses it, and a grant made before   | maximum of the four cycles     |
+|       | in t + 1 in its first cycle at the |              | keeps its take (Highworth-L2       | before. The quota checker      |
+|       | input and takes P above 3. A       |              | Specification, sections 7.2 and    | asserts the maximum used by    |
+|       | minimum raised in cycle t likewise |              | 7.5). The bound of section 7.4     | the pick.                      |
+|       | does not stop a grant made from    |              | already requires a pool that is    |                                |
+|       | the pool by the pick of t, which   |              | not negative.                      |                                |
+|       | can leave the pool negative.       |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-44 | Latency-class partition L with     | hang while   | Not fixed. The behaviour predates  | none; no test builds the case  |
+|       | minimum 1 and an empty pool runs a | the stream   | the changed pick, and A is outside |                                |
+|       | stream of hits in bank b, one      | lasts        | the bound of section 7.4 because a |                                |
+|       | ready every cycle, and has an      |              | hit holds L's only reserved slot   |                                |
+|       | older retried miss A. Every        |              | at A's handshake. A fix would hold |                                |
+|       | returned grant is taken by the     |              | back the grants of a partition's   |                                |
+|       | next hit, which needs no grant to  |              | younger lookups while one of its   |                                |
+|       | be a candidate, one cycle before A |              | retried requests waits, which      |                                |
+|       | becomes a candidate, so A is never |              | needs a count of retried requests  |                                |
+|       | dispatched with a grant while the  |              | per bank and partition. Listed as  |                                |
+|       | stream lasts.                      |              | an open weakness.                  |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-45 | Partition B with minimum 8 in bank | latency      | Not fixed. The class rule of       | ``top_latency_class`` (99th    |
+|       | b runs hits at 1.2 lookups per     | target,      | section 7.1 is unchanged by the    | percentile 15 cycles) covers   |
+|       | cycle. Its grants return within    | progress of  | changed pick. The bound of section | the measured load only         |
+|       | five cycles, so it stays below its | non-urgent   | 7.4 excludes older urgent lookups  |                                |
+|       | minimum and every lookup of B is   | requests     | not taken by cycle 2, and the      |                                |
+|       | urgent. L's latency-class reads    |              | latency-class target is measured   |                                |
+|       | wait behind B's older urgent       |              | with the other partitions at their |                                |
+|       | backlog, and no non-urgent request |              | reset minima. Listed as an open    |                                |
+|       | of the bank is picked while B's    |              | weakness.                          |                                |
+|       | backlog lasts.                     |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-46 | Minima summing to                  | configured   | No change. Section 7.2 states that | ``admit_directed_*`` (a pool   |
+|       | ``MSHRS_PER_BANK`` leave partition | behaviour    | such minima stop every partition   | emptied by reserved minima)    |
+|       | Z, with no minimum, retried for as |              | without a minimum in that bank.    | and ``top_clean_min_hold``     |
+|       | long as they stay. A read of       |              | The request table share of section |                                |
+|       | partition R with the same ARID as  |              | 5.2 limits the entries Z can hold, |                                |
+|       | Z's miss waits for it under AXI    |              | and the order of responses with    |                                |
+|       | order, and Z's retried misses hold |              | one ID is the requester's choice   |                                |
+|       | request table entries.             |              | of IDs.                            |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-47 | ``PART_MSHR.MIN`` 8 with ``MAX``   | 16-cycle     | The condition of section 7.4 now   | ``top_min_entry_bound`` judges |
+|       | 4. A miss of the partition holding | bound        | requires held plus granted below   | each condition from port       |
+|       | 4 slots is within its minimum and  |              | the maximum as well as below the   | events                         |
+|       | urgent, but never gets a grant, so |              | minimum. A minimum above the       |                                |
+|       | the 16-cycle bound fails.          |              | maximum is not refused by the      |                                |
+|       |                                    |              | control unit, which is left as it  |                                |
+|       |                                    |              | is.                                |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-48 | Section 7.3 put the pick of a      | text only    | Section 7.4 states that a woken    | ``top_miss_stride_*_clean``    |
+|       | woken request in cycle F + 1,      |              | request stands among the normal    | (turnaround with the early     |
+|       | while the candidate rule of 7.4    |              | candidates and can be picked in F  | wake), the admission checker's |
+|       | made it F + 2. Section 7.5 said no |              | + 1, section 7.5 names             | order assertion in every       |
+|       | miss unit signal of a cycle        |              | ``m_port_waiting`` as the second   | admission test                 |
+|       | reaches that pick, but the         |              | exception and the reset of the     |                                |
+|       | ``m_port_waiting`` level does.     |              | copies, and the second departure   |                                |
+|       | Section 7.4 did not say what the   |              | leaves the input idle after a      |                                |
+|       | input shows when the second        |              | take.                              |                                |
+|       | departure holds after a take.      |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 3 Status of the Covering Tests
 ==============================
@@ -470,6 +535,13 @@ no row, is a listed known failure.
 |                                            | ``top_min_entry_bound`` built and passing,     |
 |                                            | and the wait assertion of the bank checker     |
 |                                            | runs in every top-level test                   |
++--------------------------------------------+------------------------------------------------+
+| DR-43, DR-47, DR-48                        | covering tests built and passing               |
++--------------------------------------------+------------------------------------------------+
+| DR-44, DR-45                               | not fixed and not covered, listed as open      |
+|                                            | weaknesses                                     |
++--------------------------------------------+------------------------------------------------+
+| DR-46                                      | covering tests built and passing               |
 +--------------------------------------------+------------------------------------------------+
 | DR-17                                      | the allocation engine's unit tests lay out     |
 |                                            | masks from overlapping old masks               |

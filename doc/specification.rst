@@ -887,6 +887,13 @@ round-robin over partitions. The pointer stays on a partition for up to
 for the bank, then moves to the next partition that has one. Within a
 partition the oldest dispatchable request is picked.
 
+A partition's class is judged at each pick from the counts at the start of
+the cycle and the latency bit of the previous cycle (section 7.5). An op
+whose take in cycle t brings its partition to the minimum therefore leaves
+the partition's other lookups urgent for the pick of cycle t. A lookup
+loaded by that pick is presented in cycle t + 1 with ``m_op_urgent`` set,
+and the mark is cleared from cycle t + 2 if the lookup is still waiting.
+
 7.2 Grants
 ----------
 
@@ -910,18 +917,28 @@ not. A hit, merge or wait returns the grant, and an allocation turns it
 into a held slot. A request dispatched without a grant still hits
 normally and is retried if it misses.
 
+The conditions are applied to the counts that section 7.5 gives for the
+cycle of the pick, and a grant is made at that pick. A grant is never made
+on counts that a take has already changed, and a release (a returned grant,
+a freed MSHR or a lowered minimum) is used one cycle after it is reported,
+so the release timing can only withhold a grant. A raised minimum or a
+lowered maximum is in force from the pick that first uses it (section
+7.5). An op picked earlier and taken in the cycle of the change keeps its
+grant, so a raised minimum can leave the pool negative, which the
+conditions of section 7.4 allow for.
+
 The sum of the minima never exceeds ``MSHRS_PER_BANK``, because a
 ``PART_MSHR`` write that would break it is refused. When the minima sum to
 exactly ``MSHRS_PER_BANK`` the pool is never positive, so a partition with
 no minimum gets no miss slot in that bank and its misses stay retried until
-software lowers a minimum. This is the configured behaviour, not a hang. Quota writes apply to
-new grants within four cycles of the register write, and slots already held
-drain normally. No grant ever takes a
-partition's held plus granted count above the maximum in force when the
-grant is made, so after a lowered maximum a partition may hold more slots
-than the new value until they free. A miss of a partition below its
-reserved minimum is dispatched with a grant ahead of all non-urgent
-traffic, and its entry into an MSHR is bounded as in section 7.4.
+software lowers a minimum. This is the configured behaviour, not a hang.
+Quota writes apply to new grants within four cycles of the register write,
+and slots already held drain normally. No grant ever takes a partition's
+held plus granted count above the maximum in force when the grant is made,
+so after a lowered maximum a partition may hold more slots than the new
+value until they free. A miss of a partition below its reserved minimum is
+dispatched with a grant ahead of all non-urgent traffic, and its entry into
+an MSHR is bounded as in section 7.4.
 
 7.3 Retries
 -----------
@@ -931,10 +948,12 @@ for their partition in their bank is possible. The condition is checked
 every cycle rather than signalled as an event, so no release is lost when a
 woken request does not use its slot. A partition's retried miss may be
 woken as soon as the last R beat of one of its MSHRs arrives, so that its
-lookup reaches allocation as that MSHR frees. The wake only selects the
-request early. Its grant is still checked against the live counts when it
-is dispatched, so a partition at its maximum never gets a grant before its
-MSHR has freed.
+lookup stands at the second pick stage when that MSHR frees. The wake only
+selects the request early. Its grant is still checked against the counts
+when it is dispatched, so a partition at its maximum never gets a grant
+before its MSHR has freed. A request woken for an MSHR freed in cycle F is
+picked in cycle F + 1, taken at the bank input in cycle F + 2 at the
+earliest and allocates in cycle F + 6.
 
 7.4 Reserved-Minimum Bound
 --------------------------
@@ -945,9 +964,10 @@ when all of the conditions below hold. For a write the handshake is the
 later of the AW and W handshakes.
 
 * From L's handshake to its dispatch, p's held plus granted slots in b are
-  below its minimum, and the pool of b is not negative. The pool goes negative only after a
-  minimum has been raised while other partitions held the reserved MSHRs,
-  and the raised minimum is then honoured as those MSHRs free.
+  below its minimum and its maximum, and the pool of b is not negative.
+  The pool goes negative only after a minimum has been raised while other
+  partitions held the reserved MSHRs, and the raised minimum is then
+  honoured as those MSHRs free.
 * No older request of p to L's set is still to take effect, and L's
   line-and-ID predecessor, if any, has had its response written by L's
   handshake (section 6.1).
@@ -1044,22 +1064,128 @@ urgent lookup behind the one presented, which the admission interface does
 not carry.
 
 Only lookups (reads and writes) are urgent. A released data movement is
-never urgent and is picked by the weighted round-robin of section 7.1. The
-op waiting at the bank input is the oldest urgent lookup of the bank at
-each pick, so an older urgent lookup that becomes eligible replaces a
-younger one that has not been taken. A grant is made when its op is taken
-at the bank input, and a pick that is presented but not taken counts
-neither as a grant nor toward the partition's weight.
+never urgent and is picked by the weighted round-robin of section 7.1. A
+grant is made when its op is taken at the bank input, and a pick that is
+presented but not taken counts neither as a grant nor toward the
+partition's weight.
 
-Two cases depart from this order. An urgent write that cannot have the
-write slot because an urgent write of another bank waits at its input gives
-way to the oldest urgent read of its bank, which replaces a younger op
-waiting at the input. An idle bank input stays idle instead, so that the
-write is presented as soon as the slot frees. And when the oldest urgent
-lookup found by the first pick stage has lost its grant or its urgency by
-the second, while other urgent lookups of its group of 16 entries wait
-behind it, admission keeps the bank input as it is for that cycle rather
-than present a lookup that may not be the oldest eligible one.
+The order at the bank input is defined on the candidates of each pick. A
+lookup of bank b is a candidate of the pick of cycle t when its partition
+was urgent in cycle t - 1 and is urgent in cycle t, a retried request has a
+grant possible from the counts at the start of cycle t, and one of the
+following holds:
+
+* in cycle t - 1 the request table held it ready (chains released, write
+  data present, a retried request with a grant possible after the events of
+  cycle t - 2) and it was not at the bank input;
+* it was accepted in cycle t - 1 with both chains released and its write
+  data present;
+* it was withdrawn from the bank input in cycle t - 1.
+
+A woken retried request whose grant is not yet possible stands among the
+normal candidates of the second stage (section 7.3). Its grant is checked
+there from the counts at the start of each cycle, so it can be picked in
+the cycle after the free, before the request table shows it ready. It is
+an urgent candidate under the rule above from the pick after the table
+shows it ready.
+
+The lookup at the bank input in cycle t is excluded. The pick of cycle t
+presents in cycle t + 1 the oldest candidate, unless the op presented in
+cycle t is an urgent lookup older than every candidate that is not taken
+in cycle t and is still urgent and granted, in which case it stays. An
+older candidate therefore replaces a younger urgent lookup that has not
+been taken.
+
+Three cases depart from this order:
+
+* An urgent write that cannot have the write slot because an urgent write
+  of another bank waits at its input gives way to the oldest urgent read of
+  its bank, which replaces a younger op waiting at the input. An idle bank
+  input stays idle instead, so that the write is presented as soon as the
+  slot frees. The same holds while the slot is given to the write of
+  another bank.
+* When the oldest urgent lookup that the first pick stage found in a group
+  of 16 entries is not a candidate in cycle t (it has lost its grant or its
+  urgency), while other urgent lookups of that group wait behind it,
+  admission keeps the bank input as it is for that cycle rather than
+  present a lookup that may not be the oldest candidate. The op at the
+  input stays if it was not taken, and the input is idle in cycle t + 1
+  otherwise. For the read order
+  of the first case an urgent write with lookups of its group behind it
+  holds the reads back in the same way.
+* When the op presented in cycle t is taken and the pick of cycle t chose a
+  retried lookup whose grant that take removes (section 7.5), nothing is
+  loaded and the bank input is idle in cycle t + 1.
+
+7.5 Grant and Release Timing
+----------------------------
+
+Admission keeps every term of the grant and class rules in registers, so
+no event reported by the banks, the miss units or the control unit in a
+cycle is used by the pick of that cycle. There are two exceptions: the take
+of the presented op, which is counted at once, and the ``m_port_waiting``
+level, which the miss unit drives from a register and which blocks a grant
+in the cycle it is driven. The counts at the start of cycle t include every
+event reported up to cycle t - 1, as listed below. The copies of the
+maximum, the latency bits and the weights are not reset. They follow the
+control unit's outputs in every cycle, reset included, and the counts and
+applied minima are cleared by the reset.
+
++------------------------------------------------+-------------------+------------------------------+
+| Event                                          | Counted in cycle  | First used by the pick of    |
++================================================+===================+==============================+
+| take of an op with a grant in cycle t          | t                 | t (see below)                |
++------------------------------------------------+-------------------+------------------------------+
+| ``ALLOC`` outcome in cycle t                   | t                 | t + 1 (no change to the sum) |
++------------------------------------------------+-------------------+------------------------------+
+| other outcome of a granted op in cycle t       | t                 | t + 1                        |
++------------------------------------------------+-------------------+------------------------------+
+| MSHR free in cycle t                           | t                 | t + 1                        |
++------------------------------------------------+-------------------+------------------------------+
+| minimum applied in cycle t                     | t                 | t + 1                        |
++------------------------------------------------+-------------------+------------------------------+
+| ``m_port_waiting`` level of cycle t            | not counted       | t                            |
++------------------------------------------------+-------------------+------------------------------+
+| maximum, latency bit or weight output changed  | not counted       | t + 1                        |
+| by the control unit in cycle t                 |                   |                              |
++------------------------------------------------+-------------------+------------------------------+
+
+A changed minimum is applied one partition per cycle, lowest partition
+first, from the cycle its output changes. The request table sees the
+counts one cycle ahead of the pick. Its grant and class flags of cycle t
+include the events of cycle t - 1, so a retried request that a release in
+cycle t makes dispatchable reaches the second stage through the table for
+the pick of cycle t + 2. A woken request already stands at the second
+stage and can be picked in cycle t + 1 (section 7.4).
+
+The pick judges every candidate with the counts at the start of its cycle,
+because the take of that cycle is known too late to order the candidates.
+The grant carried by a newly loaded op (``m_op_grant``) is then set as
+follows:
+
+* when the presented op is not taken, from the counts at the start of the
+  cycle;
+* when the presented op is taken, from those counts plus that take. A
+  retried lookup that has no grant after the take is not loaded, which is
+  the third departure of section 7.4.
+
+An op that stays presented has its grant judged again in every cycle from
+the counts at the start of that cycle. Because the take is counted in the
+cycle it happens and releases only in the next, no take is granted on
+counts that are out of date, and the pool and total rules hold at every
+take.
+
+The release timing costs the following:
+
+* A lookup picked in the cycle of a release is presented without the grant
+  that the release makes possible. It hits normally and is retried if it
+  misses.
+* A request woken for an MSHR freed in cycle F allocates in cycle F + 6,
+  so the freeing to allocation step of the miss turnaround (section 13.3)
+  takes seven cycles and the turnaround 147 of the 150 cycles allowed.
+* A partition whose count falls below its minimum by a release in cycle t
+  becomes urgent for the pick of cycle t + 1, and a raised latency bit or a
+  changed minimum reaches the pick one cycle after its output changes.
 
 8 Memory Port and Regulator
 ===========================
@@ -1837,9 +1963,9 @@ about 131 cycles, which the 16 entries per bank cover.
 +--------------------------------------------+--------+
 | last R beat to the MSHR freeing            | 6      |
 +--------------------------------------------+--------+
-| freeing to the next allocation             | 6      |
+| freeing to the next allocation             | 7      |
 +--------------------------------------------+--------+
-| total                                      | 146    |
+| total                                      | 147    |
 +--------------------------------------------+--------+
 
 The clock period is 2.35 ns, about two 32-bit adder delays at the slow

@@ -605,7 +605,12 @@ Admission presents at most one op per bank per cycle. An op is taken when
 ``m_op_valid`` and ``m_op_ready`` are both high. An op that is not taken
 may be withdrawn or replaced in the next cycle, because admission re-picks
 every cycle and a withdrawn op has read no state. A grant counts as
-outstanding only from the cycle its op is taken. Admission presents a write
+outstanding only from the cycle its op is taken. ``m_op_grant`` is decided
+from admission's counts at the start of the cycle before the op is
+presented, plus the take of that cycle when there is one, and is judged
+again in every cycle the op stays presented (Highworth-L2 Specification,
+section 7.5). No port input of the cycle is used for it except
+``m_op_ready`` of that take and the ``m_port_waiting`` level. Admission presents a write
 op (``WRITE`` or ``MOVE_WRITE``) to at most one bank in any cycle, so at
 most one write is taken per cycle over all banks.
 
@@ -784,7 +789,8 @@ The outcome drives the scheduling state of the entry as follows:
   movement never releases it again, and ``RETRY`` releases nothing.
 * ``ALLOC`` turns the op's grant into a held slot of the partition in that
   bank in the same cycle. Every other outcome of an op with a grant returns
-  the grant. ``ALLOC`` only occurs with a grant.
+  the grant. Admission counts the return in the outcome cycle, and its pick
+  uses it from the next cycle. ``ALLOC`` only occurs with a grant.
 * ``RETRY`` leaves the entry retried with its op code, so a retried
   ``MOVE_READ`` is dispatched again as a ``MOVE_READ``. ``RETRY_WBB`` only
   occurs for ``MOVE_WRITE``, and such an entry becomes dispatchable again
@@ -899,7 +905,14 @@ when a write-around can find a WBB entry.
 ``m_port_waiting`` and ``m_wbb_free`` are registered levels. They describe
 the state of the previous cycle, and admission checks them every cycle
 together with the other grant conditions of the specification (section
-7.2).
+7.2). A set bit of ``m_port_waiting`` blocks a grant above the partition's
+reserved minimum in that bank from the cycle it is driven.
+
+A free is counted in the cycle it is reported, and the pick uses it from
+the next cycle (specification section 7.5). The free therefore delays a
+grant by one cycle and never allows one early. A lookup picked in the cycle
+of the free is presented without the grant the free makes possible, and is
+retried if it misses.
 
 5.2 Early Wake
 --------------
@@ -908,11 +921,12 @@ When the line buffer of an MSHR becomes complete (its last R beat, or the
 end of a copy), the miss unit reports the MSHR's partition. Admission then
 pre-selects the oldest retried request of that partition in the bank, so
 that the request stands at the last pick stage when the MSHR frees. The
-grant is still checked against the live counts, which include the free
-event, so no grant is ever made for an MSHR that is not yet free. From a
-free event in cycle F the woken request can be taken at the bank in cycle F
-+ 1 and allocate in cycle F + 5, inside the six cycles of the miss
-turnaround budget (specification section 13.3).
+grant is still checked against the counts, which include the free from the
+cycle after it is reported, so no grant is ever made for an MSHR that is
+not yet free. From a free event in cycle F the woken request is picked in
+cycle F + 1, can be taken at the bank in cycle F + 2 and allocates in cycle
+F + 6, inside the seven cycles of the miss turnaround budget (specification
+section 13.3).
 
 .. list-table:: Early wake (miss unit of bank b to admission)
    :header-rows: 1
