@@ -92,13 +92,13 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 |-------------|--------|--------|--------------------|
 | Unloaded read hit, AR handshake to first R beat | 10 cycles | worst 9 cycles over 1,000 hits | `make test` (`top_hit_latency`) |
 | Hits spread over the banks | 0.9 lines per cycle | 1.000 lines per cycle over 20,000 cycles | `make test` (`top_hit_throughput`) |
-| Latency-class hits, other partitions saturating every bank, 99th percentile | 16 cycles | 15 cycles over 10,017 hits; 17 at two banks (missed, see known issues) | `make test` (`top_latency_class`, `top_latency_class_b2`) |
-| Miss streams at 64, 128, 256 and 1,024-byte strides, clean victims, memory port busy | 85% | 86.7%, 86.5%, 86.3%, 85.5% | `make test` (`top_miss_stride_*_clean`) |
+| Latency-class hits, other partitions saturating every bank, 99th percentile | 16 cycles | 15 cycles over 10,018 hits; 17 at two banks (missed, see known issues) | `make test` (`top_latency_class`, `top_latency_class_b2`) |
+| Miss streams at 64, 128, 256 and 1,024-byte strides, clean victims, memory port busy | 85% | 86.6%, 86.5%, 86.3%, 85.6% | `make test` (`top_miss_stride_*_clean`) |
 | The same streams with dirty victims, R plus W beats per cycle | 85% | 100.0% at every stride, the regulator's cap at its reset shares | `make test` (`top_miss_stride_*_dirty`) |
-| Miss within its partition's reserved minimum, handshake to MSHR entry | 16 cycles | worst 13 cycles (13 with fills and quota pressure, 12 with every bank saturated and a streaming tenant holding the spare MSHRs); with every condition of the specification judged from port events under a latency-class and a streaming tenant, 237 of 300 misses qualify and the slowest enters in 13 cycles | `make test` (`top_min_entry`, `top_min_entry_stress`, `top_min_entry_loaded`, `top_min_entry_bound`) |
-| Bandwidth shares, memory oversubscribed, worst 8,192-cycle window against the expected share | 5% | 0.6% (90/10, DR-12), 0.1% (two partitions, one line every 3 cycles), 0.1% (two, dirty victims, every 5 cycles), 2.6% (four, every 2 cycles, writes), 0.2% (four, MIN below MAX), 3.4% (four, every 5 cycles, mixed), 1.5% (eight, every 5 cycles); two eight-partition cases missed, see known issues | `make test` (`top_share_*`) |
+| Miss within its partition's reserved minimum, handshake to MSHR entry | 16 cycles | worst 13 cycles (12 alone, 13 with fills and quota pressure, 12 with every bank saturated and a streaming tenant holding the spare MSHRs); with every condition of the specification judged from port events under a latency-class and a streaming tenant, 233 of 300 misses qualify and the slowest enters in 12 cycles | `make test` (`top_min_entry`, `top_min_entry_stress`, `top_min_entry_loaded`, `top_min_entry_bound`) |
+| Bandwidth shares, memory oversubscribed, worst 8,192-cycle window against the expected share | 5% | 0.5% (90/10, DR-12), 0.1% (two partitions, one line every 3 cycles), 0.1% (two, dirty victims, every 5 cycles), 2.6% (four, every 2 cycles, writes), 0.5% (four, MIN below MAX), 3.8% (four, every 5 cycles, mixed), 2.5% (eight, every 5 cycles); two eight-partition cases missed, see known issues | `make test` (`top_share_*`) |
 | Monitor miss curves against the full-cache LRU figure, every way count with 1,000 misses | 10% | 0.0% for loops, Zipf reuse and streams at 1 in 128, 16 and 4 sampling, with traffic that repeats every set; 52.5% worst with Zipf reuse over lines on random sets at 1 in 128 (missed, see known issues) | `make test` (`top_monitor_curve_*`) |
-| Address-range clean with other partitions' reserved minima holding every miss slot | | done in 805 cycles | `make test` (`top_clean_min_hold`) |
+| Address-range clean with other partitions' reserved minima holding every miss slot | | done in 811 cycles | `make test` (`top_clean_min_hold`) |
 | Memory port alone, 64 MSHRs recycling, 128-cycle latency | | 88.9% busy | `make test` (`memport_busy_b4_p64`) |
 | Unit and top-level tests | | 256 passed, 0 failed, 5 listed known failures | `make test` |
 | Planted faults (deliberate test bugs), 30 over the eight units | | 30 in the table: 28 killed, 1 proved equivalent with eqy, 1 waived (M23, see known issues) | `make mutants` |
@@ -121,14 +121,14 @@ slack is the synthesis tool's estimate before placement.
 | Unit | Cells | Registers | Macros | Worst setup slack after the 235 ps margin | Make target |
 |------|-------|-----------|--------|-------------------------------------------|-------------|
 | `hw_l2_ingress` | 92,504 | 11,506 | 17 | +2 ps | `make synth` |
-| `hw_l2_admit` | 384,630 | 19,834 | 0 | -208 ps (27 ps of margin) | `make synth` |
+| `hw_l2_admit` | 369,835 | 19,846 | 0 | +11 ps | `make synth` |
 | `hw_l2_bank` (one bank) | 48,607 | 12,267 | 136 | +22 ps | `make synth` |
 | `hw_l2_miss` (one bank) | 89,337 | 19,885 | 24 | +20 ps | `make synth` |
 | `hw_l2_memport` | 65,495 | 10,140 | 0 | +3 ps | `make synth` |
 | `hw_l2_umon` | 63,396 | 14,347 | 7 | +68 ps | `make synth` |
 | `hw_l2_alloc` | 16,605 | 3,280 | 0 | +278 ps | `make synth` |
 | `hw_l2_ctrl` | 25,653 | 6,264 | 0 | +108 ps | `make synth` |
-| `hw_l2_top`, the default 4 MiB build, units kept whole | 1,211,090 | 193,915 | 664 | -279 ps (the clock itself missed by 44 ps) | `make synth` |
+| `hw_l2_top`, the default 4 MiB build, units kept whole (admission 350,713 cells) | 1,179,844 | 193,948 | 664 | -150 ps (the clock itself met by 85 ps) | `make synth` |
 
 ### Layout
 
@@ -178,10 +178,12 @@ and left open.
 
 - `top_latency_class_b2` misses its target at two banks by one cycle: the 99th-percentile latency-class hit latency is 17 cycles against 16 (15 at four banks, which passes). A read whose same-partition, same-set predecessor was dispatched without a grant reaches the bank six cycles after the predecessor's take instead of five; reaching five would need the pick stage to withdraw a presented op. The test is listed in `dv/known_failures.txt`.
 - The reserved-minimum bound (Specification, section 7.4) now excludes only older urgent lookups of the bank taken after the second cycle of the miss, and a mask commit begun before the miss is presented. A count of waiting older urgent lookups could not be made a condition: one such lookup still waiting after cycle 2 can let a fill open the window of the miss's set and cost about six cycles, so a worked case ends at cycle 17. A count would need admission to tell the bank the set of the urgent lookup behind the one it presents. The worst case was found with an exhaustive search of the bank input that was not committed and does not cover commit holds, response-queue or write-back push slots.
-- Two bandwidth share cases miss 5%: eight partitions at one line every 2 cycles (`top_share_8p_rate2`, 24.9%; every partition holds about two MSHRs per bank whatever its share, and the pool is empty in about half the cycles, so the large share has a read candidate only 40% of the time) and eight partitions with writes at one line every 3 cycles (`top_share_8p_rate3_write`, 8.9%, the same MSHR shortage). Both are listed in `dv/known_failures.txt`. The regulator's own tests pass apart from `memport_reg_small_share`, where a 2/256 share gets 12 lines of a window against 12.8 (6.2%), a whole-line limit.
+- Two bandwidth share cases miss 5%: eight partitions at one line every 2 cycles (`top_share_8p_rate2`, 16.3%; every partition holds about two MSHRs per bank whatever its share, and the pool is empty in about half the cycles, so the large share has a read candidate only 40% of the time) and eight partitions with writes at one line every 3 cycles (`top_share_8p_rate3_write`, 14.3%, the same MSHR shortage). Both are listed in `dv/known_failures.txt`. The regulator's own tests pass apart from `memport_reg_small_share`, where a 2/256 share gets 12 lines of a window against 12.8 (6.2%), a whole-line limit.
 - Monitor curves miss 10% under traffic that differs from set to set (`top_monitor_curve_uneven`, 52.5% worst, at 1 way of group 0, and 9.4% to 23.5% at other way counts; 24.9% worst with 64 sampled sets). The curves are exact on the sampled sets, so the error is that of sampling 32 sets, which see sequences of their own. The test is listed in `dv/known_failures.txt`.
-- Timing: admission misses the 235 ps margin by 208 ps (27 ps of real margin) with 384,630 cells, after two restructurings of its pick path. Its worst paths run from the grant returned by a lookup outcome and from the MSHR minima inputs through the grant and urgency counts into the second pick stage's order and the held op's rank. The request table is about half of the cells, and its window check and per-entry partition lookups about 121,000 of them. The tag sent to a bank is now selected from the table by the presented entry, and at the unit's ports that output was 126 ps short of its 400 ps output delay on one build. The memory port keeps the margin by 3 ps. The full top synthesized with its units kept whole misses 425 MHz by 44 ps (-279 ps after the margin), on paths from a miss unit's selected MSHR through admission's grants into the second pick stage's held rank and the request table's picked flags, and ingress's R outputs miss the margin by 35 ps there.
-- Admission presents a newly eligible urgent lookup with one cycle to spare against the admission testbench's four-cycle ordering slack, so rare races (the write slot freeing in the cycle the fallback read is presented) may remain.
+- Timing: admission keeps the 235 ps margin by 11 ps with 369,835 cells. Its pick reads only registered grant and class terms, and its worst paths now run from the presented op's partition and from the bank's window export through the second pick stage into the request table's picked flags. The window export (`s_window_valid`, `s_window_set`) still reaches the pick in its own cycle, because a registered copy would let the pick choose a set that a fill entered in the cycle before, and so does the miss unit's registered `m_wbb_free` level. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain: only the wake bit is now kept per entry. Those bits also change with the pool, the total and the miss unit's port-waiting level, which move every partition at once, so per-partition events alone cannot keep them. The memory port keeps the margin by 3 ps. The full top, synthesized with its units kept whole and the ingress and miss handling changes of the integration build, keeps the clock by 85 ps but misses the margin by 150 ps. Its worst paths run from a miss unit's selected fill MSHR through the bank's input arbitration to `m_op_ready`, and from there through the write slot of admission into another bank's second pick stage and held rank. `m_op_ready` reaches the pick far later than the 400 ps that the unit constraints allow for it, and the pick uses it in its order, not only in its final select. Meeting the margin needs either an earlier ready from the bank or a pick that is evaluated for both outcomes of the take.
+- `make test` was not run in full after admission's pick was changed to registered grant and class terms. Every admission unit test and 65 top-level tests (the targets, quota, retry, random, share, isolation, reset, mask commit, forced-drain, ordering and miss-stream tests) were run on it, and the figures above come from those runs.
+- The admission checker asserts the urgent order of the Specification, section 7.4, exactly in every admission test, with its three stated departures. It takes the candidates of each pick from the request table's urgent flags, so an entry that the table fails to flag is caught only by the testbench's own eligibility runs, which allow four cycles, skip a bank for four cycles after a departure and judge the presented op's class one cycle late, as the design does.
+- A retried miss of a partition whose younger lookups take every returned grant first (a latency-class partition with a minimum of 1 running hits) waits as long as those lookups keep coming, and a partition below its minimum makes all its lookups urgent, which can hold back latency-class and non-urgent requests of the bank (Design Review DR-44, DR-45). Neither is fixed or covered by a test.
 - `make coverage` runs to its end but fails and stays outside CI: 10 of the 42 cover-point rows are not hit (ECC on merges, copies and write-backs, several forced-drain cases, a full response buffer, a commit held by an urgent lookup, the control unit's counter carry), and nine selected tests failed in Verilator only (three on the ingress checker's channel assertion under reset, two allocation tests whose stimulus follows Verilator's random stream, and admission unit tests run before the admission changes landed). The run took 1,592 s on the shared machine, too long beside the simulator's tests for CI's budget.
 - `make formal` does not prove progress within the reserved-minimum bound, which needs admission and the bank together, and the pool count is proved to depth 9 only. Under load the quota and occupancy proofs ran close to their 540 s task limit.
 - `make pnr` fails on hold in the bank: -291.9 ps at WC and -148.5 ps at BC, on 753 and 2,042 endpoints. The failing paths run from input ports (50 ps minimum delay) to the first registers, whose clock arrives 356 ps after the clock port at WC through the tree that spans the 15 macros. Hold repair stopped at its buffer limit after about 35,000 buffers. The RTL is not at fault. A second run of the bank, outside `make pnr`, timed the ports against a virtual clock whose latency follows the built tree, as a neighbouring block with a like tree would launch and capture them. It met hold at WC (+13.2 ps, setup +606.5 ps) and missed it at BC by 72.9 ps (setup +959.7 ps), with every net routed and no DRC violation. That constraint is not adopted, because every block would have to be laid out again with it.
