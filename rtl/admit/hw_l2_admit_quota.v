@@ -210,6 +210,10 @@ module hw_l2_admit_quota #(
       wire return_here = out_return && (out_partition == PART);
       wire change_here = min_change_valid && (min_change_partition == PART);
 
+      // The used count is taken again from held plus granted in every cycle,
+      // so that it can never drift from them, and the compares read its copy.
+      wire [COUNT_W-1:0] used_sum = held_reg[index*COUNT_W+:COUNT_W] + granted_reg[index*COUNT_W+:COUNT_W];
+
       // Counts before the take
       wire [COUNT_W-1:0] used_base = used - (free_here ? COUNT_ONE : {COUNT_W{1'b0}}) -
           (return_here ? COUNT_ONE : {COUNT_W{1'b0}});
@@ -237,7 +241,8 @@ module hw_l2_admit_quota #(
               (alloc_here ? COUNT_ONE : {COUNT_W{1'b0}}) - (free_here ? COUNT_ONE : {COUNT_W{1'b0}});
           granted_reg[index*COUNT_W+:COUNT_W] <= granted_reg[index*COUNT_W+:COUNT_W] +
               (take_here ? COUNT_ONE : {COUNT_W{1'b0}}) - (out_here ? COUNT_ONE : {COUNT_W{1'b0}});
-          used_reg[index*COUNT_W+:COUNT_W] <= used_base + (take_here ? COUNT_ONE : {COUNT_W{1'b0}});
+          used_reg[index*COUNT_W+:COUNT_W] <= used_sum - (free_here ? COUNT_ONE : {COUNT_W{1'b0}}) -
+              (return_here ? COUNT_ONE : {COUNT_W{1'b0}}) + (take_here ? COUNT_ONE : {COUNT_W{1'b0}});
           below_min_reg[index] <= below_min_next;
           below_min_one_reg[index] <= take_here ? (base_wide + WIDE_TWO < min_next) :
               (base_wide + WIDE_ONE < min_next);
