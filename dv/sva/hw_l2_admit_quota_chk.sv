@@ -27,7 +27,12 @@ module hw_l2_admit_quota_chk #(
     input logic        [NUM_PARTITIONS*COUNT_W-1:0] held_reg,
     input logic        [NUM_PARTITIONS*COUNT_W-1:0] granted_reg,
     input logic        [               COUNT_W-1:0] total_reg,
-    input logic signed [                POOL_W-1:0] pool_reg
+    input logic signed [                POOL_W-1:0] pool_reg,
+    input logic        [NUM_PARTITIONS*COUNT_W-1:0] used_reg,
+    input logic                                     pool_one_reg,
+    input logic                                     pool_two_reg,
+    input logic                                     total_free_reg,
+    input logic                                     total_free_two_reg
 );
 
   logic rst_n_q;
@@ -179,6 +184,30 @@ module hw_l2_admit_quota_chk #(
       take_grant && !min_change_q && take_used >= take_min |-> pool_reg > 0 && !take_waiting)
   else $error("admit: grant above the minimum of partition %0d without pool", take_partition);
 
+  // The registered used count and the grant terms against the counts
+  logic [NUM_PARTITIONS-1:0] used_copy_ok;
+  always_comb begin
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      used_copy_ok[p] = int'(used_reg[p*COUNT_W+:COUNT_W]) == used(p);
+    end
+  end
+
+  a_used_copy :
+  assert property (@(posedge clk) disable iff (rules_off) &used_copy_ok)
+  else $error("admit: used count copy %b differs from held plus granted", used_copy_ok);
+
+  a_pool_terms :
+  assert property (@(posedge clk) disable iff (rules_off)
+      pool_one_reg == (pool_reg >= 1) && pool_two_reg == (pool_reg >= 2) &&
+      total_free_reg == (int'(total_reg) < MSHRS_PER_BANK) &&
+      total_free_two_reg == (int'(total_reg) + 1 < MSHRS_PER_BANK))
+  else
+    $error(
+        "admit: registered pool or total terms differ from the pool %0d and total %0d",
+        pool_reg,
+        total_reg
+    );
+
   a_pool_definition :
   assert property (@(posedge clk) disable iff (rules_off) int'(pool_reg) == pool_expected)
   else $error("admit: pool %0d, definition gives %0d", pool_reg, pool_expected);
@@ -204,24 +233,29 @@ bind hw_l2_admit_quota hw_l2_admit_quota_chk #(
     .COUNT_W       (COUNT_W),
     .POOL_W        (POOL_W)
 ) u_hw_l2_admit_quota_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .take_grant      (take_grant),
-    .take_partition  (take_partition),
-    .out_grant       (out_grant),
-    .out_alloc       (out_alloc),
-    .out_partition   (out_partition),
-    .free_valid      (free_valid),
-    .free_partition  (free_partition),
-    .min_applied     (min_applied),
-    .min_change_valid(min_change_valid),
-    .cfg_mshr_max    (cfg_mshr_max),
-    .port_waiting    (port_waiting),
-    .latency_class   (cfg_latency_class),
-    .urgent          (urgent),
-    .grant_now       (grant_now),
-    .held_reg        (held_reg),
-    .granted_reg     (granted_reg),
-    .total_reg       (total_reg),
-    .pool_reg        (pool_reg)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .take_grant        (take_grant),
+    .take_partition    (take_partition),
+    .out_grant         (out_grant),
+    .out_alloc         (out_alloc),
+    .out_partition     (out_partition),
+    .free_valid        (free_valid),
+    .free_partition    (free_partition),
+    .min_applied       (min_applied),
+    .min_change_valid  (min_change_valid),
+    .cfg_mshr_max      (cfg_mshr_max),
+    .port_waiting      (port_waiting),
+    .latency_class     (cfg_latency_class),
+    .urgent            (urgent),
+    .grant_now         (grant_now),
+    .held_reg          (held_reg),
+    .granted_reg       (granted_reg),
+    .total_reg         (total_reg),
+    .pool_reg          (pool_reg),
+    .used_reg          (used_reg),
+    .pool_one_reg      (pool_one_reg),
+    .pool_two_reg      (pool_two_reg),
+    .total_free_reg    (total_free_reg),
+    .total_free_two_reg(total_free_two_reg)
 );
