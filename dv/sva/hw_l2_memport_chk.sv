@@ -8,6 +8,7 @@ module hw_l2_memport_chk #(
     parameter integer NUM_BANKS      = 4,
     parameter integer MSHRS_PER_BANK = 16,
     parameter integer WBB_ENTRIES    = 16,
+    parameter integer NUM_PARTITIONS = 64,
     parameter integer ADDR_WIDTH     = 40,
     parameter integer LINE_W         = ADDR_WIDTH - `HW_L2_OFFSET_W,
     parameter integer BANK_W         = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
@@ -89,7 +90,14 @@ module hw_l2_memport_chk #(
     input logic [                  `HW_L2_M_ID_W-1:0] m_axi_rid,
     input logic                                       m_axi_rlast,
     input logic [                `HW_L2_M_DATA_W-1:0] m_axi_rdata,
-    input logic [                                1:0] m_axi_rresp
+    input logic [                                1:0] m_axi_rresp,
+    // Owed AR turns
+    input logic                                       wr_issue,
+    input logic                                       wr_pick_charge_min,
+    input logic [                         PART_W-1:0] wr_pick_partition,
+    input logic [                 NUM_PARTITIONS-1:0] rd_owed,
+    input logic [                 NUM_PARTITIONS-1:0] rd_owed_paid,
+    input logic [                                3:0] owed_reg             [NUM_PARTITIONS]
 );
 
   localparam int READS = NUM_BANKS * MSHRS_PER_BANK;
@@ -574,11 +582,63 @@ module hw_l2_memport_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> aw_in_flight[m_axi_bid])
   else $error("memport: B for an ID not in flight");
 
+  // ===========================================================================
+  // Owed AR turns
+  // ===========================================================================
+  // An issued excess write adds one turn up to the limit, and a turn passed
+  // over on AR pays one. Both in one cycle leave the count as it was.
+  localparam int OWED_LIMIT = 15;
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_owed
+    wire owed_add = wr_issue && !wr_pick_charge_min && (wr_pick_partition == PART_W'(p));
+    wire [3:0] owed_now = owed_reg[p];
+
+    a_owed_flag :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_owed[p] == (owed_now != 4'd0))
+    else $error("memport: owed flag of partition %0d does not match its count %0d", p, owed_now);
+
+    a_owed_paid_only_if_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_owed_paid[p] |-> owed_now != 4'd0)
+    else $error("memport: partition %0d paid a turn it did not owe", p);
+
+    // Count expected from the previous cycle's count and events
+    logic [3:0] owed_expected;
+    logic       owed_expected_valid;
+
+    always_ff @(posedge clk) begin
+      owed_expected_valid <= rst_n;
+      if (owed_add && !rd_owed_paid[p]) begin
+        owed_expected <= (owed_now == 4'(OWED_LIMIT)) ? 4'(OWED_LIMIT) : owed_now + 4'd1;
+      end else if (!owed_add && rd_owed_paid[p]) begin
+        owed_expected <= owed_now - 4'd1;
+      end else begin
+        owed_expected <= owed_now;
+      end
+    end
+
+    a_owed_update :
+    assert property (@(posedge clk) disable iff (!rst_n) owed_expected_valid |->
+        owed_now == owed_expected)
+    else
+      $error(
+          "memport: owed count of partition %0d is %0d, the update rule with limit %0d gives %0d",
+          p,
+          $sampled(
+              owed_now
+          ),
+          OWED_LIMIT,
+          $sampled(
+              owed_expected
+          )
+      );
+  end
+
 endmodule
 
 bind hw_l2_memport hw_l2_memport_chk #(
     .NUM_BANKS     (NUM_BANKS),
     .MSHRS_PER_BANK(MSHRS_PER_BANK),
     .WBB_ENTRIES   (WBB_ENTRIES),
+    .NUM_PARTITIONS(NUM_PARTITIONS),
     .ADDR_WIDTH    (ADDR_WIDTH)
 ) u_memport_chk (.*);

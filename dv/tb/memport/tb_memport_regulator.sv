@@ -446,6 +446,91 @@ module tb_memport_regulator #(
   end
 
   // ===========================================================================
+  // Owed AR turns, from the selection rule of the specification
+  // ===========================================================================
+  // Every partition here has a zero minimum and is not forced, so each of its
+  // issues is excess. A write adds a turn up to the limit. On AR the
+  // round-robin runs from the partition after the last excess winner and
+  // passes over the partitions that owe, each paying one, unless every
+  // candidate owes. Then the turn is served as usual and each pays one.
+  localparam int OWED_LIMIT = 15;
+
+  bit owed_check_on;
+  int owed_model   [NUM_PARTITIONS];
+  int excess_last;
+  int owed_turns;
+  int owed_first_read;
+
+  function automatic int pending_reads(int partition);
+    int count;
+    count = 0;
+    for (int c = 0; c < READS; c++) begin
+      if (read_owner[c] == partition && read_state[c] == SLOT_PENDING) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int excess_turn();
+    bit ready     [NUM_PARTITIONS];
+    bit fresh_any;
+    int winner;
+    fresh_any = 1'b0;
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      ready[p] = reads_on[p] && share_min[p] == 0;
+      if (ready[p] && owed_model[p] == 0) fresh_any = 1'b1;
+    end
+    winner = -1;
+    for (int k = 1; k <= NUM_PARTITIONS && winner < 0; k++) begin
+      int q;
+      q = (excess_last + k) % NUM_PARTITIONS;
+      if (ready[q] && (!fresh_any || owed_model[q] == 0)) winner = q;
+      else if (ready[q] && owed_model[q] > 0) owed_model[q]--;
+    end
+    if (!fresh_any) begin
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        if (ready[p]) owed_model[p]--;
+      end
+    end
+    if (winner >= 0) excess_last = winner;
+    return winner;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (axi_awvalid && axi_awready) begin
+        int partition;
+        partition = write_owner[write_slot(axi_awid)];
+        if (share_min[partition] == 0 && !writes_forced[partition] &&
+            owed_model[partition] < OWED_LIMIT)
+          owed_model[partition]++;
+      end
+      if (axi_arvalid && axi_arready) begin
+        int partition;
+        int expected;
+        partition = read_owner[read_slot(axi_arid)];
+        if (owed_check_on) begin
+          for (int p = 0; p < NUM_PARTITIONS; p++) begin
+            if (reads_on[p])
+              expect_true(pending_reads(p) > 0, $sformatf(
+                          "partition %0d had no read candidate at AR turn %0d", p, owed_turns));
+          end
+          expected = excess_turn();
+          expect_true(partition == expected, $sformatf(
+                      "AR turn %0d went to partition %0d, the owed-turn rule gives %0d",
+                      owed_turns,
+                      partition,
+                      expected
+                      ));
+          if (partition == 0 && owed_first_read < 0) owed_first_read = owed_turns;
+          owed_turns++;
+        end else if (share_min[partition] == 0) begin
+          excess_last = partition;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Expected shares, from the rule of the specification
   // ===========================================================================
 
@@ -797,6 +882,42 @@ module tb_memport_regulator #(
     run_windows(1, 0);
   endtask
 
+  // A write-only partition reaches the owed-turn limit, then reads beside a
+  // partition that owes nothing
+  task automatic case_owed_turns();
+    aw_every = 4;
+    add_partition(0, 0, 256, 16, 16);
+    add_partition(1, 0, 256, 16, 0);
+    checked[0]   = 1'b0;
+    checked[1]   = 1'b0;
+    reads_on[0]  = 1'b0;
+    writes_on[0] = 1'b0;
+
+    // Partition 1 alone leaves the excess round-robin just after itself
+    while (read_lines[1] < 32) @(posedge clk);
+    #1;
+    reads_on[1] = 1'b0;
+    repeat (4 * latency) @(posedge clk);
+
+    writes_on[0] = 1'b1;
+    while (write_lines[0] < OWED_LIMIT + 8) @(posedge clk);
+    #1;
+    writes_on[0] = 1'b0;
+    do @(posedge clk); while (writes_busy[0]);
+    #1;
+    $display("partition 0 issued %0d excess writes, owes %0d AR turns in the model",
+             write_lines[0], owed_model[0]);
+    expect_true(read_lines[0] == 0, "partition 0 read while its reads were off");
+
+    owed_check_on = 1'b1;
+    reads_on[0]   = 1'b1;
+    reads_on[1]   = 1'b1;
+    while (owed_turns < 4 * OWED_LIMIT) @(posedge clk);
+    #1;
+    $display("first read of partition 0 at AR turn %0d", owed_first_read);
+    expect_true(owed_first_read >= 0, "partition 0 never read");
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -828,8 +949,13 @@ module tb_memport_regulator #(
     windows_closed   = 0;
     failures         = 0;
     last_issue_cycle = 0;
-    s_rd_line        = '0;
-    s_wr_line        = '0;
+    owed_check_on    = 1'b0;
+    excess_last      = NUM_PARTITIONS - 1;
+    owed_turns       = 0;
+    owed_first_read  = -1;
+    for (int p = 0; p < NUM_PARTITIONS; p++) owed_model[p] = 0;
+    s_rd_line = '0;
+    s_wr_line = '0;
     if (!$value$plusargs("rate=%d", ar_every)) ar_every = 2;
     aw_every = 1 << 30;
     if (!$value$plusargs("case=%s", test_case)) test_case = "burst1";
@@ -849,6 +975,7 @@ module tb_memport_regulator #(
       "small_share":    case_small_share();
       "not_backlogged": case_not_backlogged();
       "rewrite":        case_rewrite();
+      "owed_turns":     case_owed_turns();
       default: begin
         failures++;
         $error("regulator: unknown case %s", test_case);
