@@ -296,11 +296,21 @@ none.
 
 The L2 accepts at most one request per cycle on AR and AW together, and the
 order of the AR and AW handshakes is the acceptance order of the whole
-block. When ARVALID and AWVALID are both high, only the ready of the channel
-not taken last is high, and after reset the AR goes first. ARREADY and
-AWREADY depend only on reset, a free entry in the request table and this
-alternation. They never depend on the partition of the request or on the
-state of the caches.
+block. One of the two address channels has the turn, and only its ready
+can be high. The turn is decided at each clock edge from the cycle before:
+
+* After an AR handshake it passes to AW if AWVALID was high, and after an
+  AW handshake it passes to AR if ARVALID was high.
+* In a cycle without a handshake it moves to the channel whose valid was
+  high, if only one was.
+* Otherwise it stays. AR has it after reset.
+
+Both channels valid together are therefore taken in turn, and a request on
+the channel without the turn is taken no earlier than the cycle after it
+is first presented. ARREADY and AWREADY are driven from registers, apart
+from the reset gate, and depend only on reset, a free entry in the request
+table and the turn. They never depend on ARVALID or AWVALID in the same
+cycle, on the partition of the request or on the state of the caches.
 
 An accepted request holds its request table entry until its response has
 left: the B handshake for a write, the handshake of the last R beat for a

@@ -411,10 +411,13 @@ that finds one is logged. Error handling is given in section 11.1.
 5.1 Acceptance
 --------------
 
-Ingress accepts at most one request per cycle into the request table. When
-both AR and AW are valid they alternate, and this acceptance order is the
-order of the whole block. ARREADY and AWREADY depend only on reset, on a
-free request table entry and on the alternation. W beats pair with the
+Ingress accepts at most one request per cycle into the request table. One
+address channel has the turn and only its ready can be high, so when both
+AR and AW are valid they alternate, and this acceptance order is the order
+of the whole block. The turn for the next cycle is taken from the valids
+of this one, so ARREADY and AWREADY come from registers and depend only on
+reset, on a free request table entry and on the turn (Highworth-L2
+Interface, section 4.2). W beats pair with the
 accepted AWs in AW order. AxUSER[5:0] is the partition and AxUSER[7:6]
 the monitor group.
 

@@ -141,6 +141,13 @@ entry has no older outstanding response of the same ID and channel, the
 channel register is free in that cycle and no buffered response of higher
 priority waits for that channel, otherwise into the response buffer.
 A response taken in cycle 8 of the hit budget is on R in cycle 9.
+Every R and B output, ID and response code included, is driven from the
+channel register, and only RVALID and BVALID pass a reset gate. A buffered
+response picked to leave passes a read stage and a data stage on its way to
+the R register, or one queue stage on its way to the B register, and an
+entry in these stages or in a channel register no longer counts as
+waiting. The buffer therefore never holds a waiting response for every
+entry. With both channels busy, up to five entries are outside it.
 A bank may replace the response it offers before it is taken, so that a
 latency-class response goes first: ``s_rsp_entry``, ``s_rsp_resp`` and
 ``s_rsp_data`` can change while ``s_rsp_valid`` stays high, and the offered

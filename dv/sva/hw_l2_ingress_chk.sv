@@ -155,8 +155,12 @@ module hw_l2_ingress_chk #(
         model_sent[alloc_entry]      <= 1'b0;
         model_seq[alloc_entry]       <= seq;
         seq                          <= seq + 1;
-        ar_turn                      <= aw_handshake;
       end
+      // The turn passes to the other channel when it is valid, and moves to
+      // the only valid channel when nothing is taken
+      if (ar_handshake) ar_turn <= !s_axi_awvalid;
+      else if (aw_handshake) ar_turn <= s_axi_arvalid;
+      else if (s_axi_arvalid != s_axi_awvalid) ar_turn <= s_axi_arvalid;
       used_count <= used_count + int'(accept) - int'(r_free_valid) - int'(b_free_valid);
       if (m_req_valid) model_presented[m_req_entry] <= 1'b1;
       if (m_wdata_valid) model_wdata[m_wdata_entry] <= 1'b1;
@@ -212,11 +216,15 @@ module hw_l2_ingress_chk #(
   else $error("ingress: request accepted with the table full");
 
   // Ready whenever an entry is free after the previous cycle's handshakes and
-  // releases, subject only to the alternation
+  // releases, on the channel that has the turn only
   a_ready_when_free :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) used_count < REQ_ENTRIES |->
-      s_axi_arready == (ar_turn || !s_axi_awvalid) && s_axi_awready == (!ar_turn || !s_axi_arvalid))
+      s_axi_arready == ar_turn && s_axi_awready == !ar_turn)
   else $error("ingress: ready low with %0d free entries", REQ_ENTRIES - used_count);
+
+  a_one_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) !(s_axi_arready && s_axi_awready))
+  else $error("ingress: ARREADY and AWREADY high together");
 
   a_entry_not_allocated_twice :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) accept |-> !model_valid[alloc_entry])

@@ -137,8 +137,10 @@ module hw_l2_ingress #(
   // ---------------------------------------------------------------------------
   // Acceptance and AR/AW alternation
   // ---------------------------------------------------------------------------
-  // When both address channels are valid, the one not taken last goes first,
-  // starting with AR after reset.
+  // One address channel has the turn and only its ready is raised, so
+  // neither ready depends on a valid. After a handshake the turn passes to
+  // the other channel if that one is valid, and without a handshake it moves
+  // to the only valid channel. AR has the turn after reset.
   reg                ar_turn_reg;
 
   wire               alloc_ready;
@@ -147,8 +149,8 @@ module hw_l2_ingress #(
   wire               aw_handshake;
   wire               accept;
 
-  assign s_axi_arready = rst_n && alloc_ready && (ar_turn_reg || !s_axi_awvalid);
-  assign s_axi_awready = rst_n && alloc_ready && (!ar_turn_reg || !s_axi_arvalid);
+  assign s_axi_arready = rst_n && alloc_ready && ar_turn_reg;
+  assign s_axi_awready = rst_n && alloc_ready && !ar_turn_reg;
   assign ar_handshake  = s_axi_arvalid && s_axi_arready;
   assign aw_handshake  = s_axi_awvalid && s_axi_awready;
   assign accept        = ar_handshake || aw_handshake;
@@ -157,9 +159,11 @@ module hw_l2_ingress #(
     if (!rst_n) begin
       ar_turn_reg <= 1'b1;
     end else if (ar_handshake) begin
-      ar_turn_reg <= 1'b0;
+      ar_turn_reg <= !s_axi_awvalid;
     end else if (aw_handshake) begin
-      ar_turn_reg <= 1'b1;
+      ar_turn_reg <= s_axi_arvalid;
+    end else if (s_axi_arvalid != s_axi_awvalid) begin
+      ar_turn_reg <= s_axi_arvalid;
     end
   end
 

@@ -80,6 +80,7 @@ module hw_l2_ingress_resp #(
   // Entry fields are looked up per bank before the select, to keep the lookup
   // off the path from the select to the R and B registers.
   wire [NUM_BANKS*KEY_W-1:0] bank_key;
+  wire [ NUM_BANKS*ID_W-1:0] bank_id;
   wire [      NUM_BANKS-1:0] bank_write;
   wire [      NUM_BANKS-1:0] bank_head;
 
@@ -102,6 +103,7 @@ module hw_l2_ingress_resp #(
 
       assign entry                    = s_rsp_entry[b*ENTRY_W+:ENTRY_W];
       assign bank_key[b*KEY_W+:KEY_W] = entry_key[entry*KEY_W+:KEY_W];
+      assign bank_id[b*ID_W+:ID_W]    = entry_id[entry*ID_W+:ID_W];
       assign bank_write[b]            = entry_write[entry];
 
       assign r_first                  = !r_best_valid || (bank_key[b*KEY_W+:KEY_W] > r_best_key);
@@ -120,6 +122,7 @@ module hw_l2_ingress_resp #(
   wire [  KEY_W-1:0] sel_key;
   // verilator lint_on UNUSEDSIGNAL
   wire [ENTRY_W-1:0] sel_entry;
+  wire [   ID_W-1:0] sel_id;
   wire               sel_write;
   wire               sel_head;
   wire [        1:0] sel_resp;
@@ -164,12 +167,14 @@ module hw_l2_ingress_resp #(
   generate
     if (NUM_BANKS == 1) begin : g_one_bank
       assign sel_entry = s_rsp_entry;
+      assign sel_id    = bank_id;
       assign sel_write = bank_write[0];
       assign sel_head  = bank_head[0];
       assign sel_resp  = s_rsp_resp;
       assign sel_data  = s_rsp_data;
     end else begin : g_banks
       assign sel_entry = s_rsp_entry[sel_bank*ENTRY_W+:ENTRY_W];
+      assign sel_id    = bank_id[sel_bank*ID_W+:ID_W];
       assign sel_write = bank_write[sel_bank];
       assign sel_head  = bank_head[sel_bank];
       assign sel_resp  = s_rsp_resp[sel_bank*2+:2];
@@ -186,16 +191,21 @@ module hw_l2_ingress_resp #(
   // ---------------------------------------------------------------------------
   // R output register
   // ---------------------------------------------------------------------------
+  // ID, response code and last flag are registered with the data, so no
+  // R output waits behind an entry lookup.
   reg                r_valid_reg;
   reg  [ENTRY_W-1:0] r_entry_reg;
   reg  [        7:0] r_beats_reg;
+  reg                r_last_reg;
+  reg  [   ID_W-1:0] r_id_reg;
+  reg  [        1:0] r_resp_reg;
   reg  [ DATA_W-1:0] r_data_reg;
 
   wire               r_last;
   wire               r_handshake;
   wire               r_open;
 
-  assign r_last      = (r_beats_reg == 8'd0);
+  assign r_last      = r_last_reg;
   assign r_handshake = s_axi_rvalid && s_axi_rready;
   assign r_open      = !r_valid_reg || (s_axi_rready && r_last);
 
@@ -339,22 +349,29 @@ module hw_l2_ingress_resp #(
     if (r_bypass) begin
       r_entry_reg <= sel_entry;
       r_beats_reg <= 8'd0;
+      r_last_reg  <= 1'b1;
+      r_id_reg    <= sel_id;
+      r_resp_reg  <= sel_resp;
       r_data_reg  <= sel_data;
     end else if (dq_load) begin
       r_entry_reg <= dq_entry_reg;
       r_beats_reg <= dq_error ? entry_len[dq_entry_reg*8+:8] : 8'd0;
+      r_last_reg  <= !dq_error || (entry_len[dq_entry_reg*8+:8] == 8'd0);
+      r_id_reg    <= entry_id[dq_entry_reg*ID_W+:ID_W];
+      r_resp_reg  <= entry_resp[dq_entry_reg*2+:2];
       r_data_reg  <= dq_error ? {DATA_W{1'b0}} : rrb_rd_data;
     end else if (r_handshake && !r_last) begin
       r_beats_reg <= r_beats_reg - 8'd1;
+      r_last_reg  <= (r_beats_reg == 8'd1);
     end
   end
 
+  // The reset gate on the valid outputs is kept, because a port must not
+  // offer a transfer in the cycle its reset is asserted.
   assign s_axi_rvalid  = rst_n && r_valid_reg;
-  // ID and response code are looked up from the entry in the R register, which
-  // holds them from the bank response's take onward
-  assign s_axi_rid     = entry_id[r_entry_reg*ID_W+:ID_W];
+  assign s_axi_rid     = r_id_reg;
   assign s_axi_rdata   = r_data_reg;
-  assign s_axi_rresp   = entry_resp[r_entry_reg*2+:2];
+  assign s_axi_rresp   = r_resp_reg;
   assign s_axi_rlast   = r_last;
 
   assign r_pick_valid  = r_fire;
@@ -371,6 +388,8 @@ module hw_l2_ingress_resp #(
   // ---------------------------------------------------------------------------
   reg                b_valid_reg;
   reg  [ENTRY_W-1:0] b_entry_reg;
+  reg  [   ID_W-1:0] b_id_reg;
+  reg  [        1:0] b_resp_reg;
   reg                bq_valid_reg;
   reg  [ENTRY_W-1:0] bq_entry_reg;
 
@@ -443,14 +462,18 @@ module hw_l2_ingress_resp #(
   always @(posedge clk) begin
     if (b_bypass) begin
       b_entry_reg <= sel_entry;
+      b_id_reg    <= sel_id;
+      b_resp_reg  <= sel_resp;
     end else if (bq_load) begin
       b_entry_reg <= bq_entry_reg;
+      b_id_reg    <= entry_id[bq_entry_reg*ID_W+:ID_W];
+      b_resp_reg  <= entry_resp[bq_entry_reg*2+:2];
     end
   end
 
   assign s_axi_bvalid  = rst_n && b_valid_reg;
-  assign s_axi_bid     = entry_id[b_entry_reg*ID_W+:ID_W];
-  assign s_axi_bresp   = entry_resp[b_entry_reg*2+:2];
+  assign s_axi_bid     = b_id_reg;
+  assign s_axi_bresp   = b_resp_reg;
 
   assign b_pick_valid  = b_fire;
   assign b_pick_entry  = b_fire_entry;

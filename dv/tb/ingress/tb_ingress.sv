@@ -444,7 +444,7 @@ module tb_ingress
   int unsigned                                       held_total;
   int unsigned                                       held_unflagged;
   int unsigned                                       held_partition         [NUM_PARTITIONS];
-  bit                                                last_taken_write;
+  bit                                                ar_turn_model;
   bit                                                reset_previous = 1'b1;
   int unsigned                                       response_sequence;
   longint                                            last_cfg_change = -100;
@@ -542,15 +542,15 @@ module tb_ingress
     outstanding.delete();
     w_owner_queue.delete();
     w_beats.delete();
-    pending_accept   = null;
-    taken_last       = null;
-    bypass_r         = null;
-    bypass_b         = null;
-    wdb_pending      = null;
-    wdb_reading      = null;
-    held_total       = 0;
-    held_unflagged   = 0;
-    last_taken_write = 1'b1;
+    pending_accept = null;
+    taken_last     = null;
+    bypass_r       = null;
+    bypass_b       = null;
+    wdb_pending    = null;
+    wdb_reading    = null;
+    held_total     = 0;
+    held_unflagged = 0;
+    ar_turn_model  = 1'b1;
   endfunction
 
   function automatic void release_record(request_record record);
@@ -820,22 +820,26 @@ module tb_ingress
     // -------------------------------------------------------------------------
     ar_handshake = s_axi_arvalid && s_axi_arready;
     aw_handshake = s_axi_awvalid && s_axi_awready;
+    // AR has the turn after reset. After a handshake the turn passes to the
+    // other channel if it is valid, and without one it moves to the only
+    // valid channel.
     if (!reset_previous && (s_axi_arvalid || s_axi_awvalid)) begin
       first_cycle_accesses++;
-      `TB_CHECK(ar_handshake || aw_handshake,
-                "request in the first cycle after reset not accepted");
+      if (s_axi_arvalid) `TB_CHECK(ar_handshake, "AR in the first cycle after reset not accepted");
     end
+    `TB_CHECK(!(s_axi_arready && s_axi_awready), "ARREADY and AWREADY high together");
     `TB_CHECK(!(ar_handshake && aw_handshake), "AR and AW accepted in the same cycle");
-    if (s_axi_arvalid && s_axi_awvalid) begin
-      `TB_CHECK(last_taken_write ? !aw_handshake : !ar_handshake,
-                "with AR and AW both valid the channel taken last was taken again");
-      if (REQ_ENTRIES - held_total >= 4)
-        `TB_CHECK(last_taken_write ? s_axi_arready : s_axi_awready,
-                  "with both channels valid and free entries the alternate channel is not ready");
-    end else if (REQ_ENTRIES - held_total >= 4) begin
-      if (s_axi_arvalid) `TB_CHECK(s_axi_arready, "ARREADY low with free entries");
-      if (s_axi_awvalid) `TB_CHECK(s_axi_awready, "AWREADY low with free entries");
+    if (ar_handshake || aw_handshake)
+      `TB_CHECK(ar_handshake == ar_turn_model, "request accepted on the channel without the turn");
+    if (REQ_ENTRIES - held_total >= 4) begin
+      if (s_axi_arvalid && ar_turn_model)
+        `TB_CHECK(s_axi_arready, "ARREADY low with the turn and free entries");
+      if (s_axi_awvalid && !ar_turn_model)
+        `TB_CHECK(s_axi_awready, "AWREADY low with the turn and free entries");
     end
+    if (ar_handshake) ar_turn_model = !s_axi_awvalid;
+    else if (aw_handshake) ar_turn_model = s_axi_arvalid;
+    else if (s_axi_arvalid != s_axi_awvalid) ar_turn_model = s_axi_arvalid;
     if (held_total >= REQ_ENTRIES)
       `TB_CHECK(!ar_handshake && !aw_handshake, "request accepted into a full table");
 
@@ -898,7 +902,6 @@ module tb_ingress
           (record.burst == 2'b01 || record.burst == 2'b10) &&
           record.partition() < NUM_PARTITIONS;
       record.latency = record.partition() < NUM_PARTITIONS && cfg_latency_class[record.partition()];
-      last_taken_write = aw_handshake;
       held_total++;
       if (record.partition() < NUM_PARTITIONS) begin
         held_partition[record.partition()]++;
