@@ -124,6 +124,10 @@ pay for, beyond three lines and eight cycles of refill, fails the test.
 |                              | depth of 4 lines, idle, then alone       | then exactly the maximum share over      |
 |                              |                                          | 20,000 cycles                            |
 +------------------------------+------------------------------------------+------------------------------------------+
+| ``memport_reg_owed_turns_*`` | a write-only partition at ``MIN`` 0      | every AR turn against the testbench's    |
+|                              | issues over 15 excess writes, then reads | model of the owed-turn rule, so the      |
+|                              | beside a partition that owes nothing     | other partition takes the first 15 turns |
++------------------------------+------------------------------------------+------------------------------------------+
 | ``memport_read_error``       | SLVERR and DECERR on R beats             | code routed to the MSHR with the beat    |
 +------------------------------+------------------------------------------+------------------------------------------+
 | ``memport_write_error``      | error on B                               | error event with the line address        |
@@ -252,6 +256,8 @@ array from its write ports.
 | ``hw_l2_apb_chk``      | APB            | access phases, PSLVERR cases, no PREADY in reset                     |
 +------------------------+----------------+----------------------------------------------------------------------+
 | ``hw_l2_memport_chk``  | memory port    | fixed fields, each candidate issued once, no valid or ready in reset |
+|                        |                | owed AR turns raised by an excess write up to 15, lowered only by a  |
+|                        |                | turn passed over, never below 0                                      |
 +------------------------+----------------+----------------------------------------------------------------------+
 | placement              | bank           | every tag write that installs a line with owner p writes a way of    |
 |                        |                | p's live mask in that cycle                                          |
