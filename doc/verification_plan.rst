@@ -499,6 +499,19 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | 2, 3 or 5 cycles with random latency and backpressure,        |
 |                                      |         | ``MIN`` below and equal to ``MAX``, reads and dirty victims   |
 +--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_share_64p_stream``             |         | 64 partitions streaming misses at the nominal memory rate,    |
+|                                      |         | one tenant at MIN 128 and MAX 256 and the others at 2/256     |
+|                                      |         | with MIN equal to MAX, only the share registers and the burst |
+|                                      |         | depth written, every window judged by the expected-share rule |
+|                                      |         | of the specification (section 8.6)                            |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_share_8p_join``                |         | one of eight partitions streaming misses alone for a window,  |
+|                                      |         | in which the memory port must stay at least 85% busy because  |
+|                                      |         | the excess class lends it the idle bandwidth (sections 8.3    |
+|                                      |         | and 13.1 of the specification), then joined by the other      |
+|                                      |         | seven, every window from 1,024 cycles after the join judged   |
+|                                      |         | by the expected-share rule (section 8.6)                      |
++--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_monitor_curve_*``              |         | loops, Zipf reuse and streams, each group bound to its own    |
 |                                      |         | partition, at the default build and at both ends of           |
 |                                      |         | ``SAMPLED_SETS``                                              |
@@ -1217,8 +1230,9 @@ The tests of the regulator, the maintenance walker, the sweeper, the
 allocator, monitor rebinding and the register header pass, and so do the
 admission ordering test, the latency-class tail at four banks, the
 reserved-minimum conditions under load (``top_min_entry_bound``) and the
-forced waits of DR-22. Of the share tests, ``top_share_8p_rate2`` and
-``top_share_8p_rate3_write`` miss the 5% figure and are listed with their
+forced waits of DR-22. Of the share tests, ``top_share_8p_rate2``,
+``top_share_8p_rate3_write``, ``top_share_64p_stream`` and
+``top_share_8p_join`` miss the 5% figure and are listed with their
 measured causes, as are the latency-class tail at two banks and the
 monitor curve under uneven traffic (``top_monitor_curve_uneven``), whose
 error is that of 1-in-128 set sampling.

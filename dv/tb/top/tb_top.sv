@@ -1356,6 +1356,7 @@ module tb_top
   `include "tb_top_tests_maint.svh"
   `include "tb_top_tests_perf.svh"
   `include "tb_top_tests_bound.svh"
+  `include "tb_top_tests_share.svh"
 
   // ===========================================================================
   // Main
@@ -1379,6 +1380,7 @@ module tb_top
     if (is_perf_test(test_name)) run_perf_test(test_name);
     else if (is_maint_test(test_name)) run_maint_test(test_name);
     else if (is_bound_test(test_name)) run_bound_test(test_name);
+    else if (is_share_test(test_name)) run_share_test(test_name);
     else run_test(test_name);
     finish_test();
   end
