@@ -512,6 +512,30 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | seven, every window from 1,024 cycles after the join judged   |
 |                                      |         | by the expected-share rule (section 8.6)                      |
 +--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_drain_waround_overwrite``      |         | one partition at a maximum share of 1/256 holding a WBB with  |
+|                                      |         | bypass writes, write-arounds of two other partitions released |
+|                                      |         | by failed fetches 0 to 15 cycles apart, and in alternate      |
+|                                      |         | rounds a write-around of the WBB owner behind the first, so   |
+|                                      |         | that a refusal arrives while another write-around waits for   |
+|                                      |         | its entry. Every write-around that may force entries is       |
+|                                      |         | answered within 1,000 cycles of its failed fetch, and at      |
+|                                      |         | least one overwrite of each kind is required (specification   |
+|                                      |         | sections 5.9 and 8.5)                                         |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_drain_fill_two_entries``       |         | a fill over a dirty victim whose fetch fails, so that it      |
+|                                      |         | needs two WBB entries, released while the WBB holds 15        |
+|                                      |         | entries of its own partition at the bottom of its buckets and |
+|                                      |         | one of another. The drain forces that one for the fill, and a |
+|                                      |         | bypass write of a third partition must then be answered       |
+|                                      |         | within 1,000 cycles by a forced entry of the fill's partition |
+|                                      |         | (specification sections 5.8 and 8.5)                          |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_share_owed_turns``             |         | one of eight partitions at the reset shares writes full lines |
+|                                      |         | alone in bypass mode for a window, so that every write is     |
+|                                      |         | excess and it owes 15 AR turns, then reads like the other     |
+|                                      |         | seven. Every window after the switch is judged by the         |
+|                                      |         | expected-share rule (specification sections 8.3 and 8.6)      |
++--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_monitor_curve_*``              |         | loops, Zipf reuse and streams, each group bound to its own    |
 |                                      |         | partition, at the default build and at both ends of           |
 |                                      |         | ``SAMPLED_SETS``                                              |
@@ -531,6 +555,11 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | decided from port events and at least half the misses         |
 |                                      |         | qualifying                                                    |
 +--------------------------------------+---------+---------------------------------------------------------------+
+
+The forced-drain tests and ``top_share_owed_turns`` print a ``CORNER``
+line with the number of times their case was reached, counted at the ports
+or from the refusal notices and drain state of the miss unit, and fail when
+it was never reached.
 
 There is one clock and one reset, so the reset tests reset the whole block
 together with every model. ``top_reset_traffic`` asserts reset with

@@ -73,11 +73,21 @@ package hw_l2_ref_pkg;
     int unsigned                 merges;
     int unsigned                 loosenings;
 
+    // Largest state seen on this line, for the test's report
+    int unsigned                 peak_configs;
+    int unsigned                 peak_values;
+    int unsigned                 peak_reads;
+    int unsigned                 peak_writes;
+
     function new(input value_t initial_value);
       config_t start;
       values.push_back(initial_value);
       merges = 0;
       loosenings = 0;
+      peak_configs = 1;
+      peak_values = 1;
+      peak_reads = 0;
+      peak_writes = 0;
       loose = 0;
       untracked = 0;
       start = '0;
@@ -99,6 +109,19 @@ package hw_l2_ref_pkg;
       return configs.size();
     endfunction
 
+    function automatic void note_in_flight();
+      int unsigned reads;
+      int unsigned writes;
+      reads  = 0;
+      writes = 0;
+      foreach (write_valid[i]) begin
+        if (read_valid[i]) reads++;
+        if (write_valid[i]) writes++;
+      end
+      if (reads > peak_reads) peak_reads = reads;
+      if (writes > peak_writes) peak_writes = writes;
+    endfunction
+
     // -------------------------------------------------------------------------
     // Value table
     // -------------------------------------------------------------------------
@@ -107,6 +130,7 @@ package hw_l2_ref_pkg;
       if (values.size() >= REF_VALUES) compact_values();
       if (values.size() >= REF_VALUES) return -1;
       values.push_back(value);
+      if (values.size() > peak_values) peak_values = values.size();
       return values.size() - 1;
     endfunction
 
@@ -180,6 +204,7 @@ package hw_l2_ref_pkg;
       configs.push_back(item);
       dead.push_back(0);
       by_node[node].push_back(configs.size() - 1);
+      if (configs.size() > peak_configs) peak_configs = configs.size();
     endfunction
 
     function automatic int live_count();
@@ -336,6 +361,7 @@ package hw_l2_ref_pkg;
       foreach (write_valid[i]) if (!write_valid[i] && slot < 0) slot = i;
       if (slot < 0) return -1;
       write_valid[slot] = 1;
+      note_in_flight();
       write_has_data[slot] = 0;
       write_id[slot] = id;
       write_preds[slot] = '0;
@@ -361,6 +387,7 @@ package hw_l2_ref_pkg;
       foreach (read_valid[i]) if (!read_valid[i] && slot < 0) slot = i;
       if (slot < 0) return -1;
       read_valid[slot] = 1;
+      note_in_flight();
       foreach (configs[c]) begin
         configs[c].seen[slot] = '0;
         configs[c].seen[slot][int'(configs[c].value)] = 1'b1;
@@ -936,6 +963,27 @@ package hw_l2_ref_pkg;
       total = 0;
       foreach (lines[line]) total += lines[line].loosenings;
       return total;
+    endfunction
+
+    // Largest state of any one line: serializations, values, reads and
+    // writes in flight
+    function automatic string peaks();
+      int unsigned configs_most;
+      int unsigned values_most;
+      int unsigned reads_most;
+      int unsigned writes_most;
+      configs_most = 0;
+      values_most  = 0;
+      reads_most   = 0;
+      writes_most  = 0;
+      foreach (lines[line]) begin
+        if (lines[line].peak_configs > configs_most) configs_most = lines[line].peak_configs;
+        if (lines[line].peak_values > values_most) values_most = lines[line].peak_values;
+        if (lines[line].peak_reads > reads_most) reads_most = lines[line].peak_reads;
+        if (lines[line].peak_writes > writes_most) writes_most = lines[line].peak_writes;
+      end
+      return $sformatf("%0d serializations, %0d values, %0d reads and %0d writes in flight",
+                       configs_most, values_most, reads_most, writes_most);
     endfunction
 
     // Values a line may hold when nothing is in flight

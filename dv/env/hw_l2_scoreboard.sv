@@ -208,4 +208,8 @@ module hw_l2_scoreboard #(
     return model.loosenings();
   endfunction
 
+  function automatic string peaks();
+    return model.peaks();
+  endfunction
+
 endmodule

@@ -31,4 +31,5 @@ dv/env/hw_l2_apb_host.sv
 dv/tb/top/tb_top_inject.sv
 dv/tb/top/tb_top_bind.sv
 dv/tb/top/tb_top_forward_count.sv
+dv/tb/top/tb_top_drain_count.sv
 dv/tb/top/tb_top.sv

@@ -1357,6 +1357,7 @@ module tb_top
   `include "tb_top_tests_perf.svh"
   `include "tb_top_tests_bound.svh"
   `include "tb_top_tests_share.svh"
+  `include "tb_top_tests_drain.svh"
 
   // ===========================================================================
   // Main
@@ -1381,6 +1382,7 @@ module tb_top
     else if (is_maint_test(test_name)) run_maint_test(test_name);
     else if (is_bound_test(test_name)) run_bound_test(test_name);
     else if (is_share_test(test_name)) run_share_test(test_name);
+    else if (is_drain_test(test_name)) run_drain_test(test_name);
     else run_test(test_name);
     finish_test();
   end
@@ -1429,6 +1431,7 @@ module tb_top
     if (drawn_at_random(test_name)) random_stimulus = 1'b1;
     $display("tb_top: %s: reference model merged %0d times, loosened %0d times (%s stimulus)",
              test_name, u_sb.merges(), u_sb.loosenings(), random_stimulus ? "random" : "directed");
+    $display("tb_top: %s: reference model peak on one line: %s", test_name, u_sb.peaks());
     if (!random_stimulus)
       check(u_sb.merges() == 0 && u_sb.loosenings() == 0, $sformatf(
             "directed test loosened the reference model: %0d merges, %0d loosenings",

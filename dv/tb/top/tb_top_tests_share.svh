@@ -12,8 +12,11 @@ longint unsigned pool_pushed     [ 64];
 longint unsigned pool_accepted   [ 64];
 longint unsigned pool_answered   [ 64];
 int unsigned     pool_allowed    [ 64];
+int unsigned     pool_write_pct  [ 64];
 longint unsigned pool_next_line  [ 64];
 longint unsigned pool_busy_cycles[ 64];
+longint unsigned pool_mem_reads  [ 64];
+longint unsigned pool_mem_writes [ 64];
 longint unsigned pool_cycles;
 int              pool_read_part  [256] [$];
 int              pool_write_part [256] [$];
@@ -31,8 +34,11 @@ function automatic void pool_clear();
     pool_accepted[p]    = 0;
     pool_answered[p]    = 0;
     pool_allowed[p]     = 0;
+    pool_write_pct[p]   = 0;
     pool_next_line[p]   = 0;
     pool_busy_cycles[p] = 0;
+    pool_mem_reads[p]   = 0;
+    pool_mem_writes[p]  = 0;
   end
   pool_cycles = 0;
 endfunction
@@ -58,6 +64,8 @@ always @(posedge clk) begin
       pool_write_part[s_axi_awid].push_back(share_partition_of(64'(s_axi_awaddr)));
       pool_accepted[share_partition_of(64'(s_axi_awaddr))]++;
     end
+    if (m_axi_arvalid && m_axi_arready) pool_mem_reads[share_partition_of(64'(m_axi_araddr))]++;
+    if (m_axi_awvalid && m_axi_awready) pool_mem_writes[share_partition_of(64'(m_axi_awaddr))]++;
     if (s_axi_rvalid && s_axi_rready && s_axi_rlast && pool_read_part[s_axi_rid].size() != 0)
       pool_answered[pool_read_part[s_axi_rid].pop_front()]++;
     if (s_axi_bvalid && s_axi_bready && pool_write_part[s_axi_bid].size() != 0)
@@ -72,9 +80,10 @@ always @(posedge clk) begin
 end
 
 // Misses of one partition to lines it never used, up to its allowance.
-// Writes are full lines, so they take no memory read.
-task automatic feed_pool(input int core, input int partition, input int id_base, input int id_count,
-                         input int unsigned write_pct);
+// Writes are full lines, so they take no memory read, and the share of
+// writes can be changed while the feeder runs.
+task automatic feed_pool(input int core, input int partition, input int id_base,
+                         input int id_count);
   /*verilator no_inline_task*/
   while (pool_feeding) begin
     if (pool_outstanding(
@@ -84,7 +93,7 @@ task automatic feed_pool(input int core, input int partition, input int id_base,
       longint unsigned        k;
       k    = pool_next_line[partition];
       addr = (64'(partition) << 32) | (k << 6);
-      if (($urandom % 100) < write_pct)
+      if (($urandom % 100) < pool_write_pct[partition])
         write_req(core, id_base + int'(k % longint'(id_count)), addr, partition, '1);
       else read_req(core, id_base + int'(k % longint'(id_count)), addr, partition);
       pool_next_line[partition]++;
@@ -261,7 +270,7 @@ task automatic test_share_64p_stream();
   pool_feeding = 1;
   cores[0].max_outstanding = 64;
   fork
-    feed_pool(0, tenant, 0, 16, 0);
+    feed_pool(0, tenant, 0, 16);
   join_none
   begin
     int slot;
@@ -272,7 +281,7 @@ task automatic test_share_64p_stream();
         automatic int core = 1 + slot % 7;
         automatic int partition = p;
         automatic int id = core * 16 + slot / 7;
-        feed_pool(core, partition, id, 1, 0);
+        feed_pool(core, partition, id, 1);
       join_none
       slot++;
     end
@@ -377,7 +386,7 @@ task automatic test_share_8p_join();
   pool_allowed[lone] = 64;
   pool_feeding = 1;
   fork
-    feed_pool(0, lone, 0, 16, 0);
+    feed_pool(0, lone, 0, 16);
   join_none
   wait_cycles(1000);
   share_model.backlogged[lone] = 1;
@@ -399,7 +408,7 @@ task automatic test_share_8p_join();
   for (int i = 1; i < 8; i++) begin
     fork
       automatic int core = i;
-      feed_pool(core, partitions[core], core * 16, 16, 0);
+      feed_pool(core, partitions[core], core * 16, 16);
     join_none
   end
   wait_cycles(lead);
@@ -427,11 +436,122 @@ task automatic test_share_8p_join();
 endtask
 
 // =============================================================================
+// Owed AR turns of a partition that only wrote
+// =============================================================================
+// Every partition keeps the reset shares (MIN 0, MAX 256), so every issue is
+// excess and every write of the writer owes a turn on AR, up to the limit of
+// 15. The writer is in bypass mode, so its full-line writes go straight to
+// the WBB and its later reads install nothing. Eight partitions on a memory
+// taking a line every five cycles give each about 180 lines a window, so the
+// owed turns are worth about 8% of the writer's share.
+task automatic test_share_owed_turns();
+  /*verilator no_inline_task*/
+  int              writer;
+  int              partitions      [$];
+  int unsigned     windows;
+  int unsigned     lead;
+  int unsigned     count;
+  real             worst;
+  int              worst_partition;
+  int              worst_window;
+  longint unsigned writes_alone;
+  longint unsigned reads_alone;
+  int unsigned     waited;
+
+  wait_init_done();
+  writer  = 2;
+  count   = plusarg_int("partitions", 8);
+  windows = plusarg_int("windows", 2);
+  lead    = plusarg_int("read_lead", 64);
+  pool_clear();
+  set_mask_now(writer, '0);
+
+  share_model = new(8192);
+  share_model.burst_lines = 8;
+  for (int i = 0; i < int'(count); i++) partitions.push_back(writer + 3 * i);
+  foreach (partitions[i]) share_model.set_share(partitions[i], 0, 256);
+  pool_ddr(5);
+
+  // The writer on core 0, fifteen readers spread over cores 1 to 7
+  pool_allowed[writer]     = 24;
+  pool_write_pct[writer]   = 100;
+  pool_feeding             = 1;
+  cores[0].max_outstanding = 32;
+  fork
+    feed_pool(0, writer, 0, 16);
+  join_none
+  for (int i = 1; i < int'(count); i++) begin
+    pool_allowed[partitions[i]] = count <= 8 ? 12 : 6;
+    fork
+      automatic int core = 1 + (i - 1) % 7;
+      automatic int partition = partitions[i];
+      automatic int id_count = count <= 8 ? 16 : 5;
+      automatic int id = core * 16 + ((i - 1) / 7) * id_count;
+      feed_pool(core, partition, id, id_count);
+    join_none
+  end
+
+  // One window of writes alone
+  wait_cycles(1000);
+  share_model.start();
+  while (share_model.closed.size() < 1) @(posedge clk);
+  share_model.stop();
+  writes_alone = pool_mem_writes[writer];
+  reads_alone  = pool_mem_reads[writer];
+  $display(
+      "tb_top: writer %0d issued %0d lines on AW and %0d on AR while it only wrote (%0.1f%% of the port bytes)",
+      writer, writes_alone, reads_alone, 100.0 * window_fraction(writer, 0));
+  $display(
+      "tb_top: CORNER writer owing 15 AR turns: %0d excess writes and %0d reads before it reads",
+      writes_alone, reads_alone);
+  check(writes_alone >= 15 && reads_alone == 0, $sformatf(
+        "writer %0d issued %0d writes and %0d reads alone, so it does not owe 15 AR turns",
+        writer,
+        writes_alone,
+        reads_alone
+        ));
+
+  // Its writes leave, then it reads like the others
+  pool_allowed[writer] = 0;
+  waited = 0;
+  while ((pool_outstanding(
+      writer
+  ) != 0 || pool_mem_writes[writer] < pool_pushed[writer]) && waited < 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(waited < 20000, $sformatf(
+        "writer %0d still had writes in the WBB after %0d cycles", writer, waited));
+  $display("tb_top: writer %0d switches to reads at cycle %0d with %0d lines written", writer,
+           cycle, pool_mem_writes[writer]);
+  pool_write_pct[writer] = 0;
+  pool_allowed[writer]   = 6;
+  wait_cycles(lead);
+  foreach (partitions[i]) share_model.backlogged[partitions[i]] = 1;
+  pool_restart_busy();
+  share_model.start();
+  while (share_model.closed.size() < windows) @(posedge clk);
+  share_model.stop();
+
+  judge_windows(partitions, 0, 8, "reads after writes", worst, worst_partition, worst_window);
+  $display(
+      "tb_top: writer %0d: %0.2f%% of the port bytes in the first window, %0.2f%% in all, each partition expected %0.2f%%",
+      writer,
+      100.0 * real'(share_model.closed[0].bytes[writer]) / real'(share_model.closed[0].total),
+      100.0 * window_fraction(writer, 0), 100.0 / real'(count));
+  $display(
+      "tb_top: TARGET share worst window after the writes: %0.1f%% (partition %0d, window %0d)",
+      100.0 * worst, worst_partition, worst_window);
+  pool_finish();
+  set_mask_now(writer, ALL_WAYS);
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 function automatic bit is_share_test(input string name);
   /*verilator no_inline_task*/
-  return name inside {"top_share_64p_stream", "top_share_8p_join"};
+  return name inside {"top_share_64p_stream", "top_share_8p_join", "top_share_owed_turns"};
 endfunction
 
 task automatic run_share_test(input string name);
@@ -439,6 +559,7 @@ task automatic run_share_test(input string name);
   case (name)
     "top_share_64p_stream": test_share_64p_stream();
     "top_share_8p_join":    test_share_8p_join();
+    "top_share_owed_turns": test_share_owed_turns();
     default:                $fatal(1, "tb_top: unknown test %s", name);
   endcase
 endtask
