@@ -1653,6 +1653,9 @@ follows:
 * A partial-write merge keeps the word uncorrectable unless the write
   covers all eight of its bytes. The merged word is written with its
   check bits XORed with 8'h03, which decodes as a double-bit error.
+* A write hit that covers every byte of the line replaces the whole row.
+  The row it reads on the merge path is not checked, so the write is
+  neither counted nor logged, whatever that row holds.
 * A victim or walker write-back writes the word to memory as read. Memory
   keeps no check bits, so a later read of that line from memory returns
   OKAY with those bytes undefined until they are written again.

@@ -1854,8 +1854,12 @@ every source (admission, fill, walker). The hold does not stop an op with
 the hold or earlier and has stayed presented with the same entry. The bank
 takes that op when its window allows. A bank raises ``m_commit_drained``
 when it sees the hold, no such urgent op is left untaken, and every op it
-took earlier, that urgent op included, has made its last tag write. In the cycle after all banks show drained, ``cfg_part_mask`` carries
-the new masks and the hold is low, both switched by the same clock edge.
+took earlier, that urgent op included, has made its last tag write. The
+flag is a register of the bank and can stay high for one cycle after the
+hold has dropped, so the control unit reads it only while its own hold is
+high. In the cycle after all banks show drained under the hold,
+``cfg_part_mask`` carries the new masks and the hold is low, both switched
+by the same clock edge.
 Every op taken afterwards reads the new masks, so each victim choice and
 each fill is checked against the mask it writes under.
 
@@ -1870,8 +1874,9 @@ each fill is checked against the mask it writes under.
      - to every bank: take no op at the bank input
    * - ``m_commit_drained``
      - ``NUM_BANKS``
-     - driven by the bank: the hold is seen and no op taken before it, nor
-       an urgent op excepted from it, has a tag write to come
+     - driven by the bank from a register: the hold is seen and no op taken
+       before it, nor an urgent op excepted from it, has a tag write to
+       come (read only under the hold)
 
 ``MASK_COMMIT.PENDING`` is set from the commit request to the cycle after
 the switch. Ops presented during the hold wait, and none is lost or
@@ -2023,7 +2028,8 @@ third access cycle.
 
 Each bank reports every data-array line read that found an uncorrectable
 word, and every one that corrected a word and found none uncorrectable, in
-the cycle after the SECDED stage. A bank reads at most one line per cycle.
+the second cycle after the SECDED stage, from registers of the report. A
+bank reads at most one line per cycle.
 The control unit logs the lowest-numbered reporting bank and adds the
 number of reports to the counts (Highworth-L2 Interface, section 9.6). The
 memory write error of section 3.5 goes to the control unit as well.

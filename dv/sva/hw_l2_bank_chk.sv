@@ -386,10 +386,14 @@ module hw_l2_bank_chk #(
 
   a_drained_after_writes :
   assert property (@(posedge clk) disable iff (rules_off)
-      commit_drained |-> commit_hold && !take && (hist_valid[3:0] == '0) || !$past(
+      commit_drained && commit_hold |-> !take && (hist_valid[3:0] == '0) || !$past(
       commit_hold
   ))
   else $error("hw_l2_bank: drained with a tag write still to come");
+
+  a_drained_only_after_hold :
+  assert property (@(posedge clk) disable iff (rules_off) commit_drained |-> $past(commit_hold))
+  else $error("hw_l2_bank: drained flag without a hold in the cycle before");
 
 endmodule
 

@@ -446,6 +446,11 @@ module hw_l2_bank_back #(
   reg [STRB_W-1:0] s4_wstrb_reg;
   reg [ROW_W-1:0] s4_raw_reg;
 
+  // The late-write flag is qualified by the stage valid, since it leaves the
+  // unit as a window bit
+  wire s4_long_next = s3_valid &&
+      (s3_long || (d_alloc_valid && (d_alloc_source == `HW_L2_SRC_VICTIM_COPY)));
+
   always @(posedge clk) begin
     if (!rst_n) begin
       s4_valid_reg              <= 1'b0;
@@ -466,6 +471,7 @@ module hw_l2_bank_back #(
       s4_walk_done_reg          <= 1'b0;
       s4_merge_write_reg        <= 1'b0;
       s4_read_reg               <= 1'b0;
+      s4_long_reg               <= 1'b0;
     end else begin
       s4_valid_reg              <= s3_valid;
       s4_out_valid_reg          <= d_out_valid;
@@ -485,6 +491,7 @@ module hw_l2_bank_back #(
       s4_walk_done_reg          <= d_walk_done;
       s4_merge_write_reg        <= d_merge_write;
       s4_read_reg               <= s3_read;
+      s4_long_reg               <= s4_long_next;
     end
   end
 
@@ -495,7 +502,6 @@ module hw_l2_bank_back #(
     s4_entry_reg <= s3_entry;
     s4_write_reg <= (s3_code == `HW_L2_OP_WRITE) || (s3_code == `HW_L2_OP_MOVE_WRITE);
     s4_latency_reg <= s3_latency;
-    s4_long_reg <= s3_long || (d_alloc_valid && (d_alloc_source == `HW_L2_SRC_VICTIM_COPY));
 
     s4_out_code_reg <= d_out_code;
     s4_out_index_reg <= d_out_index;
@@ -753,11 +759,39 @@ module hw_l2_bank_back #(
       .line(ecc_line)
   );
 
-  assign m_ecc_valid      = s5_read_reg && s5_uncorrectable_reg;
-  assign m_ecc_corr_valid = s5_read_reg && s5_corrected_reg;
-  assign m_ecc_line       = ecc_line;
-  assign m_ecc_set        = s5_set_reg;
-  assign m_ecc_way        = s5_read_way_reg;
+  // The report leaves a cycle after the read, from its own registers, since
+  // the error log is in another unit.
+  reg               ecc_valid_reg;
+  reg               ecc_corr_valid_reg;
+  reg  [LINE_W-1:0] ecc_line_reg;
+  reg  [ SET_W-1:0] ecc_set_reg;
+  reg  [ WAY_W-1:0] ecc_way_reg;
+
+  // A write hit that sets every byte replaces the whole row, so the words it
+  // read for the merge are not checked and nothing is reported.
+  wire              ecc_checked = s5_read_reg && !(s5_merge_write_reg && (&s5_wstrb_reg));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_valid_reg      <= 1'b0;
+      ecc_corr_valid_reg <= 1'b0;
+    end else begin
+      ecc_valid_reg      <= ecc_checked && s5_uncorrectable_reg;
+      ecc_corr_valid_reg <= ecc_checked && s5_corrected_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    ecc_line_reg <= ecc_line;
+    ecc_set_reg  <= s5_set_reg;
+    ecc_way_reg  <= s5_read_way_reg;
+  end
+
+  assign m_ecc_valid      = ecc_valid_reg;
+  assign m_ecc_corr_valid = ecc_corr_valid_reg;
+  assign m_ecc_line       = ecc_line_reg;
+  assign m_ecc_set        = ecc_set_reg;
+  assign m_ecc_way        = ecc_way_reg;
 
   // ===========================================================================
   // Data array

@@ -744,8 +744,9 @@ module hw_l2_bank_front #(
   // ===========================================================================
   // Ops taken before this cycle whose window ends next cycle or later: the
   // three stages behind the input, and stage 4 for an op with a late write.
+  // The stage 4 flag is low without a valid op, so every bit is a register.
   assign m_window_valid = {
-    {(WIN_SLOTS - 4) {1'b0}}, s4_valid && s4_long, s3_valid_reg, s2_valid_reg, s1_valid_reg
+    {(WIN_SLOTS - 4) {1'b0}}, s4_long, s3_valid_reg, s2_valid_reg, s1_valid_reg
   };
   assign m_window_set = {
     {((WIN_SLOTS - 4) * SET_W) {1'b0}}, s4_set, s3_set_reg, s2_set_reg, s1_set_reg

@@ -108,9 +108,10 @@ module hw_l2_bank_input #(
 
   wire hold_first = commit_hold && !hold_seen_reg;
 
-  // The hold drops in the cycle after every bank shows drained, so the
-  // registered flag is gated with the hold to show drained only under a hold.
-  assign commit_drained = drained_reg && commit_hold;
+  // The hold drops in the cycle after every bank shows drained, so the flag
+  // can stay high for one cycle without a hold. It leaves as the register,
+  // and the control unit reads it only under its own hold.
+  assign commit_drained = drained_reg;
   wire               op_exempt = op_valid && op_urgent &&
       (hold_first || (exempt_valid_reg && (op_entry == exempt_entry_reg)));
 
