@@ -1298,6 +1298,21 @@ may issue and that it may force. An operation whose only such entries are
 its own partition's is passed over, so it never holds up the operations
 behind it, and it waits for its own tokens or for a free entry.
 
+A fill that needs two entries (a dirty victim and a non-installing dirty
+line) keeps the first entry drained for it while the drain forces a second.
+When only its own partition's entries are left to force, it is passed over
+like any other waiter, and the entry it held is freed. It then waits for
+two free entries, or is served again once another partition's entry is
+pending.
+
+The WBB of a bank keeps one write-around record, the partition of the
+latest ``RETRY_WBB`` notice, and a later notice replaces it. The drain
+serves the partition of that record. A write-around whose record was
+replaced is not lost. It is dispatched again whenever a WBB entry is free
+or reserved for a waiting write-around, takes a free entry or one drained
+for its own partition, and otherwise gets ``RETRY_WBB`` again and becomes
+the record.
+
 A forced line is charged by its class at issue (section 8.3), so a held
 line takes 64 bytes from both buckets, down to their bottom (section 8.2).
 The maximum bucket repays that debt by time, and the partition issues

@@ -521,9 +521,15 @@ module hw_l2_miss_wbb #(
       (|drain_oldest) && pick_short;
 
   // A fill that wants two entries and holds one drained entry has the next
-  // one drained for it too
+  // one drained for it too. When only its own partition's entries are left
+  // to force, it is passed over: the drain goes back to the waiter choice and
+  // the held entry is freed, so the waiters behind it are not held up.
+  wire drain_pass;
+
   assign drain_again = (drain_state_reg == DRAIN_HOLD) && (drain_kind_reg == WAITER_FILL) &&
       fill_eligible[drain_mshr_reg] && !fill_drain_take && (|drain_oldest);
+  assign drain_pass = (drain_state_reg == DRAIN_HOLD) && (drain_kind_reg == WAITER_FILL) &&
+      fill_eligible[drain_mshr_reg] && !fill_drain_take && !(|drain_oldest);
   assign drain_wait_active = (drain_kind_reg == WAITER_FILL) ? drain_mshr_request :
       (drain_kind_reg == WAITER_WALK) ? walk_wait_reg : around_wait_reg;
 
@@ -675,7 +681,8 @@ module hw_l2_miss_wbb #(
             state_reg[i] <= ST_FREE;
           end
         end
-        if ((state_reg[i] == ST_RES_DRAIN) && !drain_wait_active && (drain_kind_reg != WAITER_AROUND)) begin
+        if ((state_reg[i] == ST_RES_DRAIN) && (!drain_wait_active || drain_pass) &&
+            (drain_kind_reg != WAITER_AROUND)) begin
           state_reg[i] <= ST_FREE;
         end
         if (push_select[i]) begin
@@ -742,7 +749,8 @@ module hw_l2_miss_wbb #(
           if (drain_again) begin
             drain_state_reg <= DRAIN_FORCE;
             drain_entry_reg <= encode(drain_oldest);
-          end else if ((drain_res_vec == {ENTRIES{1'b0}}) || cam_drain_take || fill_drain_take) begin
+          end else if ((drain_res_vec == {ENTRIES{1'b0}}) || cam_drain_take || fill_drain_take ||
+                       drain_pass) begin
             drain_state_reg <= DRAIN_IDLE;
           end
         end
