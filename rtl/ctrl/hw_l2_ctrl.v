@@ -479,6 +479,8 @@ module hw_l2_ctrl #(
   reg counter_wait_reg;
   reg counter_done_reg;
   reg [DATA_W-1:0] read_data_reg;
+  // PREADY of the next cycle, from the same terms as the done flags
+  reg ready_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -487,12 +489,16 @@ module hw_l2_ctrl #(
       counter_wait_reg <= 1'b0;
       counter_done_reg <= 1'b0;
       read_data_reg    <= {DATA_W{1'b0}};
+      ready_reg        <= 1'b0;
     end else begin
       read_done_reg <= (access && !write_reg && !counter_read_reg) || counter_wait_reg;
       read_error_reg <= error_reg && !counter_wait_reg;
       counter_wait_reg <= access && counter_read_reg;
       counter_done_reg <= counter_wait_reg;
       read_data_reg <= error_reg ? {DATA_W{1'b0}} : rd_data;
+      ready_reg <= (setup && s_apb_pwrite && !setup_sum_check) ||
+          (access && write_reg && sum_check_reg) ||
+          (access && !write_reg && !counter_read_reg) || counter_wait_reg;
     end
   end
 
@@ -503,7 +509,7 @@ module hw_l2_ctrl #(
   // first cycle of a reset rather than from its first edge.
   wire write_done = active_reg && write_reg && !sum_check_reg;
 
-  assign s_apb_pready = rst_n && (write_done || mshr_done_reg || read_done_reg);
+  assign s_apb_pready = rst_n && ready_reg;
   assign s_apb_pslverr = rst_n && ((write_done && error) || (mshr_done_reg && mshr_error_reg) ||
                                    (read_done_reg && read_error_reg));
   assign s_apb_prdata = !read_done_reg ? {DATA_W{1'b0}} :

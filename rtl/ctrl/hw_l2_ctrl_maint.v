@@ -175,11 +175,15 @@ module hw_l2_ctrl_maint #(
   reg [ LINE_W-1:0] walk_base_reg;
   reg [ LINE_W-1:0] walk_limit_reg;
   reg [ PART_W-1:0] walk_part_reg;
+  reg               mark_valid_reg;
+  reg               mark_clean_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       job_reg        <= JOB_IDLE;
       job_sweep_reg  <= 1'b0;
+      mark_valid_reg <= 1'b0;
+      mark_clean_reg <= 1'b1;
       walk_op_reg    <= {OP_W{1'b0}};
       walk_rule_reg  <= {SCOPE_W{1'b0}};
       walk_way_reg   <= {WAY_W{1'b0}};
@@ -187,11 +191,13 @@ module hw_l2_ctrl_maint #(
       walk_limit_reg <= {LINE_W{1'b0}};
       walk_part_reg  <= {PART_W{1'b0}};
     end else begin
+      mark_valid_reg <= 1'b0;
       case (job_reg)
         JOB_IDLE: begin
           if (start_job) begin
             job_reg        <= JOB_WALK;
             job_sweep_reg  <= start_sweep;
+            mark_clean_reg <= start_sweep || (op_reg != `HW_L2_MAINT_INVAL);
             walk_op_reg    <= start_sweep ? `HW_L2_MAINT_CLEAN_INV : op_reg;
             walk_rule_reg  <= start_sweep ? `HW_L2_SCOPE_SWEEP : scope_reg;
             walk_way_reg   <= way_reg;
@@ -202,7 +208,8 @@ module hw_l2_ctrl_maint #(
         end
         JOB_WALK: begin
           if (walk_finished && !walk_start_reg) begin
-            job_reg <= JOB_MARK;
+            job_reg        <= JOB_MARK;
+            mark_valid_reg <= 1'b1;
           end
         end
         JOB_MARK: job_reg <= JOB_SETTLE;
@@ -256,8 +263,8 @@ module hw_l2_ctrl_maint #(
   assign m_walk_base      = walk_base_reg;
   assign m_walk_limit     = walk_limit_reg;
   assign m_walk_partition = walk_part_reg;
-  assign m_mark_valid     = (job_reg == JOB_MARK);
-  assign m_mark_clean     = (walk_op_reg != `HW_L2_MAINT_INVAL);
+  assign m_mark_valid     = mark_valid_reg;
+  assign m_mark_clean     = mark_clean_reg;
   assign maint_busy       = maint_pending_reg;
   assign maint_done_event = job_done && !job_sweep_reg;
 
