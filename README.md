@@ -92,8 +92,8 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 |-------------|--------|--------|--------------------|
 | Unloaded read hit, AR handshake to first R beat | 10 cycles | worst 9 cycles over 1,000 hits | `make test` (`top_hit_latency`) |
 | Hits spread over the banks | 0.9 lines per cycle | 1.000 lines per cycle over 20,000 cycles | `make test` (`top_hit_throughput`) |
-| Latency-class hits, other partitions saturating every bank, 99th percentile | 16 cycles | 15 cycles over 10,017 hits; 17 at two banks (missed, see known issues) | `make test` (`top_latency_class`, `top_latency_class_b2`) |
-| Miss streams at 64, 128, 256 and 1,024-byte strides, clean victims, memory port busy | 85% | 86.7%, 86.5%, 86.3%, 85.5% | `make test` (`top_miss_stride_*_clean`) |
+| Latency-class hits, other partitions saturating every bank, 99th percentile | 16 cycles | 16 cycles over 10,017 hits; 17 at two banks (missed, see known issues) | `make test` (`top_latency_class`, `top_latency_class_b2`) |
+| Miss streams at 64, 128, 256 and 1,024-byte strides, clean victims, memory port busy | 85% | 86.7%, 86.5%, 86.4%, 85.4% | `make test` (`top_miss_stride_*_clean`) |
 | The same streams with dirty victims, R plus W beats per cycle | 85% | 100.0% at every stride, the regulator's cap at its reset shares | `make test` (`top_miss_stride_*_dirty`) |
 | Miss within its partition's reserved minimum, handshake to MSHR entry | 16 cycles | worst 13 cycles (13 with fills and quota pressure, 12 with every bank saturated and a streaming tenant holding the spare MSHRs); with every condition of the specification judged from port events under a latency-class and a streaming tenant, 237 of 300 misses qualify and the slowest enters in 13 cycles | `make test` (`top_min_entry`, `top_min_entry_stress`, `top_min_entry_loaded`, `top_min_entry_bound`) |
 | Bandwidth shares, memory oversubscribed, worst 8,192-cycle window against the expected share | 5% | 0.6% (90/10, DR-12), 0.1% (two partitions, one line every 3 cycles), 0.1% (two, dirty victims, every 5 cycles), 2.6% (four, every 2 cycles, writes), 0.2% (four, MIN below MAX), 3.4% (four, every 5 cycles, mixed), 1.5% (eight, every 5 cycles); two eight-partition cases missed, see known issues | `make test` (`top_share_*`) |
@@ -120,14 +120,14 @@ slack is the synthesis tool's estimate before placement.
 
 | Unit | Cells | Registers | Macros | Worst setup slack after the 235 ps margin | Make target |
 |------|-------|-----------|--------|-------------------------------------------|-------------|
-| `hw_l2_ingress` | 92,504 | 11,506 | 17 | +2 ps | `make synth` |
+| `hw_l2_ingress` | 96,179 | 11,527 | 17 | +16 ps | `make synth` |
 | `hw_l2_admit` | 384,630 | 19,834 | 0 | -208 ps (27 ps of margin) | `make synth` |
-| `hw_l2_bank` (one bank) | 48,607 | 12,267 | 136 | +22 ps | `make synth` |
-| `hw_l2_miss` (one bank) | 89,337 | 19,885 | 24 | +20 ps | `make synth` |
+| `hw_l2_bank` (one bank) | 48,615 | 12,307 | 136 | +6 ps | `make synth` |
+| `hw_l2_miss` (one bank) | 89,613 | 19,885 | 24 | 0 ps | `make synth` |
 | `hw_l2_memport` | 65,495 | 10,140 | 0 | +3 ps | `make synth` |
 | `hw_l2_umon` | 63,396 | 14,347 | 7 | +68 ps | `make synth` |
 | `hw_l2_alloc` | 16,605 | 3,280 | 0 | +278 ps | `make synth` |
-| `hw_l2_ctrl` | 25,653 | 6,264 | 0 | +108 ps | `make synth` |
+| `hw_l2_ctrl` | 25,670 | 6,267 | 0 | +244 ps | `make synth` |
 | `hw_l2_top`, the default 4 MiB build, units kept whole | 1,211,090 | 193,915 | 664 | -279 ps (the clock itself missed by 44 ps) | `make synth` |
 
 ### Layout
@@ -188,7 +188,8 @@ and left open.
 - Layout (`make pnr`) covers ingress, the memory port, the monitors, the allocation engine, the control unit and one bank, laid out on an earlier revision, before the latest bank, miss and memory port changes. Admission and miss handling (88,490 cells at the layout build) are above the limit of about 60,000 cells set for one layout run on two cores, so they are not laid out, nor is the full top. Their timing is known from `make synth` alone. Ingress is laid out with 64 request-table entries, half of the layout build's 128.
 - No top-level test runs on a netlist. The gate-level runs cover the allocation engine alone, with its unit test.
 - `alloc_random_w16_p64` fails when the allocation engine starts from X instead of the random two-state start of the test runner (267 of 31,040 checks, seed 1), in the RTL and in both netlists alike. No control output is X after reset, and the test passes from random starts at seeds 1 to 5. The cause is not found.
-- Forced drain: a write-around waiting for a write-back entry has one register, which the latest retry notice overwrites, and a fill that needs two entries and holds one can keep the drain busy while only its own partition's entries are left. A partition that only writes can owe up to 15 AR turns and then skips them when it starts reading. The owed turns have no memory-port unit test or checker assertion.
+- Owed AR turns: `top_share_owed_turns` misses 5% in its first window (6.3% low), because a partition that only wrote owes up to 15 AR turns and skips them when it starts reading, as section 8.3 of the specification prescribes. The rule and the share target of section 8.6 disagree. A likely fix is to count an excess write as owed only while its partition has a read candidate, which was not made or tested. The test is listed in `dv/known_failures.txt`.
+- Some unit outputs still pass through logic to another unit: ingress's `s_rsp_ready` (picked from the bank valids and keys in the same cycle) and its write data buffer read data (the RAM wrapper's hold multiplexer), the bank's ready outputs to admission, the fill source and the walker, its CAM request and WBB push to the miss unit (stage 4 and 5 multiplexers) and `m_out_index` (the MSHR the miss unit presents in the same cycle), and the control unit's PRDATA (umon's counter data in the third access cycle), PSLVERR (commit and maintenance state in the access cycle) and `s_apply_ready`. Registering any of them changes its handshake or adds a cycle in the bank pipeline, and none was done. The AXI valids and readies, the partition flags, PREADY and the interrupt keep a reset gate after their register, because no port may offer or accept a transfer in a cycle of reset.
 - Planted fault M23 (a copy read granted while the write-back buffer's read port serves a forward read) survives since the latest forced-drain and admission changes: no test makes a forward read and a copy request of one bank meet in one cycle, and 75 top-level tests run against it did not kill it. It is waived with that reason in `dv/mutants_waived.txt` until a directed test is written.
 - The reference model still loosens its checks (counted in each random test's log) on deep overlaps of one line; directed tests fail on any loosening.
 - The ctrl share of the planted faults was drawn before the maintenance walker and sweeper existed, so none of the 30 faults sits on their lines. The memory port's share was topped up after the regulator removed two of its lines.
