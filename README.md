@@ -180,7 +180,7 @@ and left open.
 - The reserved-minimum bound (Specification, section 7.4) now excludes only older urgent lookups of the bank taken after the second cycle of the miss, and a mask commit begun before the miss is presented. A count of waiting older urgent lookups could not be made a condition: one such lookup still waiting after cycle 2 can let a fill open the window of the miss's set and cost about six cycles, so a worked case ends at cycle 17. A count would need admission to tell the bank the set of the urgent lookup behind the one it presents. The worst case was found with an exhaustive search of the bank input that was not committed and does not cover commit holds, response-queue or write-back push slots.
 - Two bandwidth share cases miss 5%: eight partitions at one line every 2 cycles (`top_share_8p_rate2`, 24.9%; every partition holds about two MSHRs per bank whatever its share, and the pool is empty in about half the cycles, so the large share has a read candidate only 40% of the time) and eight partitions with writes at one line every 3 cycles (`top_share_8p_rate3_write`, 8.9%, the same MSHR shortage). Both are listed in `dv/known_failures.txt`. The regulator's own tests pass apart from `memport_reg_small_share`, where a 2/256 share gets 12 lines of a window against 12.8 (6.2%), a whole-line limit.
 - Monitor curves miss 10% under traffic that differs from set to set (`top_monitor_curve_uneven`, 52.5% worst, at 1 way of group 0, and 9.4% to 23.5% at other way counts; 24.9% worst with 64 sampled sets). The curves are exact on the sampled sets, so the error is that of sampling 32 sets, which see sequences of their own. The test is listed in `dv/known_failures.txt`.
-- Timing: admission misses the 235 ps margin by 208 ps (27 ps of real margin) with 384,630 cells, after two restructurings of its pick path. Its worst paths run from the grant returned by a lookup outcome and from the MSHR minima inputs through the grant and urgency counts into the second pick stage's order and the held op's rank. The request table is about half of the cells, and its window check and per-entry partition lookups about 121,000 of them. The tag sent to a bank is now selected from the table by the presented entry, and at the unit's ports that output was 126 ps short of its 400 ps output delay on one build. The memory port keeps the margin by 3 ps. The full top synthesized with its units kept whole misses 425 MHz by 44 ps (-279 ps after the margin), on paths from a miss unit's selected MSHR through admission's grants into the second pick stage's held rank and the request table's picked flags, and ingress's R outputs miss the margin by 35 ps there.
+- Timing: admission misses the 235 ps margin by 208 ps (27 ps of real margin) with 384,630 cells, after two restructurings of its pick path. Its worst paths run from the grant returned by a lookup outcome and from the MSHR minima inputs through the grant and urgency counts into the second pick stage's order and the held op's rank. The request table is about half of the cells, and its window check and per-entry partition lookups about 121,000 of them. The tag sent to a bank is now selected from the table by the presented entry, and at the unit's ports that output was 126 ps short of its 400 ps output delay on one build. The memory port keeps the margin by 3 ps. The full top synthesized with its units kept whole misses 425 MHz by 44 ps (-279 ps after the margin), on paths from a miss unit's selected MSHR through admission's grants into the second pick stage's held rank and the request table's picked flags, and ingress's R outputs missed the margin by 35 ps there before they were driven from registers. The full top of this branch merged with the later admission and share work (a build that is not this revision) has 1,217,427 cells and 196,771 registers and misses the margin by 87 ps, on paths from a miss unit's selected MSHR to admission's held rank. Its worst path from a register to an output keeps 584 ps (`make synth`).
 - Admission presents a newly eligible urgent lookup with one cycle to spare against the admission testbench's four-cycle ordering slack, so rare races (the write slot freeing in the cycle the fallback read is presented) may remain.
 - `make coverage` runs to its end but fails and stays outside CI: 10 of the 42 cover-point rows are not hit (ECC on merges, copies and write-backs, several forced-drain cases, a full response buffer, a commit held by an urgent lookup, the control unit's counter carry), and nine selected tests failed in Verilator only (three on the ingress checker's channel assertion under reset, two allocation tests whose stimulus follows Verilator's random stream, and admission unit tests run before the admission changes landed). The run took 1,592 s on the shared machine, too long beside the simulator's tests for CI's budget.
 - `make formal` does not prove progress within the reserved-minimum bound, which needs admission and the bank together, and the pool count is proved to depth 9 only. Under load the quota and occupancy proofs ran close to their 540 s task limit.
