@@ -411,10 +411,13 @@ that finds one is logged. Error handling is given in section 11.1.
 5.1 Acceptance
 --------------
 
-Ingress accepts at most one request per cycle into the request table. When
-both AR and AW are valid they alternate, and this acceptance order is the
-order of the whole block. ARREADY and AWREADY depend only on reset, on a
-free request table entry and on the alternation. W beats pair with the
+Ingress accepts at most one request per cycle into the request table. One
+address channel has the turn and only its ready can be high, so when both
+AR and AW are valid they alternate, and this acceptance order is the order
+of the whole block. The turn for the next cycle is taken from the valids
+of this one, so ARREADY and AWREADY come from registers and depend only on
+reset, on a free request table entry and on the turn (Highworth-L2
+Interface, section 4.2). W beats pair with the
 accepted AWs in AW order. AxUSER[5:0] is the partition and AxUSER[7:6]
 the monitor group.
 
@@ -1421,6 +1424,21 @@ may issue and that it may force. An operation whose only such entries are
 its own partition's is passed over, so it never holds up the operations
 behind it, and it waits for its own tokens or for a free entry.
 
+A fill that needs two entries (a dirty victim and a non-installing dirty
+line) keeps the first entry drained for it while the drain forces a second.
+When only its own partition's entries are left to force, it is passed over
+like any other waiter, and the entry it held is freed. It then waits for
+two free entries, or is served again once another partition's entry is
+pending.
+
+The WBB of a bank keeps one write-around record, the partition of the
+latest ``RETRY_WBB`` notice, and a later notice replaces it. The drain
+serves the partition of that record. A write-around whose record was
+replaced is not lost. It is dispatched again whenever a WBB entry is free
+or reserved for a waiting write-around, takes a free entry or one drained
+for its own partition, and otherwise gets ``RETRY_WBB`` again and becomes
+the record.
+
 A forced line is charged by its class at issue (section 8.3), so a held
 line takes 64 bytes from both buckets, down to their bottom (section 8.2).
 The maximum bucket repays that debt by time, and the partition issues
@@ -1776,6 +1794,9 @@ follows:
 * A partial-write merge keeps the word uncorrectable unless the write
   covers all eight of its bytes. The merged word is written with its
   check bits XORed with 8'h03, which decodes as a double-bit error.
+* A write hit that covers every byte of the line replaces the whole row.
+  The row it reads on the merge path is not checked, so the write is
+  neither counted nor logged, whatever that row holds.
 * A victim or walker write-back writes the word to memory as read. Memory
   keeps no check bits, so a later read of that line from memory returns
   OKAY with those bytes undefined until they are written again.
