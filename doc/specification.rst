@@ -897,17 +897,13 @@ partition p in bank b needs every condition below:
 * an MSHR of the bank is free after all outstanding grants;
 * held plus granted of p is below its maximum (``PART_MSHR.MAX``);
 * held plus granted of p is below its minimum (``PART_MSHR.MIN``), or
-  the bank's unreserved pool is positive and fewer than two of p's MSHRs in
-  the bank are waiting for the memory port.
+  the bank's unreserved pool is positive and the share hold of p in the
+  bank is clear (section 7.5).
 
 The pool is the free MSHRs, less outstanding grants, less the unused
 reservation max(0, minimum - held - granted) of every partition, kept as a
-signed count. An MSHR counts as waiting for the memory port from its
-allocation until its AR is issued or it has taken its line from a copy or
-the write data, so MSHRs that wait on a non-installing MSHR or on a WBB
-entry's B are counted, and granted lookups that have not yet allocated are
-not. A hit, merge or wait returns the grant, and an allocation turns it
-into a held slot. A request dispatched without a grant still hits
+signed count. A hit, merge or wait returns the grant, and an allocation
+turns it into a held slot. A request dispatched without a grant still hits
 normally and is retried if it misses.
 
 The sum of the minima never exceeds ``MSHRS_PER_BANK``, because a
@@ -1060,6 +1056,101 @@ lookup found by the first pick stage has lost its grant or its urgency by
 the second, while other urgent lookups of its group of 16 entries wait
 behind it, admission keeps the bank input as it is for that cycle rather
 than present a lookup that may not be the oldest eligible one.
+
+7.5 Share Hold
+--------------
+
+MSHRs above the reserved minima are granted in step with the bandwidth
+shares of section 8. An MSHR holds its slot from allocation until its line
+is installed, so at a long memory latency the MSHRs and not the buckets
+would set each partition's bandwidth if they were granted round-robin. A
+slot granted to a partition that has no tokens waits at the memory port
+and is lost to a partition that has. Each partition is therefore held to
+the MSHRs waiting at the port that its share lets it issue soon, with a
+small allowance for excess, and the last free MSHRs of a bank are kept for
+partitions that are short of that number.
+
+An MSHR waits for the memory port from its allocation until its AR is
+issued or it has taken its line from a copy or the write data. MSHRs that
+wait on a non-installing MSHR or on a WBB entry's B are counted, and
+granted lookups that have not yet allocated are not. W_p is the number of
+partition p's MSHRs that wait, over every bank, and W is the number over
+every partition.
+
+The share unit keeps an owed count O_p for every partition, in units of
+1/256 of a line. It follows the minimum bucket of section 8.2 from the
+lines that the memory port issues, and is updated in every cycle as below:
+
+1. Every line issued on AR or AW, for whichever partition, adds
+   ``PART_BW.MIN`` of p to O_p. Two lines in one cycle add twice that.
+2. Every line charged to p (section 8.4) then takes 256 from O_p when O_p
+   holds at least 256, and otherwise leaves it, as an excess line leaves
+   the minimum bucket.
+3. The result is clipped to 1,024 (four lines).
+
+Reset clears every O_p. The allowance of p is A_p = floor((O_p + 8 x
+``PART_BW.MIN``) / 256), which counts the lines p is owed now and those it
+will be owed after eight more lines issue. Eight lines take at least 16
+cycles at the port's nominal rate, about the time from a grant to the AR
+of its miss, so a partition at its share has its next miss at the port when
+its bucket allows the issue. A_p is at most 12.
+
+The share unit derives the three holds of the next table from these
+counts.
+
++-------------------+-----------------------------------------------------------------+
+| Hold              | Set when                                                        |
++===================+=================================================================+
+| owed hold of p    | W_p is at least A_p                                             |
++-------------------+-----------------------------------------------------------------+
+| excess hold of p  | the owed hold of p is set, and W_p is at least A_p + 4 or W is  |
+|                   | at least ``MSHRS_PER_BANK`` / 2                                 |
++-------------------+-----------------------------------------------------------------+
+| contention        | some partition q holds an MSHR in some bank and W_q is below    |
+|                   | A_q                                                             |
++-------------------+-----------------------------------------------------------------+
+
+The share hold of p in bank b, which blocks a grant above p's minimum in b
+(section 7.2), is set when any of the conditions below holds:
+
+* two or more of p's MSHRs in b wait for the memory port;
+* the excess hold of p is set;
+* the owed hold of p and contention are set, and fewer than
+  ``MSHRS_PER_BANK`` / 4 MSHRs of b are unallocated.
+
+A partition below its allowance is therefore never held by its share, only
+by the per-bank limit of two waiting MSHRs. Above it, the partition may
+take up to four more slots as excess while fewer than half a bank's worth
+of MSHRs wait in the block, and none from the last quarter of a bank while
+another partition with MSHRs in flight is short of its allowance. The
+share hold is registered and follows the MSHR states of four cycles
+earlier. Grants made in those cycles and lookups that have not yet
+allocated are not counted, so W_p can exceed a limit by a few MSHRs.
+
+Several consequences follow from the rule:
+
+* A partition backlogged alone is held only by the per-bank limit, or when
+  A_p + 4 of its MSHRs, or ``MSHRS_PER_BANK`` / 2 in the block, wait at
+  the port. Contention can then come only from itself, and it is never
+  held while short. MSHRs in flight are not limited beyond
+  ``PART_MSHR.MAX``, so the partition can keep every MSHR busy.
+* A partition without MSHRs never sets contention, whatever its owed count,
+  so idle partitions take nothing from backlogged ones.
+* With ``PART_BW.MIN`` 0, A_p is 0 and the partition takes slots above its
+  minimum as excess only. At the reset settings every partition is alike
+  and slots above the minima go round-robin.
+* A partition with ``PART_BW.MIN`` 0 gets no slot above its minimum from
+  the last quarter of a bank while another partition is short of its
+  allowance. The regulator likewise gives it only excess.
+* A share rewritten under traffic applies to the refill of the next issued
+  line and to the allowance of the next cycle. O_p is kept.
+* Grants below the reserved minimum do not look at the share hold, so the
+  bound of section 7.4 and the isolation of section 5.11 are unchanged.
+* A partition with nothing waiting and A_p of 0 is held only while
+  ``MSHRS_PER_BANK`` / 2 MSHRs wait in the block, or while contention is set
+  and its bank is nearly full. Waiting MSHRs issue as their buckets refill,
+  and contention ends when the short partition reaches its allowance or
+  holds no MSHR, so neither lasts.
 
 8 Memory Port and Regulator
 ===========================
@@ -1325,11 +1416,16 @@ maintenance.
 8.6 Expected Shares
 -------------------
 
-A partition is backlogged in a window when it has a read or write
-candidate in every cycle of the window. The bytes that each backlogged
-partition gets in a window of T cycles follow from the rules above, and a
-reference model computes them from D, the bytes that the port issued in the
-window (counted at the DDR controller), as below. For partition p, m is its ``PART_BW.MIN`` and its cap
+A partition is backlogged in a window when, in every cycle of the window,
+it has a read or write candidate or a miss that waits for a slot above its
+reserved minimum. The share hold of section 7.5 keeps such a miss back only
+while the partition has as many MSHRs waiting at the port as its share lets
+it issue soon, so the buckets and not the MSHRs set its bytes.
+
+The bytes that each backlogged partition gets in a window of T cycles
+follow from the rules above, and a reference model computes them from D,
+the bytes that the port issued in the window (counted at the DDR
+controller), as below. For partition p, m is its ``PART_BW.MIN`` and its cap
 c = ``PART_BW.MAX`` x T / 8 bytes is the refill of its maximum bucket.
 
 1. Each backlogged partition is owed a = min(m x D / 256, c) guaranteed
@@ -1388,6 +1484,11 @@ every three cycles (21.3 bytes per cycle) unless they say otherwise.
 |                               | excess only. With A at 64 and 256, B at 64 and 64, C (128)   |
 |                               | idle and one line every two cycles, A gets 24 and B 8 bytes  |
 |                               | per cycle.                                                   |
++-------------------------------+--------------------------------------------------------------+
+| MSHRs short                   | the shares still hold. With eight partitions at 56, 48, 40,  |
+|                               | 32, 24, 20, 18 and 18 (``MIN`` equal to ``MAX``), one line   |
+|                               | every two cycles and reset MSHR quotas, each gets m/256 of D |
+|                               | (section 7.5).                                               |
 +-------------------------------+--------------------------------------------------------------+
 | ``MIN`` equal to ``MAX``      | the share of D is guaranteed. Excess comes only when other   |
 |                               | partitions are idle or the memory is slower than the caps,   |
