@@ -499,6 +499,43 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | 2, 3 or 5 cycles with random latency and backpressure,        |
 |                                      |         | ``MIN`` below and equal to ``MAX``, reads and dirty victims   |
 +--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_share_64p_stream``             |         | 64 partitions streaming misses at the nominal memory rate,    |
+|                                      |         | one tenant at MIN 128 and MAX 256 and the others at 2/256     |
+|                                      |         | with MIN equal to MAX, only the share registers and the burst |
+|                                      |         | depth written, every window judged by the expected-share rule |
+|                                      |         | of the specification (section 8.6)                            |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_share_8p_join``                |         | one of eight partitions streaming misses alone for a window,  |
+|                                      |         | in which the memory port must stay at least 85% busy because  |
+|                                      |         | the excess class lends it the idle bandwidth (sections 8.3    |
+|                                      |         | and 13.1 of the specification), then joined by the other      |
+|                                      |         | seven, every window from 1,024 cycles after the join judged   |
+|                                      |         | by the expected-share rule (section 8.6)                      |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_drain_waround_overwrite``      |         | one partition at a maximum share of 1/256 holding a WBB with  |
+|                                      |         | bypass writes, write-arounds of two other partitions released |
+|                                      |         | by failed fetches 0 to 15 cycles apart, and in alternate      |
+|                                      |         | rounds a write-around of the WBB owner behind the first, so   |
+|                                      |         | that a refusal arrives while another write-around waits for   |
+|                                      |         | its entry. Every write-around that may force entries is       |
+|                                      |         | answered within 1,000 cycles of its failed fetch, and at      |
+|                                      |         | least one overwrite of each kind is required (specification   |
+|                                      |         | sections 5.9 and 8.5)                                         |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_drain_fill_two_entries``       |         | a fill over a dirty victim whose fetch fails, so that it      |
+|                                      |         | needs two WBB entries, released while the WBB holds 15        |
+|                                      |         | entries of its own partition at the bottom of its buckets and |
+|                                      |         | one of another. The drain forces that one for the fill, and a |
+|                                      |         | bypass write of a third partition must then be answered       |
+|                                      |         | within 1,000 cycles by a forced entry of the fill's partition |
+|                                      |         | (specification sections 5.8 and 8.5)                          |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_share_owed_turns``             |         | one of eight partitions at the reset shares writes full lines |
+|                                      |         | alone in bypass mode for a window, so that every write is     |
+|                                      |         | excess and it owes 15 AR turns, then reads like the other     |
+|                                      |         | seven. Every window after the switch is judged by the         |
+|                                      |         | expected-share rule (specification sections 8.3 and 8.6)      |
++--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_monitor_curve_*``              |         | loops, Zipf reuse and streams, each group bound to its own    |
 |                                      |         | partition, at the default build and at both ends of           |
 |                                      |         | ``SAMPLED_SETS``                                              |
@@ -518,6 +555,11 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | decided from port events and at least half the misses         |
 |                                      |         | qualifying                                                    |
 +--------------------------------------+---------+---------------------------------------------------------------+
+
+The forced-drain tests and ``top_share_owed_turns`` print a ``CORNER``
+line with the number of times their case was reached, counted at the ports
+or from the refusal notices and drain state of the miss unit, and fail when
+it was never reached.
 
 There is one clock and one reset, so the reset tests reset the whole block
 together with every model. ``top_reset_traffic`` asserts reset with
@@ -1217,8 +1259,9 @@ The tests of the regulator, the maintenance walker, the sweeper, the
 allocator, monitor rebinding and the register header pass, and so do the
 admission ordering test, the latency-class tail at four banks, the
 reserved-minimum conditions under load (``top_min_entry_bound``) and the
-forced waits of DR-22. Of the share tests, ``top_share_8p_rate2`` and
-``top_share_8p_rate3_write`` miss the 5% figure and are listed with their
+forced waits of DR-22. Of the share tests, ``top_share_8p_rate2``,
+``top_share_8p_rate3_write``, ``top_share_64p_stream`` and
+``top_share_8p_join`` miss the 5% figure and are listed with their
 measured causes, as are the latency-class tail at two banks and the
 monitor curve under uneven traffic (``top_monitor_curve_uneven``), whose
 error is that of 1-in-128 set sampling.
