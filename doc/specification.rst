@@ -1062,20 +1062,20 @@ than present a lookup that may not be the oldest eligible one.
 
 MSHRs above the reserved minima are granted in step with the bandwidth
 shares of section 8. An MSHR holds its slot from allocation until its line
-is installed, so at a long memory latency the MSHRs and not the buckets
-would set each partition's bandwidth if they were granted round-robin. A
-slot granted to a partition that has no tokens waits at the memory port
-and is lost to a partition that has. Each partition is therefore held to
-the MSHRs waiting at the port that its share lets it issue soon, with a
-small allowance for excess, and the last free MSHRs of a bank are kept for
-partitions that are short of that number.
+is installed, and at a long memory latency nearly all of them are in flight.
+A partition's bandwidth then follows the number of MSHRs it holds rather
+than its buckets, and slots granted round-robin would pull every share
+toward equal. Each partition is therefore held to the MSHRs that its
+share lets it issue soon, with a small allowance for excess, and the last
+free MSHRs of a nearly full bank go to the partitions furthest behind their
+share.
 
 An MSHR waits for the memory port from its allocation until its AR is
 issued or it has taken its line from a copy or the write data. MSHRs that
-wait on a non-installing MSHR or on a WBB entry's B are counted, and
-granted lookups that have not yet allocated are not. W_p is the number of
-partition p's MSHRs that wait, over every bank, and W is the number over
-every partition.
+wait on a non-installing MSHR or on a WBB entry's B are counted. The slots
+S_p of partition p are its MSHRs that wait, over every bank, plus its
+lookups taken with a grant in the last six cycles, whose MSHRs are not yet
+counted. W is the number of MSHRs that wait over the block.
 
 The share unit keeps an owed count O_p for every partition, in units of
 1/256 of a line. It follows the minimum bucket of section 8.2 from the
@@ -1088,69 +1088,69 @@ lines that the memory port issues, and is updated in every cycle as below:
    the minimum bucket.
 3. The result is clipped to 1,024 (four lines).
 
-Reset clears every O_p. The allowance of p is A_p = floor((O_p + 8 x
-``PART_BW.MIN``) / 256), which counts the lines p is owed now and those it
-will be owed after eight more lines issue. Eight lines take at least 16
-cycles at the port's nominal rate, about the time from a grant to the AR
-of its miss, so a partition at its share has its next miss at the port when
-its bucket allows the issue. A_p is at most 12.
+Reset clears every O_p. Two counts of lines are derived from it, with m the
+``PART_BW.MIN`` of p:
 
-The share unit derives the three holds of the next table from these
-counts.
+* the owed lines N_p = floor((O_p + 4 x m) / 256), which are owed now or
+  will be after four more issued lines, to cover the time from a grant to
+  the MSHR's count;
+* the allowance A_p = floor((O_p + 8 x m) / 256), eight lines ahead, which
+  at the port's nominal rate is about the time from a grant to the AR of
+  its miss.
 
-+-------------------+-----------------------------------------------------------------+
-| Hold              | Set when                                                        |
-+===================+=================================================================+
-| owed hold of p    | W_p is at least A_p                                             |
-+-------------------+-----------------------------------------------------------------+
-| excess hold of p  | the owed hold of p is set, and W_p is at least A_p + 4 or W is  |
-|                   | at least ``MSHRS_PER_BANK`` / 2                                 |
-+-------------------+-----------------------------------------------------------------+
-| contention        | some partition q holds an MSHR in some bank and W_q is below    |
-|                   | A_q                                                             |
-+-------------------+-----------------------------------------------------------------+
+The shortfall of p is N_p - S_p, taken as 0 when negative and as 4 when
+above 4. Partition p has demand when one of its reads or writes was taken
+at a bank input without a grant in the last 16 cycles, which shows that it
+has a miss that may need a slot. The lead is the largest shortfall among
+the partitions with demand, or 0 when none has both.
 
 The share hold of p in bank b, which blocks a grant above p's minimum in b
 (section 7.2), is set when any of the conditions below holds:
 
 * two or more of p's MSHRs in b wait for the memory port;
-* the excess hold of p is set;
-* the owed hold of p and contention are set, and fewer than
-  ``MSHRS_PER_BANK`` / 4 MSHRs of b are unallocated.
+* S_p is at least A_p + ``MSHRS_PER_BANK`` / 2, or S_p is at least A_p
+  and W is at least ``MSHRS_PER_BANK`` / 2 (the excess limit);
+* fewer than ``MSHRS_PER_BANK`` / 4 MSHRs of b are unallocated and the
+  shortfall of p is below the lead.
 
-A partition below its allowance is therefore never held by its share, only
-by the per-bank limit of two waiting MSHRs. Above it, the partition may
-take up to four more slots as excess while fewer than half a bank's worth
-of MSHRs wait in the block, and none from the last quarter of a bank while
-another partition with MSHRs in flight is short of its allowance. The
-share hold is registered and follows the MSHR states of four cycles
-earlier. Grants made in those cycles and lookups that have not yet
-allocated are not counted, so W_p can exceed a limit by a few MSHRs.
+A partition owed lines for which it holds no slot, and whose misses are
+refused, thus takes the last free MSHRs of every nearly full bank ahead of
+partitions less far behind. Above its allowance a partition may take up to
+half a bank's worth of slots more as excess while fewer than that many
+MSHRs wait in the block. The share hold is registered in the share unit. It
+follows the MSHR counts of two cycles earlier, the takes of three cycles
+earlier and the issued lines of three cycles earlier, so S_p can exceed a
+limit by the grants of those cycles.
 
 Several consequences follow from the rule:
 
 * A partition backlogged alone is held only by the per-bank limit, or when
-  A_p + 4 of its MSHRs, or ``MSHRS_PER_BANK`` / 2 in the block, wait at
-  the port. Contention can then come only from itself, and it is never
-  held while short. MSHRs in flight are not limited beyond
-  ``PART_MSHR.MAX``, so the partition can keep every MSHR busy.
-* A partition without MSHRs never sets contention, whatever its owed count,
-  so idle partitions take nothing from backlogged ones.
-* With ``PART_BW.MIN`` 0, A_p is 0 and the partition takes slots above its
-  minimum as excess only. At the reset settings every partition is alike
-  and slots above the minima go round-robin.
-* A partition with ``PART_BW.MIN`` 0 gets no slot above its minimum from
-  the last quarter of a bank while another partition is short of its
-  allowance. The regulator likewise gives it only excess.
+  ``MSHRS_PER_BANK`` / 2 MSHRs in the block wait at the port and its slots
+  reach its allowance. The lead can then come only from itself, and the partition
+  with the lead is never held by it. MSHRs in flight are not limited beyond
+  ``PART_MSHR.MAX``. A partition alone can keep every MSHR busy except those
+  that the pool keeps for other partitions' unused reserved minima (section
+  7.2).
+* A partition without demand never sets the lead, whatever its owed count,
+  so idle partitions, and partitions whose misses get their slots, take
+  nothing from backlogged ones.
+* A partition with ``PART_BW.MIN`` 0 gains no owed count and takes slots
+  above its minimum as excess, or in the last quarter of a nearly full bank
+  only while no partition with demand is behind its share. At the reset
+  settings every partition is alike and slots above the minima go
+  round-robin.
 * A share rewritten under traffic applies to the refill of the next issued
-  line and to the allowance of the next cycle. O_p is kept.
+  line and to the counts of the next cycle. O_p is kept, so after
+  ``PART_BW.MIN`` is lowered to 0 the partition keeps its owed lines until
+  they have been charged.
 * Grants below the reserved minimum do not look at the share hold, so the
   bound of section 7.4 and the isolation of section 5.11 are unchanged.
-* A partition with nothing waiting and A_p of 0 is held only while
-  ``MSHRS_PER_BANK`` / 2 MSHRs wait in the block, or while contention is set
-  and its bank is nearly full. Waiting MSHRs issue as their buckets refill,
-  and contention ends when the short partition reaches its allowance or
-  holds no MSHR, so neither lasts.
+* A partition with nothing waiting and an allowance of 0 is held only while
+  ``MSHRS_PER_BANK`` / 2 MSHRs wait in the block, or in a nearly full bank
+  while another partition with demand is further behind. Waiting MSHRs
+  issue as their buckets refill, and demand lapses 16 cycles after the last
+  refused lookup, so neither lasts while the partition behind gets its
+  slots.
 
 8 Memory Port and Regulator
 ===========================

@@ -41,6 +41,7 @@ rtl/miss/hw_l2_miss_wbb_drain.v
 rtl/miss/hw_l2_miss_wbb.v
 rtl/miss/hw_l2_miss_mshr.v
 rtl/miss/hw_l2_miss.v
+rtl/miss/hw_l2_miss_share.v
 rtl/memport/hw_l2_memport_rr.v
 rtl/memport/hw_l2_memport_regulator.v
 rtl/memport/hw_l2_memport_select.v

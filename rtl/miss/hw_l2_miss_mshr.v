@@ -13,7 +13,8 @@ module hw_l2_miss_mshr #(
     parameter integer PART_W         = `HW_L2_PART_W,
     parameter integer KEY_W          = TAG_W + SET_W,
     parameter integer MSHR_BITS      = $clog2(MSHRS),
-    parameter integer ENTRY_BITS     = $clog2(ENTRIES)
+    parameter integer ENTRY_BITS     = $clog2(ENTRIES),
+    parameter integer WAIT_W         = $clog2(MSHRS + 1)
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -131,7 +132,9 @@ module hw_l2_miss_mshr #(
     output reg  [      MSHR_BITS-1:0] free_mshr_reg,
     output reg                        next_valid_reg,
     output reg  [      MSHR_BITS-1:0] next_mshr_reg,
-    output reg  [ NUM_PARTITIONS-1:0] port_waiting_reg,
+    output reg  [NUM_PARTITIONS*WAIT_W-1:0] wait_count_reg,
+    output reg  [               WAIT_W-1:0] wait_total_reg,
+    output reg                              nearly_full_reg,
     output reg                        wake_valid_reg,
     output reg  [         PART_W-1:0] wake_partition_reg,
     output reg                        release_valid_reg,
@@ -785,17 +788,37 @@ module hw_l2_miss_mshr #(
   // Admission outputs
   // ===========================================================================
   wire [MSHRS-1:0] next_candidates;
-  reg [NUM_PARTITIONS-1:0] port_waiting_next;
   reg [MSHRS-1:0] partition_bits;
+  reg [NUM_PARTITIONS*WAIT_W-1:0] wait_count_next;
+  reg [WAIT_W-1:0] wait_total_next;
+  reg [WAIT_W-1:0] unallocated;
+
+  localparam [WAIT_W-1:0] WAIT_ONE = 1;
+  localparam integer HEADROOM_COUNT = MSHRS / 4;
+  localparam [WAIT_W-1:0] HEADROOM = HEADROOM_COUNT[WAIT_W-1:0];
 
   assign next_candidates = (~valid_reg | free_pick) & ~alloc_select;
+
+  // Unallocated MSHRs and the MSHRs waiting for the memory port
+  always @* begin
+    unallocated     = {WAIT_W{1'b0}};
+    wait_total_next = {WAIT_W{1'b0}};
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      if (!valid_reg[i]) unallocated = unallocated + WAIT_ONE;
+      if (valid_reg[i] && port_wait_reg[i]) wait_total_next = wait_total_next + WAIT_ONE;
+    end
+  end
 
   always @* begin
     for (j = 0; j < NUM_PARTITIONS; j = j + 1) begin
       for (i = 0; i < MSHRS; i = i + 1) begin
         partition_bits[i] = valid_reg[i] && port_wait_reg[i] && (part_reg[i] == j[PART_W-1:0]);
       end
-      port_waiting_next[j] = |(partition_bits & (partition_bits -{{(MSHRS - 1) {1'b0}}, 1'b1}));
+      wait_count_next[j*WAIT_W+:WAIT_W] = {WAIT_W{1'b0}};
+      for (i = 0; i < MSHRS; i = i + 1) begin
+        wait_count_next[j*WAIT_W+:WAIT_W] = wait_count_next[j*WAIT_W+:WAIT_W] +
+            {{(WAIT_W - 1) {1'b0}}, partition_bits[i]};
+      end
     end
   end
 
@@ -806,7 +829,9 @@ module hw_l2_miss_mshr #(
       free_mshr_reg      <= {MSHR_BITS{1'b0}};
       next_valid_reg     <= 1'b0;
       next_mshr_reg      <= {MSHR_BITS{1'b0}};
-      port_waiting_reg   <= {NUM_PARTITIONS{1'b0}};
+      wait_count_reg     <= {(NUM_PARTITIONS * WAIT_W) {1'b0}};
+      wait_total_reg     <= {WAIT_W{1'b0}};
+      nearly_full_reg    <= 1'b0;
       wake_valid_reg     <= 1'b0;
       wake_partition_reg <= {PART_W{1'b0}};
       release_valid_reg  <= 1'b0;
@@ -817,7 +842,9 @@ module hw_l2_miss_mshr #(
       free_mshr_reg      <= encode(free_pick);
       next_valid_reg     <= |next_candidates;
       next_mshr_reg      <= encode(lowest(next_candidates));
-      port_waiting_reg   <= port_waiting_next;
+      wait_count_reg     <= wait_count_next;
+      wait_total_reg     <= wait_total_next;
+      nearly_full_reg    <= (unallocated < HEADROOM);
       wake_valid_reg     <= beat_valid && beat_high;
       wake_partition_reg <= part_reg[beat_mshr];
       release_valid_reg  <= fill_done_valid;
