@@ -24,7 +24,9 @@ specification. The refill rule of the regulator was later rewritten so that
 the minimum buckets follow the delivered rate, and a review of the changed
 rules found DR-34 to DR-39. DR-40 and DR-42 were found by the top-level
 share tests and reviewed in the same way. DR-41 was found by working the
-reserved-minimum bound through a latency-class load.
+reserved-minimum bound through a latency-class load. The share hold of
+miss slots was reviewed as specified before its RTL, and the review found
+DR-43 to DR-51.
 
 2 Findings
 ==========
@@ -426,6 +428,72 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | took the AW excess while the AR    |              |                                    |                                |
 |       | excess was still split equally,    |              |                                    |                                |
 |       | and it got 61.2% against 56.25%.   |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-43 | Partition A (PART_BW.MIN 192) and  | share        | Contention became the lead: a      | Not covered by a test with a   |
+|       | B (MIN 0) both backlogged at a     | target,      | partition counts only for lines    | MIN 0 partition beside a       |
+|       | 128-cycle latency. A's look-ahead  | progress     | owed within four issues that it    | guaranteed one.                |
+|       | allowance of six lines stayed      |              | holds no slot for, counting grants | ``top_share_4p_rate3_minmax``  |
+|       | above its waiting MSHRs, so A set  |              | still in their lookup, and only    | covers MIN below MAX.          |
+|       | contention in every cycle and B    |              | while a lookup of it was taken     |                                |
+|       | was held out of the last free      |              | without a grant in the last 16     |                                |
+|       | MSHRs of every nearly full bank,   |              | cycles (Highworth-L2               |                                |
+|       | far below its 12.5% of D.          |              | Specification, section 7.5).       |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-44 | Partition Q (PART_BW.MIN 64)       | 85% busy     | The fix of DR-43. Q sets the lead  | The miss-stream busy tests     |
+|       | misses once every 64 cycles beside | target       | only for 16 cycles after a lookup  | cover the lone stream. The     |
+|       | a lone stream at reset shares. Q's |              | of Q is refused, and grants        | light partition beside it is   |
+|       | owed count saturated, it never     |              | already taken count toward its     | not tested.                    |
+|       | reached its allowance while it     |              | slots.                             |                                |
+|       | held an MSHR, and the last quarter |              |                                    |                                |
+|       | of every bank stayed idle, leaving |              |                                    |                                |
+|       | the stream at about 76% busy.      |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-45 | PART_MSHR.MIN 8 with MAX 4 is      | bound        | None needed. The write gets        | ``ctrl_regs``, whose register  |
+|       | accepted, so the reservation can   |              | PSLVERR because MIN must lie       | model expects PSLVERR for MIN  |
+|       | never be used and a miss within    |              | between 0 and MAX, and MAX 0 is    | above MAX and for MAX 0.       |
+|       | the minimum never gets a slot.     |              | refused too (Highworth-L2          |                                |
+|       |                                    |              | Interface, register table).        |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-46 | Minima summing to MSHRS_PER_BANK   | hang         | Not fixed here, because the        | Not covered. Open issue.       |
+|       | leave partition Z without a slot.  |              | refusal of such a sum belongs to   |                                |
+|       | Its miss X is retried for as long  |              | the control unit's register        |                                |
+|       | as the setting lasts, and a hit of |              | checks. Section 7.2 now states     |                                |
+|       | partition R that shares X's AXI ID |              | that responses sharing an ID with  |                                |
+|       | waits behind it under per-ID       |              | such a miss wait behind it, so     |                                |
+|       | order.                             |              | software must keep one MSHR        |                                |
+|       |                                    |              | unreserved while a partition       |                                |
+|       |                                    |              | without a minimum has traffic.     |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-47 | A minimum is raised while another  | bound        | None needed. The bound of section  | ``top_min_entry_bound`` judges |
+|       | partition holds every MSHR of the  |              | 7.4 requires a pool that is not    | its samples by the conditions  |
+|       | bank. The new reservation waits    |              | negative and names this case.      | of section 7.4.                |
+|       | for an MSHR to free, about 130     |              |                                    |                                |
+|       | cycles.                            |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-48 | Four idle partitions each reserve  | wording      | Section 7.5 now excludes the MSHRs | Text only.                     |
+|       | one MSHR per bank. A partition     |              | that the pool keeps for other      |                                |
+|       | alone then has at most 48 MSHRs,   |              | partitions' unused minima.         |                                |
+|       | so the claim that it can keep      |              |                                    |                                |
+|       | every MSHR busy was wrong.         |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-49 | A partition with a small share     | wording      | Section 8.6 now states which       | Text only.                     |
+|       | saves a burst while idle and       |              | expected counts can miss 5% by the | ``memport_reg_small_share``    |
+|       | spends it in the first window, B + |              | bucket swing and which by a        | stays listed.                  |
+|       | 4 lines above its figure, which    |              | fraction of a line, over aligned   |                                |
+|       | section 8.6 called a fraction of a |              | windows relative to the expected   |                                |
+|       | line.                              |              | bytes.                             |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-50 | A lowered PART_MSHR.MAX applies to | wording      | Not changed here, because the      | Not covered. Open issue.       |
+|       | grants within four cycles, so a    |              | quota timing belongs to admission  |                                |
+|       | checker cannot tell which value    |              | and was not part of this change.   |                                |
+|       | was in force for a grant in        |              |                                    |                                |
+|       | between.                           |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-51 | After PART_BW.MIN is lowered to 0  | wording      | Section 7.5 now says that O_p is   | Text only.                     |
+|       | the partition keeps an owed count  |              | kept, so the partition keeps its   |                                |
+|       | of up to four lines, although the  |              | owed lines until they are charged. |                                |
+|       | text said its allowance was then   |              |                                    |                                |
+|       | 0.                                 |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 3 Status of the Covering Tests

@@ -910,7 +910,10 @@ The sum of the minima never exceeds ``MSHRS_PER_BANK``, because a
 ``PART_MSHR`` write that would break it is refused. When the minima sum to
 exactly ``MSHRS_PER_BANK`` the pool is never positive, so a partition with
 no minimum gets no miss slot in that bank and its misses stay retried until
-software lowers a minimum. This is the configured behaviour, not a hang. Quota writes apply to
+software lowers a minimum. Responses of other partitions that share an AXI
+ID with such a miss wait behind it (section 6.4), so software must keep at
+least one MSHR per bank unreserved while a partition without a minimum has
+traffic. Quota writes apply to
 new grants within four cycles of the register write, and slots already held
 drain normally. No grant ever takes a
 partition's held plus granted count above the maximum in force when the
@@ -1065,17 +1068,15 @@ shares of section 8. An MSHR holds its slot from allocation until its line
 is installed, and at a long memory latency nearly all of them are in flight.
 A partition's bandwidth then follows the number of MSHRs it holds rather
 than its buckets, and slots granted round-robin would pull every share
-toward equal. Each partition is therefore held to the MSHRs that its
-share lets it issue soon, with a small allowance for excess, and the last
-free MSHRs of a nearly full bank go to the partitions furthest behind their
-share.
+toward equal. The last free MSHRs of a nearly full bank therefore go to the
+partitions furthest behind their share.
 
 An MSHR waits for the memory port from its allocation until its AR is
 issued or it has taken its line from a copy or the write data. MSHRs that
 wait on a non-installing MSHR or on a WBB entry's B are counted. The slots
 S_p of partition p are its MSHRs that wait, over every bank, plus its
 lookups taken with a grant in the last six cycles, whose MSHRs are not yet
-counted. W is the number of MSHRs that wait over the block.
+counted.
 
 The share unit keeps an owed count O_p for every partition, in units of
 1/256 of a line. It follows the minimum bucket of section 8.2 from the
@@ -1088,69 +1089,58 @@ lines that the memory port issues, and is updated in every cycle as below:
    the minimum bucket.
 3. The result is clipped to 1,024 (four lines).
 
-Reset clears every O_p. Two counts of lines are derived from it, with m the
-``PART_BW.MIN`` of p:
-
-* the owed lines N_p = floor((O_p + 4 x m) / 256), which are owed now or
-  will be after four more issued lines, to cover the time from a grant to
-  the MSHR's count;
-* the allowance A_p = floor((O_p + 8 x m) / 256), eight lines ahead, which
-  at the port's nominal rate is about the time from a grant to the AR of
-  its miss.
-
-The shortfall of p is N_p - S_p, taken as 0 when negative and as 4 when
-above 4. Partition p has demand when one of its reads or writes was taken
-at a bank input without a grant in the last 16 cycles, which shows that it
-has a miss that may need a slot. The lead is the largest shortfall among
-the partitions with demand, or 0 when none has both.
+Reset clears every O_p. The owed lines of p are N_p = floor((O_p + 4 x
+``PART_BW.MIN``) / 256), the lines owed now or after four more issued
+lines, which covers the time from a grant to the MSHR's count. The
+shortfall of p is N_p - S_p, taken as 0 when negative and as 4 when above
+4. Partition p has demand when one of its reads or writes was taken at a
+bank input without a grant in the last 16 cycles, which shows that it has
+a miss that may need a slot. The lead is the largest shortfall among the
+partitions with demand, or 0 when none has both.
 
 The share hold of p in bank b, which blocks a grant above p's minimum in b
-(section 7.2), is set when any of the conditions below holds:
+(section 7.2), is set when either condition below holds:
 
 * two or more of p's MSHRs in b wait for the memory port;
-* S_p is at least A_p + ``MSHRS_PER_BANK`` / 2, or S_p is at least A_p
-  and W is at least ``MSHRS_PER_BANK`` / 2 (the excess limit);
 * fewer than ``MSHRS_PER_BANK`` / 4 MSHRs of b are unallocated and the
   shortfall of p is below the lead.
 
-A partition owed lines for which it holds no slot, and whose misses are
-refused, thus takes the last free MSHRs of every nearly full bank ahead of
-partitions less far behind. Above its allowance a partition may take up to
-half a bank's worth of slots more as excess while fewer than that many
-MSHRs wait in the block. The share hold is registered in the share unit. It
-follows the MSHR counts of two cycles earlier, the takes of three cycles
-earlier and the issued lines of three cycles earlier, so S_p can exceed a
-limit by the grants of those cycles.
+A partition that is owed lines for which it holds no slot, and whose
+misses are refused, thus takes the last free MSHRs of every nearly full
+bank ahead of the partitions less far behind. The share hold is registered.
+Its first condition follows the MSHRs of the previous cycle. The second
+follows the MSHR counts of three cycles earlier and the takes and issued
+lines of four cycles earlier, so S_p can lag a grant by those cycles.
 
 Several consequences follow from the rule:
 
-* A partition backlogged alone is held only by the per-bank limit, or when
-  ``MSHRS_PER_BANK`` / 2 MSHRs in the block wait at the port and its slots
-  reach its allowance. The lead can then come only from itself, and the partition
-  with the lead is never held by it. MSHRs in flight are not limited beyond
-  ``PART_MSHR.MAX``. A partition alone can keep every MSHR busy except those
-  that the pool keeps for other partitions' unused reserved minima (section
-  7.2).
+* A partition backlogged alone is held only by the per-bank limit. The
+  lead can then come only from itself, and the partition with the lead is
+  never held by it. MSHRs in flight are not limited beyond
+  ``PART_MSHR.MAX``, so a partition alone can keep every MSHR busy except
+  those that the pool keeps for other partitions' unused reserved minima
+  (section 7.2).
 * A partition without demand never sets the lead, whatever its owed count,
   so idle partitions, and partitions whose misses get their slots, take
   nothing from backlogged ones.
-* A partition with ``PART_BW.MIN`` 0 gains no owed count and takes slots
-  above its minimum as excess, or in the last quarter of a nearly full bank
-  only while no partition with demand is behind its share. At the reset
-  settings every partition is alike and slots above the minima go
-  round-robin.
+* A partition with ``PART_BW.MIN`` 0 gains no owed count. It takes slots
+  above its minimum in the last quarter of a nearly full bank only while no
+  partition with demand is behind its share, as the regulator gives it
+  excess only. At the reset settings every partition is alike and slots
+  above the minima go round-robin.
 * A share rewritten under traffic applies to the refill of the next issued
   line and to the counts of the next cycle. O_p is kept, so after
   ``PART_BW.MIN`` is lowered to 0 the partition keeps its owed lines until
   they have been charged.
 * Grants below the reserved minimum do not look at the share hold, so the
   bound of section 7.4 and the isolation of section 5.11 are unchanged.
-* A partition with nothing waiting and an allowance of 0 is held only while
-  ``MSHRS_PER_BANK`` / 2 MSHRs wait in the block, or in a nearly full bank
-  while another partition with demand is further behind. Waiting MSHRs
-  issue as their buckets refill, and demand lapses 16 cycles after the last
-  refused lookup, so neither lasts while the partition behind gets its
-  slots.
+* The second condition lasts only while a partition with demand is behind.
+  Demand lapses 16 cycles after the last refused lookup, and the shortfall
+  falls as the partition behind gets its slots.
+* A partition whose misses are refused for a reason of its own, such as
+  its ``PART_MSHR.MAX``, can keep the lead while its owed count stays
+  high. The last quarter of every nearly full bank is then kept from the
+  others for as long as its misses keep coming.
 
 8 Memory Port and Regulator
 ===========================
@@ -1520,9 +1510,13 @@ Over one window a partition's bytes differ from the expected figure by the
 change of its buckets across the window, and by one line for the turn of
 the excess round-robin. In steady state each bucket stays between three
 lines of debt and its top, so the difference is at most B + 4 lines (12
-lines at the reset depth). Every issue is a whole line, so a partition
-whose expected count in a window is small can still miss the 5% target of
-section 13.1 by a fraction of a line. Eight backlogged partitions with
+lines at the reset depth). The target of section 13.1 is relative to the
+expected bytes of each partition, over consecutive aligned windows. A
+partition whose expected count in a window is below 20 x (B + 4) lines can
+therefore miss it when its buckets swing across the window, for example
+when it spends a saved burst, and one whose expected count is below 20
+lines can miss it by a fraction of a line because every issue is a whole
+line. Eight backlogged partitions with
 ``MIN`` equal to ``MAX`` at 128, 64, 32, 16, 8, 4, 2 and 2, on a memory that
 accepts one line every five cycles, give each 2/256 partition 12 lines
 against 12.8 (6.3% low). This is a known limit of the design and does not

@@ -866,9 +866,16 @@ miss unit. The miss unit frees at most one MSHR per cycle and reports it in
 the cycle the MSHR becomes allocatable again. Admission's count of free
 MSHRs therefore never exceeds the number physically free.
 
-The share unit (section 5.4) tells admission, per bank and partition,
-whether a grant above the partition's minimum is held back.
-``m_wbb_free`` tells admission when a write-around can find a WBB entry.
+The miss unit also reports, per partition, the share hold of the bank
+(Highworth-L2 Specification, section 7.5), which blocks a grant above the
+partition's minimum. It is set when two or more of the partition's MSHRs in
+the bank wait for the memory port, or when fewer than ``MSHRS_PER_BANK`` / 4
+MSHRs of the bank are unallocated and the share unit holds the partition
+(section 5.4). An MSHR waits from its allocation until its AR is issued, or
+until it has taken its line from a copy or from the write data instead (the
+miss unit may only learn its source after a non-installing MSHR of the line
+has ended). ``m_wbb_free`` tells admission when a write-around can find a
+WBB entry.
 
 .. list-table:: Slot state (miss unit of bank b to admission)
    :header-rows: 1
@@ -885,14 +892,18 @@ whether a grant above the partition's minimum is held back.
    * - ``m_free_mshr``
      - ``MSHR_W`` each
      - MSHR, for checkers
+   * - ``m_port_waiting``
+     - ``NUM_PARTITIONS`` each
+     - bit p: the share hold of p in the bank is set
    * - ``m_wbb_free[b]``
      - 1
      - at least one WBB entry is free and not reserved, or free and
        reserved for a waiting write-around (section 6.1)
 
-``m_wbb_free`` is a registered level. It describes the state of the
-previous cycle, and admission checks it every cycle together with the other
-grant conditions of the specification (section 7.2).
+``m_port_waiting`` and ``m_wbb_free`` are registered levels. They describe
+the state of the previous cycle, and admission checks them every cycle
+together with the other grant conditions of the specification (section
+7.2).
 
 5.2 Early Wake
 --------------
@@ -961,18 +972,16 @@ on it, and every fill passes the bank input under the window check.
 5.4 Share Hold
 --------------
 
-The share unit (``hw_l2_miss_share``) computes the share hold of the
-Highworth-L2 Specification, section 7.5, for every bank and partition. It
-sums the waiting MSHRs that each miss unit reports, counts the lookups
-that admission has taken at the bank inputs, keeps the owed count of each
-partition from the charges of the memory port (section 3.5) and
-``cfg_bw_min`` (section 3.6), and registers the result as admission's
-``s_port_waiting``. An MSHR waits from its allocation until its AR is
-issued, or until it has taken its line from a copy or from the write data
-instead (the miss unit may only learn its source after a non-installing
-MSHR of the line has ended).
+The share unit (``hw_l2_miss_share``) decides which partitions are kept out
+of the last free MSHRs of a nearly full bank (Highworth-L2 Specification,
+section 7.5). It sums the waiting MSHRs that each miss unit reports, counts
+the lookups that admission takes at the bank inputs (``m_op_valid``,
+``m_op_ready``, ``m_op_code``, ``m_op_partition`` and ``m_op_grant``,
+section 4.2), and keeps the owed count of each partition from the charges
+of the memory port (section 3.5) and ``cfg_bw_min`` (section 3.6). It
+registers every input before use.
 
-.. list-table:: Share hold (miss units to the share unit)
+.. list-table:: Share hold (miss units and share unit)
    :header-rows: 1
 
    * - Signal
@@ -980,35 +989,18 @@ MSHR of the line has ended).
      - Meaning
    * - ``m_wait_count``
      - ``NUM_PARTITIONS`` x ``WAIT_W`` each
-     - MSHRs of each partition in the bank that wait for the memory port
-   * - ``m_wait_total``
-     - ``WAIT_W`` each
-     - MSHRs of the bank that wait for the memory port
-   * - ``m_nearly_full``
-     - 1 each
-     - fewer than ``MSHRS_PER_BANK`` / 4 MSHRs of the bank are unallocated
+     - MSHRs of each partition in the bank that wait for the memory port,
+       registered
+   * - ``s_share_hold``
+     - ``NUM_PARTITIONS``
+     - bit p: p's shortfall is below the lead, so p takes no slot above its
+       minimum while the bank is nearly full
 
-``WAIT_W`` is the width of a count of 0 to ``MSHRS_PER_BANK``. The three are
-registered and describe the MSHRs of the previous cycle. The share unit
-also reads the bank-input handshake of admission (``m_op_valid``,
-``m_op_ready``, ``m_op_code``, ``m_op_partition`` and ``m_op_grant``,
-section 4.2) and registers it before use.
-
-.. list-table:: Share hold (share unit to admission)
-   :header-rows: 1
-
-   * - Signal
-     - Width
-     - Meaning
-   * - ``s_port_waiting``
-     - ``NUM_BANKS`` x ``NUM_PARTITIONS``
-     - bit b x ``NUM_PARTITIONS`` + p: the share hold of p in bank b is
-       set, so no grant above p's minimum is made in b
-
-``s_port_waiting`` is a registered level. It follows the MSHR counts of two
-cycles earlier and the takes and charges of three cycles earlier, and
-admission checks it every cycle together with the other grant conditions
-of the specification (section 7.2).
+``WAIT_W`` is the width of a count of 0 to ``MSHRS_PER_BANK``.
+``s_share_hold`` is registered in the share unit and follows the counts of
+the previous cycle and the takes and charges of two cycles earlier. The
+miss unit registers it into ``m_port_waiting`` with its own nearly-full
+check.
 
 6 Bank and Miss Unit
 ====================

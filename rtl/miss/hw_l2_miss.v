@@ -67,6 +67,7 @@ module hw_l2_miss #(
     output wire                                   m_free_valid,
     output wire [                     PART_W-1:0] m_free_partition,
     output wire [                     MSHR_W-1:0] m_free_mshr,
+    output wire [             NUM_PARTITIONS-1:0] m_port_waiting,
     output wire                                   m_wbb_free,
     output wire                                   m_wake_valid,
     output wire [                     PART_W-1:0] m_wake_partition,
@@ -74,10 +75,9 @@ module hw_l2_miss #(
     output wire [                     MSHR_W-1:0] m_release_mshr,
     output wire                                   m_release_wbb_valid,
     output wire [                      WBB_W-1:0] m_release_wbb,
-    // Share unit: MSHRs waiting for the memory port
+    // Share unit: waiting MSHRs and the share hold
     output wire [      NUM_PARTITIONS*WAIT_W-1:0] m_wait_count,
-    output wire [                     WAIT_W-1:0] m_wait_total,
-    output wire                                   m_nearly_full,
+    input  wire [             NUM_PARTITIONS-1:0] s_share_hold,
     // Bank: CAM lookup and WBB reservation
     input  wire                                   s_cam_valid,
     input  wire [                      SET_W-1:0] s_cam_set,
@@ -405,9 +405,9 @@ module hw_l2_miss #(
       .free_mshr_reg          (free_mshr),
       .next_valid_reg         (m_next_mshr_valid),
       .next_mshr_reg          (next_mshr),
+      .port_waiting_reg       (m_port_waiting),
       .wait_count_reg         (m_wait_count),
-      .wait_total_reg         (m_wait_total),
-      .nearly_full_reg        (m_nearly_full),
+      .share_hold             (s_share_hold),
       .wake_valid_reg         (m_wake_valid),
       .wake_partition_reg     (m_wake_partition),
       .release_valid_reg      (m_release_mshr_valid),

@@ -132,9 +132,10 @@ module hw_l2_miss_mshr #(
     output reg  [      MSHR_BITS-1:0] free_mshr_reg,
     output reg                        next_valid_reg,
     output reg  [      MSHR_BITS-1:0] next_mshr_reg,
+    output reg  [       NUM_PARTITIONS-1:0] port_waiting_reg,
+    // Share hold
     output reg  [NUM_PARTITIONS*WAIT_W-1:0] wait_count_reg,
-    output reg  [               WAIT_W-1:0] wait_total_reg,
-    output reg                              nearly_full_reg,
+    input  wire [       NUM_PARTITIONS-1:0] share_hold,
     output reg                        wake_valid_reg,
     output reg  [         PART_W-1:0] wake_partition_reg,
     output reg                        release_valid_reg,
@@ -788,10 +789,11 @@ module hw_l2_miss_mshr #(
   // Admission outputs
   // ===========================================================================
   wire [MSHRS-1:0] next_candidates;
+  reg [NUM_PARTITIONS-1:0] port_waiting_next;
   reg [MSHRS-1:0] partition_bits;
   reg [NUM_PARTITIONS*WAIT_W-1:0] wait_count_next;
-  reg [WAIT_W-1:0] wait_total_next;
   reg [WAIT_W-1:0] unallocated;
+  reg nearly_full;
 
   localparam [WAIT_W-1:0] WAIT_ONE = 1;
   localparam integer HEADROOM_COUNT = MSHRS / 4;
@@ -799,16 +801,16 @@ module hw_l2_miss_mshr #(
 
   assign next_candidates = (~valid_reg | free_pick) & ~alloc_select;
 
-  // Unallocated MSHRs and the MSHRs waiting for the memory port
   always @* begin
-    unallocated     = {WAIT_W{1'b0}};
-    wait_total_next = {WAIT_W{1'b0}};
+    unallocated = {WAIT_W{1'b0}};
     for (i = 0; i < MSHRS; i = i + 1) begin
       if (!valid_reg[i]) unallocated = unallocated + WAIT_ONE;
-      if (valid_reg[i] && port_wait_reg[i]) wait_total_next = wait_total_next + WAIT_ONE;
     end
+    nearly_full = (unallocated < HEADROOM);
   end
 
+  // Two waiting MSHRs hold a partition in the bank. The share hold keeps
+  // the last free MSHRs for the partitions furthest behind their share.
   always @* begin
     for (j = 0; j < NUM_PARTITIONS; j = j + 1) begin
       for (i = 0; i < MSHRS; i = i + 1) begin
@@ -819,6 +821,8 @@ module hw_l2_miss_mshr #(
         wait_count_next[j*WAIT_W+:WAIT_W] = wait_count_next[j*WAIT_W+:WAIT_W] +
             {{(WAIT_W - 1) {1'b0}}, partition_bits[i]};
       end
+      port_waiting_next[j] = |(partition_bits & (partition_bits -{{(MSHRS - 1) {1'b0}}, 1'b1})) ||
+          (nearly_full && share_hold[j]);
     end
   end
 
@@ -829,9 +833,8 @@ module hw_l2_miss_mshr #(
       free_mshr_reg      <= {MSHR_BITS{1'b0}};
       next_valid_reg     <= 1'b0;
       next_mshr_reg      <= {MSHR_BITS{1'b0}};
+      port_waiting_reg   <= {NUM_PARTITIONS{1'b0}};
       wait_count_reg     <= {(NUM_PARTITIONS * WAIT_W) {1'b0}};
-      wait_total_reg     <= {WAIT_W{1'b0}};
-      nearly_full_reg    <= 1'b0;
       wake_valid_reg     <= 1'b0;
       wake_partition_reg <= {PART_W{1'b0}};
       release_valid_reg  <= 1'b0;
@@ -842,9 +845,8 @@ module hw_l2_miss_mshr #(
       free_mshr_reg      <= encode(free_pick);
       next_valid_reg     <= |next_candidates;
       next_mshr_reg      <= encode(lowest(next_candidates));
+      port_waiting_reg   <= port_waiting_next;
       wait_count_reg     <= wait_count_next;
-      wait_total_reg     <= wait_total_next;
-      nearly_full_reg    <= (unallocated < HEADROOM);
       wake_valid_reg     <= beat_valid && beat_high;
       wake_partition_reg <= part_reg[beat_mshr];
       release_valid_reg  <= fill_done_valid;

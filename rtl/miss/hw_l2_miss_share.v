@@ -17,8 +17,6 @@ module hw_l2_miss_share #(
     input  wire                                       rst_n,
     // Miss units: MSHRs waiting for the memory port
     input  wire [NUM_BANKS*NUM_PARTITIONS*WAIT_W-1:0] s_wait_count,
-    input  wire [                NUM_BANKS*WAIT_W-1:0] s_wait_total,
-    input  wire [                       NUM_BANKS-1:0] s_nearly_full,
     // Admission: ops taken at the bank inputs
     input  wire [                       NUM_BANKS-1:0] s_take_valid,
     input  wire [                  NUM_BANKS*OP_W-1:0] s_take_code,
@@ -31,15 +29,14 @@ module hw_l2_miss_share #(
     input  wire [                          PART_W-1:0] s_charge_wr_partition,
     // Minimum shares
     input  wire [          SHARE_W*NUM_PARTITIONS-1:0] cfg_bw_min,
-    // Hold of grants above the minimum, per bank and partition
-    output reg  [        NUM_BANKS*NUM_PARTITIONS-1:0] m_port_waiting
+    // Partitions held out of the last free MSHRs of a nearly full bank
+    output reg  [                  NUM_PARTITIONS-1:0] m_share_hold
 );
 
   // Owed counts are in 1/256 of a line
   localparam integer OWED_W = 12;
   localparam [OWED_W-1:0] OWED_LINE = 256;
   localparam [OWED_W-1:0] OWED_TOP = 1024;
-  localparam integer LOOKAHEAD_SHIFT = 3;
   localparam integer DUE_SHIFT = 2;
 
   // Grants are counted from their take until the MSHR they allocate shows in
@@ -50,10 +47,6 @@ module hw_l2_miss_share #(
   localparam integer DEMAND_W = $clog2(DEMAND_CYCLES + 1);
 
   localparam integer SUM_W = WAIT_W + $clog2(NUM_BANKS + 1) + 1;
-  localparam integer EXCESS_TOTAL_COUNT = MSHRS_PER_BANK / 2;
-  localparam [SUM_W-1:0] EXCESS_TOTAL = EXCESS_TOTAL_COUNT[SUM_W-1:0];
-  localparam [SUM_W-1:0] EXCESS_EACH = EXCESS_TOTAL_COUNT[SUM_W-1:0];
-  localparam [WAIT_W-1:0] BANK_LIMIT = 2;
   localparam [DEMAND_W-1:0] DEMAND_RELOAD = DEMAND_CYCLES[DEMAND_W-1:0];
 
   // ===========================================================================
@@ -105,20 +98,9 @@ module hw_l2_miss_share #(
   wire [NUM_BANKS*PART_W-1:0] pending_last_part = pending_part_reg[PENDING_STAGES-1];
 
   // ===========================================================================
-  // Issued lines and the block's waiting MSHRs
+  // Issued lines
   // ===========================================================================
   wire [1:0] issue_count = {1'b0, s_charge_rd_valid} + {1'b0, s_charge_wr_valid};
-
-  reg [SUM_W-1:0] total_waiting;
-  integer bank;
-  always @* begin
-    total_waiting = {SUM_W{1'b0}};
-    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-      total_waiting = total_waiting + {{(SUM_W - WAIT_W) {1'b0}}, s_wait_total[bank*WAIT_W+:WAIT_W]};
-    end
-  end
-
-  wire excess_full = (total_waiting >= EXCESS_TOTAL);
 
   // ===========================================================================
   // Per partition: owed count, waiting and pending slots, demand
@@ -130,8 +112,6 @@ module hw_l2_miss_share #(
   wire [NUM_PARTITIONS*LEVEL_W-1:0] behind;
   wire [NUM_PARTITIONS*LEVELS-1:0] wanting;
   wire [NUM_PARTITIONS-1:0] demand;
-  wire [NUM_PARTITIONS-1:0] excess_hold;
-  wire [NUM_PARTITIONS*NUM_BANKS-1:0] bank_limit;
 
   genvar index;
   genvar level;
@@ -202,12 +182,10 @@ module hw_l2_miss_share #(
         end
       end
 
-      // Lines owed now, and with those of the next eight issues
-      wire [OWED_W-1:0] ahead = owed_reg + (minimum_wide << LOOKAHEAD_SHIFT);
+      // Lines owed now or within the next four issues
       wire [OWED_W-1:0] soon = owed_reg + (minimum_wide << DUE_SHIFT);
       wire [SUM_W-1:0] owed_lines = {{(SUM_W - OWED_W + 8) {1'b0}}, soon[OWED_W-1:8]};
-      wire [SUM_W-1:0] allowance = {{(SUM_W - OWED_W + 8) {1'b0}}, ahead[OWED_W-1:8]};
-      wire unused_fraction = ^{soon[7:0], ahead[7:0]};
+      wire unused_fraction = ^soon[7:0];
 
       // Lines owed beyond the slots held for them, at most four
       wire [SUM_W-1:0] shortfall = (slots < owed_lines) ? owed_lines - slots : {SUM_W{1'b0}};
@@ -215,18 +193,12 @@ module hw_l2_miss_share #(
           LEVEL_TOP : shortfall[LEVEL_W-1:0];
       assign behind[index*LEVEL_W+:LEVEL_W] = lines_behind;
       assign demand[index] = (demand_reg != {DEMAND_W{1'b0}});
-      assign excess_hold[index] = (slots >= allowance) &&
-          ((slots >= allowance + EXCESS_EACH) || excess_full);
 
       for (level = 0; level < LEVELS; level = level + 1) begin : g_level
         localparam [LEVEL_W-1:0] RANK = level;
         assign wanting[level*NUM_PARTITIONS+index] = demand[index] && (lines_behind > RANK);
       end
 
-      for (bank_index = 0; bank_index < NUM_BANKS; bank_index = bank_index + 1) begin : g_bank
-        assign bank_limit[index*NUM_BANKS+bank_index] =
-            (s_wait_count[(bank_index*NUM_PARTITIONS+index)*WAIT_W+:WAIT_W] >= BANK_LIMIT);
-      end
     end
   endgenerate
 
@@ -245,16 +217,12 @@ module hw_l2_miss_share #(
   end
 
   integer part;
-  integer slot;
   always @(posedge clk) begin
     if (!rst_n) begin
-      m_port_waiting <= {(NUM_BANKS * NUM_PARTITIONS) {1'b0}};
+      m_share_hold <= {NUM_PARTITIONS{1'b0}};
     end else begin
-      for (slot = 0; slot < NUM_BANKS; slot = slot + 1) begin
-        for (part = 0; part < NUM_PARTITIONS; part = part + 1) begin
-          m_port_waiting[slot*NUM_PARTITIONS+part] <= bank_limit[part*NUM_BANKS+slot] ||
-              excess_hold[part] || (s_nearly_full[slot] && (behind[part*LEVEL_W+:LEVEL_W] < lead));
-        end
+      for (part = 0; part < NUM_PARTITIONS; part = part + 1) begin
+        m_share_hold[part] <= (behind[part*LEVEL_W+:LEVEL_W] < lead);
       end
     end
   end

@@ -200,8 +200,7 @@ module hw_l2_top #(
   wire [        NUM_BANKS*INDEX_W-1:0] free_mshr;
   wire [ NUM_BANKS*NUM_PARTITIONS-1:0] port_waiting;
   wire [NUM_BANKS*NUM_PARTITIONS*WAIT_W-1:0] wait_count;
-  wire [               NUM_BANKS*WAIT_W-1:0] wait_total;
-  wire [                      NUM_BANKS-1:0] nearly_full;
+  wire [                 NUM_PARTITIONS-1:0] share_hold;
   wire [                NUM_BANKS-1:0] wbb_free;
   wire [                NUM_BANKS-1:0] wake_valid;
   wire [         NUM_BANKS*PART_W-1:0] wake_partition;
@@ -903,6 +902,7 @@ module hw_l2_top #(
           .m_free_valid(free_valid[bank]),
           .m_free_partition(free_partition[bank*PART_W+:PART_W]),
           .m_free_mshr(free_mshr[bank*INDEX_W+:INDEX_W]),
+          .m_port_waiting(port_waiting[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .m_wbb_free(wbb_free[bank]),
           .m_wake_valid(wake_valid[bank]),
           .m_wake_partition(wake_partition[bank*PART_W+:PART_W]),
@@ -912,8 +912,7 @@ module hw_l2_top #(
           .m_release_wbb(release_wbb[bank*INDEX_W+:INDEX_W]),
           // Share hold
           .m_wait_count(wait_count[bank*NUM_PARTITIONS*WAIT_W+:NUM_PARTITIONS*WAIT_W]),
-          .m_wait_total(wait_total[bank*WAIT_W+:WAIT_W]),
-          .m_nearly_full(nearly_full[bank]),
+          .s_share_hold(share_hold),
           // Read candidates
           .m_rd_pending(rd_pending[bank*MSHRS_PER_BANK+:MSHRS_PER_BANK]),
           .m_rd_partition(rd_partition[bank*MSHRS_PER_BANK*PART_W+:MSHRS_PER_BANK*PART_W]),
@@ -967,8 +966,6 @@ module hw_l2_top #(
       .clk                  (clk),
       .rst_n                (rst_n),
       .s_wait_count         (wait_count),
-      .s_wait_total         (wait_total),
-      .s_nearly_full        (nearly_full),
       .s_take_valid         (op_valid & op_ready),
       .s_take_code          (op_code),
       .s_take_partition     (op_partition),
@@ -978,7 +975,7 @@ module hw_l2_top #(
       .s_charge_wr_valid    (charge_wr_valid),
       .s_charge_wr_partition(charge_wr_partition),
       .cfg_bw_min           (cfg_bw_min),
-      .m_port_waiting       (port_waiting)
+      .m_share_hold         (share_hold)
   );
 
   // ===========================================================================
