@@ -547,4 +547,15 @@ no row, is a listed known failure.
 |                                            | disjointness assertion runs in each.           |
 |                                            | ``top_alloc_overlap`` passes at the top level  |
 +--------------------------------------------+------------------------------------------------+
-
+| DR-43, DR-44                               | ``top_share_8p_rate2`` and                     |
+|                                            | ``top_share_8p_join`` built and passing. No    |
+|                                            | test puts a partition with MIN 0, or a light   |
+|                                            | partition, beside a guaranteed one             |
++--------------------------------------------+------------------------------------------------+
+| DR-45, DR-47                               | ``ctrl_regs`` and ``top_min_entry_bound``      |
+|                                            | built and passing                              |
++--------------------------------------------+------------------------------------------------+
+| DR-46, DR-50                               | open, no covering test                         |
++--------------------------------------------+------------------------------------------------+
+| DR-48, DR-49, DR-51                        | text only                                      |
++--------------------------------------------+------------------------------------------------+
