@@ -1837,7 +1837,7 @@ with their receivers.
      - ``PART_CTRL.STRICT``, for the sweep rule
    * - ``cfg_bw_min``, ``cfg_bw_max``
      - 9 x ``NUM_PARTITIONS`` each
-     - memory port
+     - memory port, and ``cfg_bw_min`` also the share unit
      - ``PART_BW.MIN`` and ``MAX``
    * - ``cfg_burst``
      - 8
