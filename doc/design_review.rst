@@ -24,9 +24,11 @@ specification. The refill rule of the regulator was later rewritten so that
 the minimum buckets follow the delivered rate, and a review of the changed
 rules found DR-34 to DR-39. DR-40 and DR-42 were found by the top-level
 share tests and reviewed in the same way. DR-41 was found by working the
-reserved-minimum bound through a latency-class load. The pick was later changed so that
-it reads only registered grant and class terms, and a review of the
-changed rules found DR-43 to DR-48.
+reserved-minimum bound through a latency-class load. The share hold of
+miss slots was reviewed as specified before its RTL, and the review found
+DR-43 to DR-51. The pick was later changed so that it reads only registered
+grant and class terms, and a review of the changed rules found DR-52 to
+DR-57.
 
 2 Findings
 ==========
@@ -429,7 +431,73 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | excess was still split equally,    |              |                                    |                                |
 |       | and it got 61.2% against 56.25%.   |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-43 | A lookup of partition P is picked  | text only    | Behaviour kept and stated. A grant | ``admit_quota_*`` and          |
+| DR-43 | Partition A (PART_BW.MIN 192) and  | share        | Contention became the lead: a      | Not covered by a test with a   |
+|       | B (MIN 0) both backlogged at a     | target,      | partition counts only for lines    | MIN 0 partition beside a       |
+|       | 128-cycle latency. A's look-ahead  | progress     | owed within four issues that it    | guaranteed one.                |
+|       | allowance of six lines stayed      |              | holds no slot for, counting grants | ``top_share_4p_rate3_minmax``  |
+|       | above its waiting MSHRs, so A set  |              | still in their lookup, and only    | covers MIN below MAX.          |
+|       | contention in every cycle and B    |              | while a lookup of it was taken     |                                |
+|       | was held out of the last free      |              | without a grant in the last 16     |                                |
+|       | MSHRs of every nearly full bank,   |              | cycles (Highworth-L2               |                                |
+|       | far below its 12.5% of D.          |              | Specification, section 7.6).       |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-44 | Partition Q (PART_BW.MIN 64)       | 85% busy     | The fix of DR-43. Q sets the lead  | The miss-stream busy tests     |
+|       | misses once every 64 cycles beside | target       | only for 16 cycles after a lookup  | cover the lone stream. The     |
+|       | a lone stream at reset shares. Q's |              | of Q is refused, and grants        | light partition beside it is   |
+|       | owed count saturated, it never     |              | already taken count toward its     | not tested.                    |
+|       | reached its allowance while it     |              | slots.                             |                                |
+|       | held an MSHR, and the last quarter |              |                                    |                                |
+|       | of every bank stayed idle, leaving |              |                                    |                                |
+|       | the stream at about 76% busy.      |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-45 | PART_MSHR.MIN 8 with MAX 4 is      | bound        | None needed. The write gets        | ``ctrl_regs``, whose register  |
+|       | accepted, so the reservation can   |              | PSLVERR because MIN must lie       | model expects PSLVERR for MIN  |
+|       | never be used and a miss within    |              | between 0 and MAX, and MAX 0 is    | above MAX and for MAX 0.       |
+|       | the minimum never gets a slot.     |              | refused too (Highworth-L2          |                                |
+|       |                                    |              | Interface, register table).        |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-46 | Minima summing to MSHRS_PER_BANK   | hang         | Not fixed here, because the        | Not covered. Open issue.       |
+|       | leave partition Z without a slot.  |              | refusal of such a sum belongs to   |                                |
+|       | Its miss X is retried for as long  |              | the control unit's register        |                                |
+|       | as the setting lasts, and a hit of |              | checks. Section 7.2 now states     |                                |
+|       | partition R that shares X's AXI ID |              | that responses sharing an ID with  |                                |
+|       | waits behind it under per-ID       |              | such a miss wait behind it, so     |                                |
+|       | order.                             |              | software must keep one MSHR        |                                |
+|       |                                    |              | unreserved while a partition       |                                |
+|       |                                    |              | without a minimum has traffic.     |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-47 | A minimum is raised while another  | bound        | None needed. The bound of section  | ``top_min_entry_bound`` judges |
+|       | partition holds every MSHR of the  |              | 7.4 requires a pool that is not    | its samples by the conditions  |
+|       | bank. The new reservation waits    |              | negative and names this case.      | of section 7.4.                |
+|       | for an MSHR to free, about 130     |              |                                    |                                |
+|       | cycles.                            |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-48 | Four idle partitions each reserve  | wording      | Section 7.6 now excludes the MSHRs | Text only.                     |
+|       | one MSHR per bank. A partition     |              | that the pool keeps for other      |                                |
+|       | alone then has at most 48 MSHRs,   |              | partitions' unused minima.         |                                |
+|       | so the claim that it can keep      |              |                                    |                                |
+|       | every MSHR busy was wrong.         |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-49 | A partition with a small share     | wording      | Section 8.6 now states which       | Text only.                     |
+|       | saves a burst while idle and       |              | expected counts can miss 5% by the | ``memport_reg_small_share``    |
+|       | spends it in the first window, B + |              | bucket swing and which by a        | stays listed.                  |
+|       | 4 lines above its figure, which    |              | fraction of a line, over aligned   |                                |
+|       | section 8.6 called a fraction of a |              | windows relative to the expected   |                                |
+|       | line.                              |              | bytes.                             |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-50 | A lowered PART_MSHR.MAX applies to | wording      | Not changed here, because the      | Not covered. Open issue.       |
+|       | grants within four cycles, so a    |              | quota timing belongs to admission  |                                |
+|       | checker cannot tell which value    |              | and was not part of this change.   |                                |
+|       | was in force for a grant in        |              |                                    |                                |
+|       | between.                           |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-51 | After PART_BW.MIN is lowered to 0  | wording      | Section 7.6 now says that O_p is   | Text only.                     |
+|       | the partition keeps an owed count  |              | kept, so the partition keeps its   |                                |
+|       | of up to four lines, although the  |              | owed lines until they are charged. |                                |
+|       | text said its allowance was then   |              |                                    |                                |
+|       | 0.                                 |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-52 | A lookup of partition P is picked  | text only    | Behaviour kept and stated. A grant | ``admit_quota_*`` and          |
 |       | in cycle t with the maximum of 16  |              | is made at the pick, a raised      | ``admit_random_*``: every      |
 |       | in force for that pick, and the    |              | minimum or lowered maximum is in   | grant is checked at its take   |
 |       | control unit lowers the maximum to |              | force from the pick that first     | against the minimum and        |
@@ -441,7 +509,7 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | the pool by the pick of t, which   |              | not negative.                      |                                |
 |       | can leave the pool negative.       |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-44 | Latency-class partition L with     | hang while   | Not fixed. The behaviour predates  | none; no test builds the case  |
+| DR-53 | Latency-class partition L with     | hang while   | Not fixed. The behaviour predates  | none; no test builds the case  |
 |       | minimum 1 and an empty pool runs a | the stream   | the changed pick, and A is outside |                                |
 |       | stream of hits in bank b, one      | lasts        | the bound of section 7.4 because a |                                |
 |       | ready every cycle, and has an      |              | hit holds L's only reserved slot   |                                |
@@ -453,7 +521,7 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | dispatched with a grant while the  |              | per bank and partition. Listed as  |                                |
 |       | stream lasts.                      |              | an open weakness.                  |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-45 | Partition B with minimum 8 in bank | latency      | Not fixed. The class rule of       | ``top_latency_class`` (99th    |
+| DR-54 | Partition B with minimum 8 in bank | latency      | Not fixed. The class rule of       | ``top_latency_class`` (99th    |
 |       | b runs hits at 1.2 lookups per     | target,      | section 7.1 is unchanged by the    | percentile 15 cycles) covers   |
 |       | cycle. Its grants return within    | progress of  | changed pick. The bound of section | the measured load only         |
 |       | five cycles, so it stays below its | non-urgent   | 7.4 excludes older urgent lookups  |                                |
@@ -464,7 +532,7 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | of the bank is picked while B's    |              | weakness.                          |                                |
 |       | backlog lasts.                     |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-46 | Minima summing to                  | configured   | No change. Section 7.2 states that | ``admit_directed_*`` (a pool   |
+| DR-55 | Minima summing to                  | configured   | No change. Section 7.2 states that | ``admit_directed_*`` (a pool   |
 |       | ``MSHRS_PER_BANK`` leave partition | behaviour    | such minima stop every partition   | emptied by reserved minima)    |
 |       | Z, with no minimum, retried for as |              | without a minimum in that bank.    | and ``top_clean_min_hold``     |
 |       | long as they stay. A read of       |              | The request table share of section |                                |
@@ -473,7 +541,7 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | order, and Z's retried misses hold |              | one ID is the requester's choice   |                                |
 |       | request table entries.             |              | of IDs.                            |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-47 | ``PART_MSHR.MIN`` 8 with ``MAX``   | 16-cycle     | The condition of section 7.4 now   | ``top_min_entry_bound`` judges |
+| DR-56 | ``PART_MSHR.MIN`` 8 with ``MAX``   | 16-cycle     | The condition of section 7.4 now   | ``top_min_entry_bound`` judges |
 |       | 4. A miss of the partition holding | bound        | requires held plus granted below   | each condition from port       |
 |       | 4 slots is within its minimum and  |              | the maximum as well as below the   | events                         |
 |       | urgent, but never gets a grant, so |              | minimum. A minimum above the       |                                |
@@ -481,7 +549,7 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       |                                    |              | control unit, which is left as it  |                                |
 |       |                                    |              | is.                                |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-48 | Section 7.3 put the pick of a      | text only    | Section 7.4 states that a woken    | ``top_miss_stride_*_clean``    |
+| DR-57 | Section 7.3 put the pick of a      | text only    | Section 7.4 states that a woken    | ``top_miss_stride_*_clean``    |
 |       | woken request in cycle F + 1,      |              | request stands among the normal    | (turnaround with the early     |
 |       | while the candidate rule of 7.4    |              | candidates and can be picked in F  | wake), the admission checker's |
 |       | made it F + 2. Section 7.5 said no |              | + 1, section 7.5 names             | order assertion in every       |
@@ -536,12 +604,12 @@ no row, is a listed known failure.
 |                                            | and the wait assertion of the bank checker     |
 |                                            | runs in every top-level test                   |
 +--------------------------------------------+------------------------------------------------+
-| DR-43, DR-47, DR-48                        | covering tests built and passing               |
+| DR-52, DR-56, DR-57                        | covering tests built and passing               |
 +--------------------------------------------+------------------------------------------------+
-| DR-44, DR-45                               | not fixed and not covered, listed as open      |
+| DR-53, DR-54                               | not fixed and not covered, listed as open      |
 |                                            | weaknesses                                     |
 +--------------------------------------------+------------------------------------------------+
-| DR-46                                      | covering tests built and passing               |
+| DR-55                                      | covering tests built and passing               |
 +--------------------------------------------+------------------------------------------------+
 | DR-17                                      | the allocation engine's unit tests lay out     |
 |                                            | masks from overlapping old masks               |
@@ -551,4 +619,15 @@ no row, is a listed known failure.
 |                                            | disjointness assertion runs in each.           |
 |                                            | ``top_alloc_overlap`` passes at the top level  |
 +--------------------------------------------+------------------------------------------------+
-
+| DR-43, DR-44                               | ``top_share_8p_rate2`` and                     |
+|                                            | ``top_share_8p_join`` built and passing. No    |
+|                                            | test puts a partition with MIN 0, or a light   |
+|                                            | partition, beside a guaranteed one             |
++--------------------------------------------+------------------------------------------------+
+| DR-45, DR-47                               | ``ctrl_regs`` and ``top_min_entry_bound``      |
+|                                            | built and passing                              |
++--------------------------------------------+------------------------------------------------+
+| DR-46, DR-50                               | open, no covering test                         |
++--------------------------------------------+------------------------------------------------+
+| DR-48, DR-49, DR-51                        | text only                                      |
++--------------------------------------------+------------------------------------------------+

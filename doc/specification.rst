@@ -907,17 +907,13 @@ partition p in bank b needs every condition below:
 * an MSHR of the bank is free after all outstanding grants;
 * held plus granted of p is below its maximum (``PART_MSHR.MAX``);
 * held plus granted of p is below its minimum (``PART_MSHR.MIN``), or
-  the bank's unreserved pool is positive and fewer than two of p's MSHRs in
-  the bank are waiting for the memory port.
+  the bank's unreserved pool is positive and the share hold of p in the
+  bank is clear (section 7.6).
 
 The pool is the free MSHRs, less outstanding grants, less the unused
 reservation max(0, minimum - held - granted) of every partition, kept as a
-signed count. An MSHR counts as waiting for the memory port from its
-allocation until its AR is issued or it has taken its line from a copy or
-the write data, so MSHRs that wait on a non-installing MSHR or on a WBB
-entry's B are counted, and granted lookups that have not yet allocated are
-not. A hit, merge or wait returns the grant, and an allocation turns it
-into a held slot. A request dispatched without a grant still hits
+signed count. A hit, merge or wait returns the grant, and an allocation
+turns it into a held slot. A request dispatched without a grant still hits
 normally and is retried if it misses.
 
 The conditions are applied to the counts that section 7.5 gives for the
@@ -934,14 +930,17 @@ The sum of the minima never exceeds ``MSHRS_PER_BANK``, because a
 ``PART_MSHR`` write that would break it is refused. When the minima sum to
 exactly ``MSHRS_PER_BANK`` the pool is never positive, so a partition with
 no minimum gets no miss slot in that bank and its misses stay retried until
-software lowers a minimum. This is the configured behaviour, not a hang.
-Quota writes apply to new grants within four cycles of the register write,
-and slots already held drain normally. No grant ever takes a partition's
-held plus granted count above the maximum in force when the grant is made,
-so after a lowered maximum a partition may hold more slots than the new
-value until they free. A miss of a partition below its reserved minimum is
-dispatched with a grant ahead of all non-urgent traffic, and its entry into
-an MSHR is bounded as in section 7.4.
+software lowers a minimum. Responses of other partitions that share an AXI
+ID with such a miss wait behind it (section 6.4), so software must keep at
+least one MSHR per bank unreserved while a partition without a minimum has
+traffic. Quota writes apply to
+new grants within four cycles of the register write, and slots already held
+drain normally. No grant ever takes a
+partition's held plus granted count above the maximum in force when the
+grant is made, so after a lowered maximum a partition may hold more slots
+than the new value until they free. A miss of a partition below its
+reserved minimum is dispatched with a grant ahead of all non-urgent
+traffic, and its entry into an MSHR is bounded as in section 7.4.
 
 7.3 Retries
 -----------
@@ -1189,6 +1188,88 @@ The release timing costs the following:
 * A partition whose count falls below its minimum by a release in cycle t
   becomes urgent for the pick of cycle t + 1, and a raised latency bit or a
   changed minimum reaches the pick one cycle after its output changes.
+
+7.6 Share Hold
+--------------
+
+MSHRs above the reserved minima are granted in step with the bandwidth
+shares of section 8. An MSHR holds its slot from allocation until its line
+is installed, and at a long memory latency nearly all of them are in flight.
+A partition's bandwidth then follows the number of MSHRs it holds rather
+than its buckets, and slots granted round-robin would pull every share
+toward equal. The last free MSHRs of a nearly full bank therefore go to the
+partitions furthest behind their share.
+
+An MSHR waits for the memory port from its allocation until its AR is
+issued or it has taken its line from a copy or the write data. MSHRs that
+wait on a non-installing MSHR or on a WBB entry's B are counted. The slots
+S_p of partition p are its MSHRs that wait, over every bank, plus its
+lookups taken with a grant in the last six cycles, whose MSHRs are not yet
+counted.
+
+The share unit keeps an owed count O_p for every partition, in units of
+1/256 of a line. It follows the minimum bucket of section 8.2 from the
+lines that the memory port issues, and is updated in every cycle as below:
+
+1. Every line issued on AR or AW, for whichever partition, adds
+   ``PART_BW.MIN`` of p to O_p. Two lines in one cycle add twice that.
+2. Every line charged to p (section 8.4) then takes 256 from O_p when O_p
+   holds at least 256, and otherwise leaves it, as an excess line leaves
+   the minimum bucket.
+3. The result is clipped to 1,024 (four lines).
+
+Reset clears every O_p. The owed lines of p are N_p = floor((O_p + 4 x
+``PART_BW.MIN``) / 256), the lines owed now or after four more issued
+lines, which covers the time from a grant to the MSHR's count. The
+shortfall of p is N_p - S_p, taken as 0 when negative and as 4 when above
+4. Partition p has demand when one of its reads or writes was taken at a
+bank input without a grant in the last 16 cycles, which shows that it has
+a miss that may need a slot. The lead is the largest shortfall among the
+partitions with demand, or 0 when none has both.
+
+The share hold of p in bank b, which blocks a grant above p's minimum in b
+(section 7.2), is set when either condition below holds:
+
+* two or more of p's MSHRs in b wait for the memory port;
+* fewer than ``MSHRS_PER_BANK`` / 4 MSHRs of b are unallocated and the
+  shortfall of p is below the lead.
+
+A partition that is owed lines for which it holds no slot, and whose
+misses are refused, thus takes the last free MSHRs of every nearly full
+bank ahead of the partitions less far behind. The share hold is registered.
+Its first condition follows the MSHRs of the previous cycle. The second
+follows the MSHR counts of three cycles earlier and the takes and issued
+lines of four cycles earlier, so S_p can lag a grant by those cycles.
+
+Several consequences follow from the rule:
+
+* A partition backlogged alone is held only by the per-bank limit. The
+  lead can then come only from itself, and the partition with the lead is
+  never held by it. MSHRs in flight are not limited beyond
+  ``PART_MSHR.MAX``, so a partition alone can keep every MSHR busy except
+  those that the pool keeps for other partitions' unused reserved minima
+  (section 7.2).
+* A partition without demand never sets the lead, whatever its owed count,
+  so idle partitions, and partitions whose misses get their slots, take
+  nothing from backlogged ones.
+* A partition with ``PART_BW.MIN`` 0 gains no owed count. It takes slots
+  above its minimum in the last quarter of a nearly full bank only while no
+  partition with demand is behind its share, as the regulator gives it
+  excess only. At the reset settings every partition is alike and slots
+  above the minima go round-robin.
+* A share rewritten under traffic applies to the refill of the next issued
+  line and to the counts of the next cycle. O_p is kept, so after
+  ``PART_BW.MIN`` is lowered to 0 the partition keeps its owed lines until
+  they have been charged.
+* Grants below the reserved minimum do not look at the share hold, so the
+  bound of section 7.4 and the isolation of section 5.11 are unchanged.
+* The second condition lasts only while a partition with demand is behind.
+  Demand lapses 16 cycles after the last refused lookup, and the shortfall
+  falls as the partition behind gets its slots.
+* A partition whose misses are refused for a reason of its own, such as
+  its ``PART_MSHR.MAX``, can keep the lead while its owed count stays
+  high. The last quarter of every nearly full bank is then kept from the
+  others for as long as its misses keep coming.
 
 8 Memory Port and Regulator
 ===========================
@@ -1469,11 +1550,16 @@ maintenance.
 8.6 Expected Shares
 -------------------
 
-A partition is backlogged in a window when it has a read or write
-candidate in every cycle of the window. The bytes that each backlogged
-partition gets in a window of T cycles follow from the rules above, and a
-reference model computes them from D, the bytes that the port issued in the
-window (counted at the DDR controller), as below. For partition p, m is its ``PART_BW.MIN`` and its cap
+A partition is backlogged in a window when, in every cycle of the window,
+it has a read or write candidate or a miss that waits for a slot above its
+reserved minimum. The share hold of section 7.6 keeps such a miss back only
+while the partition has as many MSHRs waiting at the port as its share lets
+it issue soon, so the buckets and not the MSHRs set its bytes.
+
+The bytes that each backlogged partition gets in a window of T cycles
+follow from the rules above, and a reference model computes them from D,
+the bytes that the port issued in the window (counted at the DDR
+controller), as below. For partition p, m is its ``PART_BW.MIN`` and its cap
 c = ``PART_BW.MAX`` x T / 8 bytes is the refill of its maximum bucket.
 
 1. Each backlogged partition is owed a = min(m x D / 256, c) guaranteed
@@ -1533,6 +1619,11 @@ every three cycles (21.3 bytes per cycle) unless they say otherwise.
 |                               | idle and one line every two cycles, A gets 24 and B 8 bytes  |
 |                               | per cycle.                                                   |
 +-------------------------------+--------------------------------------------------------------+
+| MSHRs short                   | the shares still hold. With eight partitions at 56, 48, 40,  |
+|                               | 32, 24, 20, 18 and 18 (``MIN`` equal to ``MAX``), one line   |
+|                               | every two cycles and reset MSHR quotas, each gets m/256 of D |
+|                               | (section 7.6).                                               |
++-------------------------------+--------------------------------------------------------------+
 | ``MIN`` equal to ``MAX``      | the share of D is guaranteed. Excess comes only when other   |
 |                               | partitions are idle or the memory is slower than the caps,   |
 |                               | and never takes the partition above MAX/8 bytes per cycle.   |
@@ -1563,9 +1654,13 @@ Over one window a partition's bytes differ from the expected figure by the
 change of its buckets across the window, and by one line for the turn of
 the excess round-robin. In steady state each bucket stays between three
 lines of debt and its top, so the difference is at most B + 4 lines (12
-lines at the reset depth). Every issue is a whole line, so a partition
-whose expected count in a window is small can still miss the 5% target of
-section 13.1 by a fraction of a line. Eight backlogged partitions with
+lines at the reset depth). The target of section 13.1 is relative to the
+expected bytes of each partition, over consecutive aligned windows. A
+partition whose expected count in a window is below 20 x (B + 4) lines can
+therefore miss it when its buckets swing across the window, for example
+when it spends a saved burst, and one whose expected count is below 20
+lines can miss it by a fraction of a line because every issue is a whole
+line. Eight backlogged partitions with
 ``MIN`` equal to ``MAX`` at 128, 64, 32, 16, 8, 4, 2 and 2, on a memory that
 accepts one line every five cycles, give each 2/256 partition 12 lines
 against 12.8 (6.3% low). This is a known limit of the design and does not

@@ -879,12 +879,16 @@ miss unit. The miss unit frees at most one MSHR per cycle and reports it in
 the cycle the MSHR becomes allocatable again. Admission's count of free
 MSHRs therefore never exceeds the number physically free.
 
-The miss unit also reports, per partition, whether two or more of its MSHRs
-in the bank wait for the memory port. An MSHR waits from its allocation
-until its AR is issued, or until it has taken its line from a copy or from
-the write data instead (the miss unit may only learn its source after a
-non-installing MSHR of the line has ended). ``m_wbb_free`` tells admission
-when a write-around can find a WBB entry.
+The miss unit also reports, per partition, the share hold of the bank
+(Highworth-L2 Specification, section 7.6), which blocks a grant above the
+partition's minimum. It is set when two or more of the partition's MSHRs in
+the bank wait for the memory port, or when fewer than ``MSHRS_PER_BANK`` / 4
+MSHRs of the bank are unallocated and the share unit holds the partition
+(section 5.4). An MSHR waits from its allocation until its AR is issued, or
+until it has taken its line from a copy or from the write data instead (the
+miss unit may only learn its source after a non-installing MSHR of the line
+has ended). ``m_wbb_free`` tells admission when a write-around can find a
+WBB entry.
 
 .. list-table:: Slot state (miss unit of bank b to admission)
    :header-rows: 1
@@ -903,7 +907,7 @@ when a write-around can find a WBB entry.
      - MSHR, for checkers
    * - ``m_port_waiting``
      - ``NUM_PARTITIONS`` each
-     - bit p: two or more of p's MSHRs in the bank wait for the memory port
+     - bit p: the share hold of p in the bank is set
    * - ``m_wbb_free[b]``
      - 1
      - at least one WBB entry is free and not reserved, or free and
@@ -985,6 +989,39 @@ on it, and every fill passes the bank input under the window check.
    * - ``m_release_wbb``
      - ``WBB_W`` each
      - WBB entry
+
+5.4 Share Hold
+--------------
+
+The share unit (``hw_l2_miss_share``) decides which partitions are kept out
+of the last free MSHRs of a nearly full bank (Highworth-L2 Specification,
+section 7.6). It sums the waiting MSHRs that each miss unit reports, counts
+the lookups that admission takes at the bank inputs (``m_op_valid``,
+``m_op_ready``, ``m_op_code``, ``m_op_partition`` and ``m_op_grant``,
+section 4.2), and keeps the owed count of each partition from the charges
+of the memory port (section 3.5) and ``cfg_bw_min`` (section 3.6). It
+registers every input before use.
+
+.. list-table:: Share hold (miss units and share unit)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_wait_count``
+     - ``NUM_PARTITIONS`` x ``WAIT_W`` each
+     - MSHRs of each partition in the bank that wait for the memory port,
+       registered
+   * - ``s_share_hold``
+     - ``NUM_PARTITIONS``
+     - bit p: p's shortfall is below the lead, so p takes no slot above its
+       minimum while the bank is nearly full
+
+``WAIT_W`` is the width of a count of 0 to ``MSHRS_PER_BANK``.
+``s_share_hold`` is registered in the share unit and follows the counts of
+the previous cycle and the takes and charges of two cycles earlier. The
+miss unit registers it into ``m_port_waiting`` with its own nearly-full
+check.
 
 6 Bank and Miss Unit
 ====================
@@ -1821,7 +1858,7 @@ with their receivers.
      - ``PART_CTRL.STRICT``, for the sweep rule
    * - ``cfg_bw_min``, ``cfg_bw_max``
      - 9 x ``NUM_PARTITIONS`` each
-     - memory port
+     - memory port, and ``cfg_bw_min`` also the share unit
      - ``PART_BW.MIN`` and ``MAX``
    * - ``cfg_burst``
      - 8
