@@ -227,14 +227,45 @@ replacement confinement are checked by the bound checkers of section 3.2.
 |                  |                                                            | rest                           |
 +------------------+------------------------------------------------------------+--------------------------------+
 
-Requests that overlap on one line are tracked as every order still
-consistent with the responses. The model loosens its checks, and counts
-it, when a line has more than 16 reads or 16 writes in flight, more than
-128 values or more than 256 orders. A directed top-level test fails on any
-loosening.
-A random test, and the two tests that draw their requests at random onto a
-few lines (``top_overlap_order`` and ``top_supersede``), print the count in
-their log.
+Requests that overlap on one line are tracked as every serialization
+still consistent with the responses, which is exact. The model counts a
+loosening when it cannot keep them all, at the limits in the table below.
+
++-------------------------------------------+-------------------------------------------------------+
+| Limit on one line                         | Check from then on                                    |
++===========================================+=======================================================+
+| more than 256 serializations              | those with one value and one set of applied writes    |
+|                                           | are merged, so each read keeps every value it could   |
+|                                           | have seen, but not their link to the other reads      |
++-------------------------------------------+-------------------------------------------------------+
+| more than 2,048 serializations after a    | the line turns loose, as described below              |
+| merge, more than 128 values, more than 16 |                                                       |
+| reads or 16 writes in flight              |                                                       |
++-------------------------------------------+-------------------------------------------------------+
+
+A loose line is checked one read at a time against what section 6.3 of
+the specification allows that read: the line's value before the overlap,
+with any of the overlapping writes applied whole in any order, and with
+every write accepted while loose whose B preceded the read's acceptance.
+Torn values, stale values and values never written still fail. What the
+loose check gives up is that all reads of the line agree on one order, and
+the acceptance order of same-ID writes. Once nothing is in flight, the line
+is exact again with one serialization for each value it may end with, one
+per write when every write covered the whole line and one per order for up
+to five partial writes. Past five partial writes, a byte that two or more
+of them covered is unknown until written again. Memory write errors and
+invalidations make the bytes they lose unknown (sections 10 and 11.2 of the
+specification), which is counted as a loosening when requests of the line
+are in flight.
+
+A directed top-level test fails on any loosening. A random test, and the
+two tests that draw their requests at random onto a few lines
+(``top_overlap_order`` and ``top_supersede``), print the counts in their
+log, together with the largest number of serializations, values, reads and
+writes that one line reached. Two reads of one ID to one line are not held
+to their acceptance order against each other (section 6.1 of the
+specification), because the model cannot tell the point at which the first
+read took its data.
 
 3.2 Bound Checkers
 ------------------

@@ -33,6 +33,19 @@ package hw_l2_ref_pkg;
 
   // One serialization state of a line: its value, the pending writes already
   // applied and, per pending read, the values it could have seen so far
+  // A write known while its line is loose. Writes accepted after the line
+  // turned loose are in no value of the base, so once their B has been sent
+  // every later read must see them.
+  typedef struct {
+    line_data_t      data;
+    line_strb_t      strobes;
+    bit              has_data;
+    bit              after_entry;
+    longint unsigned done_at;
+  } loose_write_t;
+
+  localparam longint unsigned LOOSE_PENDING = 64'hFFFF_FFFF_FFFF_FFFF;
+
   typedef struct packed {
     logic [REF_SLOTS-1:0][REF_VALUES-1:0] seen;
     logic [REF_SLOTS-1:0]                 applied;
@@ -49,35 +62,45 @@ package hw_l2_ref_pkg;
   //
   // Past REF_MERGE_AT serializations, those with one value and one set of
   // applied writes are merged by the union of what their reads could have
-  // seen. Past the value table or REF_MAX_CONFIGS, the line turns loose: the
-  // bytes of the overlapping writes become unknown until written again. Both
-  // allow more than the rule does, never less, and both are counted.
+  // seen. Past the value table, REF_MAX_CONFIGS or REF_SLOTS, the line turns
+  // loose: each read is then checked alone against every whole-line value
+  // that the overlapping writes allow it, and reads of one line are no longer
+  // held to one common order. Both are counted.
   class hw_l2_ref_line;
 
-    value_t                      values        [        $];
-    config_t                     configs       [        $];
-    bit                          dead          [        $];
-    int                          by_node[int]              [$];
+    value_t                          values          [        $];
+    config_t                         configs         [        $];
+    bit                              dead            [        $];
+    int                              by_node[int]                [$];
 
-    bit                          write_valid   [REF_SLOTS];
-    bit                          write_has_data[REF_SLOTS];
-    logic        [          7:0] write_id      [REF_SLOTS];
-    line_data_t                  write_data    [REF_SLOTS];
-    line_strb_t                  write_strobes [REF_SLOTS];
-    logic        [REF_SLOTS-1:0] write_preds   [REF_SLOTS];
-    bit                          read_valid    [REF_SLOTS];
+    bit                              write_valid     [REF_SLOTS];
+    bit                              write_has_data  [REF_SLOTS];
+    logic            [          7:0] write_id        [REF_SLOTS];
+    line_data_t                      write_data      [REF_SLOTS];
+    line_strb_t                      write_strobes   [REF_SLOTS];
+    logic            [REF_SLOTS-1:0] write_preds     [REF_SLOTS];
+    bit                              read_valid      [REF_SLOTS];
 
-    bit                          loose;
-    int unsigned                 untracked;
-    string                       message;
-    int unsigned                 merges;
-    int unsigned                 loosenings;
+    bit                              loose;
+    int unsigned                     untracked;
+    int unsigned                     untracked_reads;
+
+    // Loose state: the values the line may have held when it turned loose,
+    // and every write known since, with a count of events on the line
+    value_t                          loose_base      [        $];
+    loose_write_t                    loose_writes    [        $];
+    int                              loose_of_slot   [REF_SLOTS];
+    longint unsigned                 read_at         [REF_SLOTS];
+    longint unsigned                 event_count;
+    string                           message;
+    int unsigned                     merges;
+    int unsigned                     loosenings;
 
     // Largest state seen on this line, for the test's report
-    int unsigned                 peak_configs;
-    int unsigned                 peak_values;
-    int unsigned                 peak_reads;
-    int unsigned                 peak_writes;
+    int unsigned                     peak_configs;
+    int unsigned                     peak_values;
+    int unsigned                     peak_reads;
+    int unsigned                     peak_writes;
 
     function new(input value_t initial_value);
       config_t start;
@@ -90,17 +113,20 @@ package hw_l2_ref_pkg;
       peak_writes = 0;
       loose = 0;
       untracked = 0;
+      untracked_reads = 0;
+      event_count = 0;
       start = '0;
       configs.push_back(start);
       foreach (write_valid[i]) begin
-        write_valid[i] = 0;
-        read_valid[i]  = 0;
-        write_preds[i] = '0;
+        write_valid[i]   = 0;
+        read_valid[i]    = 0;
+        write_preds[i]   = '0;
+        loose_of_slot[i] = -1;
       end
     endfunction
 
     function automatic bit idle();
-      if (untracked != 0) return 0;
+      if (untracked != 0 || untracked_reads != 0) return 0;
       foreach (write_valid[i]) if (write_valid[i] || read_valid[i]) return 0;
       return 1;
     endfunction
@@ -251,44 +277,214 @@ package hw_l2_ref_pkg;
     // -------------------------------------------------------------------------
     // Loose mode
     // -------------------------------------------------------------------------
-    function automatic void enter_loose();
-      value_t value;
-      line_strb_t unsure;
-      config_t only;
-      unsure = '0;
-      foreach (write_valid[w]) if (write_valid[w] && write_has_data[w]) unsure |= write_strobes[w];
-      value = value_of(configs[0]);
-      foreach (configs[c]) begin
-        value_t other;
-        other = value_of(configs[c]);
-        for (int b = 0; b < LINE_BYTES; b++)
-        if (other.known[b] != value.known[b] || other.data[b*8+:8] != value.data[b*8+:8])
-          unsure[b] = 1'b1;
-      end
+    function automatic longint unsigned next_event();
+      event_count++;
+      return event_count;
+    endfunction
 
-      // Reads in flight keep only the one value below, so every byte that a
-      // value they could have seen holds differently is left unchecked
-      foreach (configs[c])
-      for (int r = 0; r < REF_SLOTS; r++)
-      if (read_valid[r])
-        for (int v = 0; v < values.size(); v++)
-        if (configs[c].seen[r][v])
-          for (int b = 0; b < LINE_BYTES; b++)
-          if (values[v].known[b] != value.known[b] || values[v].data[b*8+:8] != value.data[b*8+:8])
-            unsure[b] = 1'b1;
-      value.known = value.known & ~unsure;
-      values.delete();
-      values.push_back(value);
-      only = '0;
-      configs.delete();
-      configs.push_back(only);
-      index_configs();
+    // Every value of the table may be the line's value or one a read in
+    // flight has seen, so all of them form the base
+    function automatic void enter_loose();
+      loose_base = values;
+      loose_writes.delete();
+      foreach (write_valid[w]) begin
+        loose_of_slot[w] = -1;
+        if (write_valid[w]) begin
+          loose_write_t item;
+          item.data        = write_data[w];
+          item.strobes     = write_strobes[w];
+          item.has_data    = write_has_data[w];
+          item.after_entry = 0;
+          item.done_at     = LOOSE_PENDING;
+          loose_of_slot[w] = loose_writes.size();
+          loose_writes.push_back(item);
+        end
+      end
       loose = 1;
       loosenings++;
     endfunction
 
+    function automatic int loose_add_write(input bit has_data, input line_data_t data,
+                                           input line_strb_t strobes);
+      loose_write_t item;
+      item.data        = data;
+      item.strobes     = strobes;
+      item.has_data    = has_data;
+      item.after_entry = 1;
+      item.done_at     = LOOSE_PENDING;
+      loose_writes.push_back(item);
+      return loose_writes.size() - 1;
+    endfunction
+
+    // A read accepted at event 'since' may return the base with any of the
+    // known writes applied in any order, each whole, and must include every
+    // write accepted while loose whose B preceded it. Writes are peeled from
+    // the newest end: one that agrees with the data on every byte no newer
+    // write covers may be the last applied, and peeling more never makes
+    // another write fit less, so the greedy pass decides.
+    function automatic bit loose_read_ok(input longint unsigned since, input line_data_t data,
+                                         input line_strb_t compared);
+      line_strb_t explained;
+      bit         peeled    [$];
+      bit         changed;
+      explained = '0;
+      foreach (loose_writes[i]) peeled.push_back(0);
+      do begin
+        changed = 0;
+        foreach (loose_writes[i]) begin
+          line_strb_t open;
+          bit         fits;
+          if (peeled[i] || !loose_writes[i].has_data) continue;
+          open = loose_writes[i].strobes & ~explained & compared;
+          fits = 1;
+          for (int b = 0; b < LINE_BYTES; b++)
+          if (open[b] && data[b*8+:8] != loose_writes[i].data[b*8+:8]) fits = 0;
+          if (fits) begin
+            peeled[i] = 1;
+            explained |= loose_writes[i].strobes;
+            changed = 1;
+          end
+        end
+      end while (changed);
+
+      foreach (loose_writes[i])
+      if (loose_writes[i].has_data && loose_writes[i].after_entry &&
+          loose_writes[i].done_at < since && (loose_writes[i].strobes & compared & ~explained) != '0)
+        return 0;
+      foreach (loose_base[v]) begin
+        bit match;
+        match = 1;
+        for (int b = 0; b < LINE_BYTES; b++)
+        if (compared[b] && !explained[b] && loose_base[v].known[b] &&
+            data[b*8+:8] != loose_base[v].data[b*8+:8])
+          match = 0;
+        if (match) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Apply writes to a value in the given order
+    function automatic value_t apply_in_order(input value_t start, ref loose_write_t list[$],
+                                              ref int order[$]);
+      value_t value;
+      value = start;
+      foreach (order[k]) begin
+        value.data  = merge_line(value.data, list[order[k]].data, list[order[k]].strobes);
+        value.known = value.known | list[order[k]].strobes;
+      end
+      return value;
+    endfunction
+
+    // Every value the line may end with once the known writes have all
+    // taken effect: one per order of up to five writes over each base value,
+    // or, when every write covers the whole line, the data of each write
+    function automatic bit final_values(ref value_t finals[$]);
+      loose_write_t written[$];
+      bit           whole;
+      finals.delete();
+      whole = 1;
+      foreach (loose_writes[i]) begin
+        if (!loose_writes[i].has_data) continue;
+        written.push_back(loose_writes[i]);
+        if (loose_writes[i].strobes != '1) whole = 0;
+      end
+      if (written.size() == 0) begin
+        foreach (loose_base[v]) finals.push_back(loose_base[v]);
+      end else if (whole) begin
+        foreach (written[i]) finals.push_back('{data: written[i].data, known: '1});
+      end else if (written.size() <= 5) begin
+        int order[$];
+        int count[$];
+        int k;
+        foreach (written[i]) begin
+          order.push_back(i);
+          count.push_back(0);
+        end
+        foreach (loose_base[v]) finals.push_back(apply_in_order(loose_base[v], written, order));
+
+        // Every other order, by Heap's method
+        k = 1;
+        while (k < written.size()) begin
+          if (count[k] < k) begin
+            int other;
+            int swap;
+            other = (k % 2 == 0) ? 0 : count[k];
+            swap = order[other];
+            order[other] = order[k];
+            order[k] = swap;
+            foreach (loose_base[v]) finals.push_back(apply_in_order(loose_base[v], written, order));
+            count[k]++;
+            k = 1;
+          end else begin
+            count[k] = 0;
+            k++;
+          end
+        end
+      end else begin
+        return 0;
+      end
+
+      // Distinct values only, and no more than the table holds
+      begin
+        value_t distinct[$];
+        foreach (finals[i]) begin
+          bit seen;
+          seen = 0;
+          foreach (distinct[d]) if (distinct[d] == finals[i]) seen = 1;
+          if (!seen) distinct.push_back(finals[i]);
+        end
+        finals = distinct;
+      end
+      return finals.size() <= REF_VALUES;
+    endfunction
+
+    // Once nothing is in flight the line is exact again, with one
+    // serialization per value it may end with. Past five partial writes, a
+    // byte that no known write covers keeps the base where every base value
+    // agrees, a byte that exactly one write covers holds that write's data,
+    // and a byte that two or more writes cover is unknown until written
+    // again, because section 6.3 leaves their order open.
     function automatic void leave_loose_when_idle();
-      if (loose && idle()) loose = 0;
+      value_t      finals[         $];
+      config_t     only;
+      int unsigned covers[LINE_BYTES];
+      if (!loose || !idle()) return;
+      if (!final_values(finals)) begin
+        value_t value;
+        value = loose_base[0];
+        foreach (covers[b]) covers[b] = 0;
+        foreach (loose_writes[i]) begin
+          if (!loose_writes[i].has_data) continue;
+          for (int b = 0; b < LINE_BYTES; b++) begin
+            if (!loose_writes[i].strobes[b]) continue;
+            covers[b]++;
+            value.data[b*8+:8] = loose_writes[i].data[b*8+:8];
+            value.known[b] = 1'b1;
+          end
+        end
+        for (int b = 0; b < LINE_BYTES; b++) begin
+          if (covers[b] > 1) value.known[b] = 1'b0;
+          if (covers[b] == 0)
+            foreach (loose_base[v])
+            if (loose_base[v].known[b] != value.known[b] ||
+                loose_base[v].data[b*8+:8] != value.data[b*8+:8])
+              value.known[b] = 1'b0;
+        end
+        finals.delete();
+        finals.push_back(value);
+      end
+      values = finals;
+      configs.delete();
+      foreach (finals[v]) begin
+        only = '0;
+        only.value = 8'(v);
+        configs.push_back(only);
+      end
+      index_configs();
+      loose_base.delete();
+      loose_writes.delete();
+      foreach (loose_of_slot[w]) loose_of_slot[w] = -1;
+      loose = 0;
     endfunction
 
     // The bytes are cleared in every stored value, so every serialization and
@@ -297,6 +493,7 @@ package hw_l2_ref_pkg;
     // land after the loss, so with requests in flight it counts as loosening.
     function automatic void forget_bytes(input line_strb_t bytes);
       foreach (values[v]) values[v].known = values[v].known & ~bytes;
+      foreach (loose_base[v]) loose_base[v].known = loose_base[v].known & ~bytes;
       if (!idle() && !loose) loosenings++;
     endfunction
 
@@ -365,6 +562,7 @@ package hw_l2_ref_pkg;
       write_has_data[slot] = 0;
       write_id[slot] = id;
       write_preds[slot] = '0;
+      if (loose) loose_of_slot[slot] = loose_add_write(0, '0, '0);
       // Same-ID writes to one line take effect in acceptance order
       foreach (write_valid[i])
       if (write_valid[i] && i != slot && write_id[i] == id) write_preds[slot][i] = 1'b1;
@@ -377,8 +575,13 @@ package hw_l2_ref_pkg;
       write_data[slot] = data;
       write_strobes[slot] = strobes;
       write_has_data[slot] = 1;
-      if (loose) forget_bytes(strobes);
-      else close();
+      if (loose) begin
+        loose_writes[loose_of_slot[slot]].data     = data;
+        loose_writes[loose_of_slot[slot]].strobes  = strobes;
+        loose_writes[loose_of_slot[slot]].has_data = 1;
+      end else begin
+        close();
+      end
     endfunction
 
     function automatic int add_read();
@@ -387,6 +590,7 @@ package hw_l2_ref_pkg;
       foreach (read_valid[i]) if (!read_valid[i] && slot < 0) slot = i;
       if (slot < 0) return -1;
       read_valid[slot] = 1;
+      read_at[slot] = next_event();
       note_in_flight();
       foreach (configs[c]) begin
         configs[c].seen[slot] = '0;
@@ -403,6 +607,8 @@ package hw_l2_ref_pkg;
       bit ok;
       ok = 1;
       if (loose) begin
+        loose_writes[loose_of_slot[slot]].done_at = next_event();
+        loose_of_slot[slot] = -1;
         write_valid[slot] = 0;
         foreach (write_preds[i]) write_preds[i][slot] = 1'b0;
         leave_loose_when_idle();
@@ -432,6 +638,10 @@ package hw_l2_ref_pkg;
     // Remove a write without judging it
     function automatic void drop_write(input int slot);
       config_t kept[$];
+      if (loose) begin
+        loose_writes[loose_of_slot[slot]].has_data = 0;
+        loose_of_slot[slot] = -1;
+      end
       foreach (configs[c]) begin
         config_t item;
         item = configs[c];
@@ -444,31 +654,63 @@ package hw_l2_ref_pkg;
       leave_loose_when_idle();
     endfunction
 
-    // A write beyond REF_SLOTS: the line stays loose until it has completed,
-    // and the bytes it carries are unknown from its data on
-    function automatic void add_untracked_write();
+    // A write beyond REF_SLOTS turns the line loose until it has completed.
+    // It is known by its index among the loose writes.
+    function automatic int add_untracked_write();
       untracked++;
       if (!loose) enter_loose();
+      return loose_add_write(0, '0, '0);
     endfunction
 
-    function automatic void untracked_write_data(input line_strb_t strobes);
-      forget_bytes(strobes);
+    function automatic void untracked_write_data(input int index, input line_data_t data,
+                                                 input line_strb_t strobes);
+      loose_writes[index].data     = data;
+      loose_writes[index].strobes  = strobes;
+      loose_writes[index].has_data = 1;
     endfunction
 
-    function automatic void complete_untracked_write();
+    function automatic void complete_untracked_write(input int index, input bit applied);
+      if (applied) loose_writes[index].done_at = next_event();
+      else loose_writes[index].has_data = 0;
       if (untracked != 0) untracked--;
       leave_loose_when_idle();
+    endfunction
+
+    // A read beyond REF_SLOTS turns the line loose and is checked there
+    function automatic longint unsigned add_untracked_read();
+      untracked_reads++;
+      if (!loose) enter_loose();
+      return next_event();
+    endfunction
+
+    function automatic bit complete_untracked_read(
+        input longint unsigned since, input line_data_t data, input line_strb_t compared,
+        input bit check_data);
+      bit ok;
+      ok = !check_data || loose_read_ok(since, data, compared);
+      if (untracked_reads != 0) untracked_reads--;
+      if (!ok) message = "read data is no whole-line order of the writes to its line";
+      leave_loose_when_idle();
+      return ok;
     endfunction
 
     // The read's data: keep the serializations in which it could see it
     function automatic bit complete_read(input int slot, input line_data_t data,
                                          input line_strb_t compared, input bit check_data);
       config_t kept[$];
+      if (loose) begin
+        bit ok;
+        ok = !check_data || loose_read_ok(read_at[slot], data, compared);
+        read_valid[slot] = 0;
+        if (!ok) message = "read data is no whole-line order of the writes to its line";
+        leave_loose_when_idle();
+        return ok;
+      end
       foreach (configs[c]) begin
         bit match;
         match = !check_data;
         for (int v = 0; v < values.size() && !match; v++) begin
-          if (configs[c].seen[slot][v] || (loose && v == int'(configs[c].value))) begin
+          if (configs[c].seen[slot][v]) begin
             line_strb_t bytes;
             bytes = values[v].known & compared;
             match = 1;
@@ -510,9 +752,31 @@ package hw_l2_ref_pkg;
         read_valid[i]  = 0;
         write_preds[i] = '0;
       end
+      if (loose) begin
+        // Requests in flight may or may not have taken effect
+        value_t     value;
+        line_strb_t unsure;
+        unsure = '0;
+        foreach (loose_writes[i]) if (loose_writes[i].has_data) unsure |= loose_writes[i].strobes;
+        value = loose_base[0];
+        foreach (loose_base[v])
+        for (int b = 0; b < LINE_BYTES; b++)
+        if (loose_base[v].known[b] != value.known[b] ||
+            loose_base[v].data[b*8+:8] != value.data[b*8+:8])
+          unsure[b] = 1'b1;
+        value.known = value.known & ~unsure;
+        values.delete();
+        values.push_back(value);
+        kept.delete();
+        kept.push_back('0);
+        loose_base.delete();
+        loose_writes.delete();
+      end
+      foreach (loose_of_slot[w]) loose_of_slot[w] = -1;
       replace_configs(kept);
       loose = 0;
       untracked = 0;
+      untracked_reads = 0;
     endfunction
 
     // Memory lost a write-back of the line: its bytes are unknown from now on
@@ -555,6 +819,10 @@ package hw_l2_ref_pkg;
     int unsigned           group;
     bit                    data_done;
     bit                    responded;
+    // Past REF_SLOTS: a write's index among its line's loose writes, and a
+    // read's event of acceptance
+    int                    loose_index;
+    longint unsigned       loose_since;
   } request_t;
 
   typedef struct {
@@ -567,38 +835,38 @@ package hw_l2_ref_pkg;
     // -------------------------------------------------------------------------
     // Configuration given by the test
     // -------------------------------------------------------------------------
-    int unsigned            num_partitions;
-    int unsigned            num_ways;
-    logic            [15:0] part_mask         [REF_MAX_PARTITIONS];
-    bit                     latency_class     [REF_MAX_PARTITIONS];
+    int unsigned num_partitions;
+    int unsigned num_ways;
+    logic [15:0] part_mask[REF_MAX_PARTITIONS];
+    bit latency_class[REF_MAX_PARTITIONS];
     // A memory read error counts for reads accepted up to this many cycles
     // after it, because such a read can merge into the failed miss
-    longint unsigned        error_window;
+    longint unsigned error_window;
 
     // -------------------------------------------------------------------------
     // State
     // -------------------------------------------------------------------------
-    hw_l2_ref_line          lines[logic                             [REF_LINE_W-1:0]];
-    line_data_t             preloaded[logic                         [REF_LINE_W-1:0]];
-    request_t               requests[int];
-    int                     read_order        [           REF_IDS]                    [$];
-    int                     write_order       [           REF_IDS]                    [$];
-    int                     awaiting_data     [                 $];
-    line_data_t             early_data        [                 $];
-    line_strb_t             early_strobes     [                 $];
-    memory_error_t          read_errors[logic                       [REF_LINE_W-1:0]] [$];
-    bit                     written[logic                           [REF_LINE_W-1:0]];
-    int                     next_handle;
-    int                     burst_handle;
+    hw_l2_ref_line lines[logic [REF_LINE_W-1:0]];
+    line_data_t preloaded[logic [REF_LINE_W-1:0]];
+    request_t requests[int];
+    int read_order[REF_IDS][$];
+    int write_order[REF_IDS][$];
+    int awaiting_data[$];
+    line_data_t early_data[$];
+    line_strb_t early_strobes[$];
+    memory_error_t read_errors[logic [REF_LINE_W-1:0]][$];
+    bit written[logic [REF_LINE_W-1:0]];
+    int next_handle;
+    int burst_handle;
 
     // Verdicts
-    int unsigned            violations;
-    int unsigned            responses_checked;
-    int unsigned            wlast_seen;
-    string                  last_message;
+    int unsigned violations;
+    int unsigned responses_checked;
+    int unsigned wlast_seen;
+    string last_message;
 
     // Per-partition request counts (occupancy and monitors are added here)
-    longint unsigned        accepted_count    [REF_MAX_PARTITIONS];
+    longint unsigned accepted_count[REF_MAX_PARTITIONS];
 
     // Full-cache LRU stacks of the monitor groups, set up by tests that use them
     hw_l2_ref_lru_pkg::hw_l2_ref_lru lru;
@@ -679,6 +947,8 @@ package hw_l2_ref_pkg;
       request.group = int'(user[7:6]);
       request.data_done = 0;
       request.responded = 0;
+      request.loose_index = -1;
+      request.loose_since = 0;
       handle = next_handle++;
       requests[handle] = request;
       if (!request.protocol_error) accepted_count[request.partition]++;
@@ -699,9 +969,9 @@ package hw_l2_ref_pkg;
       if (!requests[handle].protocol_error) begin
         hw_l2_ref_line state;
         state = line_of(requests[handle].line);
-        // A read past the model's capacity keeps its order checks only
+        // A read past the model's slots is checked with the line loose
         requests[handle].slot = state.add_read();
-        if (requests[handle].slot < 0) state.loosenings++;
+        if (requests[handle].slot < 0) requests[handle].loose_since = state.add_untracked_read();
       end
       return 1;
     endfunction
@@ -721,7 +991,7 @@ package hw_l2_ref_pkg;
         state = line_of(requests[handle].line);
         requests[handle].slot = state.add_write(id);
         written[requests[handle].line] = 1;
-        if (requests[handle].slot < 0) state.add_untracked_write();
+        if (requests[handle].slot < 0) requests[handle].loose_index = state.add_untracked_write();
       end
       if (!pair_data()) ok = 0;
       return ok;
@@ -758,7 +1028,8 @@ package hw_l2_ref_pkg;
           end else if (!requests[handle].protocol_error) begin
             hw_l2_ref_line state;
             state = line_of(requests[handle].line);
-            if (requests[handle].slot < 0) state.untracked_write_data(strobes);
+            if (requests[handle].slot < 0)
+              state.untracked_write_data(requests[handle].loose_index, data, strobes);
             else state.set_write_data(requests[handle].slot, data, strobes);
           end
         end
@@ -887,10 +1158,15 @@ package hw_l2_ref_pkg;
         state = line_of(requests[handle].line);
         if (requests[handle].slot >= 0)
           void'(state.complete_read(requests[handle].slot, data, '0, 0));
-      end else if (requests[handle].slot >= 0) begin
+        else void'(state.complete_untracked_read(requests[handle].loose_since, data, '0, 0));
+      end else begin
         hw_l2_ref_line state;
+        bit            fits;
         state = line_of(requests[handle].line);
-        if (!state.complete_read(requests[handle].slot, data, '1, 1))
+        if (requests[handle].slot >= 0)
+          fits = state.complete_read(requests[handle].slot, data, '1, 1);
+        else fits = state.complete_untracked_read(requests[handle].loose_since, data, '1, 1);
+        if (!fits)
           ok = violation(
               $sformatf("read of ID %0h line %0h: %s", id, requests[handle].line, state.message)
           );
@@ -916,7 +1192,8 @@ package hw_l2_ref_pkg;
         if (!requests[handle].protocol_error) begin
           hw_l2_ref_line state;
           state = line_of(requests[handle].line);
-          if (requests[handle].slot < 0) state.complete_untracked_write();
+          if (requests[handle].slot < 0)
+            state.complete_untracked_write(requests[handle].loose_index, 0);
           else state.drop_write(requests[handle].slot);
         end
         requests[handle].responded = 1;
@@ -932,7 +1209,8 @@ package hw_l2_ref_pkg;
               $sformatf("write of ID %0h line %0h answered %0d", id, requests[handle].line, resp)
           );
         state = line_of(requests[handle].line);
-        if (requests[handle].slot < 0) state.complete_untracked_write();
+        if (requests[handle].slot < 0)
+          state.complete_untracked_write(requests[handle].loose_index, 1);
         else if (!state.complete_write(requests[handle].slot))
           ok = violation(
               $sformatf("write of ID %0h line %0h: %s", id, requests[handle].line, state.message)
@@ -982,8 +1260,13 @@ package hw_l2_ref_pkg;
         if (lines[line].peak_reads > reads_most) reads_most = lines[line].peak_reads;
         if (lines[line].peak_writes > writes_most) writes_most = lines[line].peak_writes;
       end
-      return $sformatf("%0d serializations, %0d values, %0d reads and %0d writes in flight",
-                       configs_most, values_most, reads_most, writes_most);
+      return $sformatf(
+          "%0d serializations, %0d values, %0d reads and %0d writes in flight",
+          configs_most,
+          values_most,
+          reads_most,
+          writes_most
+      );
     endfunction
 
     // Values a line may hold when nothing is in flight

@@ -521,6 +521,49 @@ module tb_refmodel;
              m.merges(), m.loosenings());
   endtask
 
+  // Seventeen writes in flight turn the line loose. Each read is then held
+  // to a whole-line order of the writes, and a write accepted while loose
+  // whose B came first must be seen.
+  task automatic case_loose_bounded();
+    hw_l2_ref_model m;
+    line_data_t     torn;
+    bit             ok;
+    m  = new(64, 16);
+    ok = 1;
+    for (int i = 0; i < 17; i++) begin
+      ok &= aw(m, 8'(i), LINE, 64'(1 + i));
+      ok &= m.write_data(pattern(32'h300 + i), '1, 1);
+    end
+    expect_true(ok && m.loosenings() != 0, "loose: seventeen writes turn the line loose");
+    void'(ar(m, 8'd40, LINE, 30));
+    expect_verdict(r(m, 8'd40, pattern(32'h305), 31), ACCEPT, "loose: one write whole");
+    torn = {pattern(32'h305) [511:256], pattern(32'h306) [255:0]};
+    void'(ar(m, 8'd41, LINE, 32));
+    expect_verdict(r(m, 8'd41, torn, 33), REJECT, "loose: halves of two writes");
+    void'(ar(m, 8'd42, LINE, 34));
+    expect_verdict(r(m, 8'd42, pattern(32'h777), 35), REJECT, "loose: value never written");
+
+    // Write 16 was accepted loose and its B precedes the read
+    void'(m.write_response(8'd16, OKAY));
+    void'(ar(m, 8'd43, LINE, 36));
+    expect_verdict(r(m, 8'd43, default_line(64'(LINE)), 37), REJECT,
+                   "loose: old value after the B of a write accepted loose");
+    void'(ar(m, 8'd44, LINE, 38));
+    expect_verdict(r(m, 8'd44, pattern(32'h310), 39), ACCEPT,
+                   "loose: the completed write seen whole");
+
+    // Every write done, the line is exact again and ends with one write whole
+    for (int i = 0; i < 16; i++) void'(m.write_response(8'(i), OKAY));
+    void'(ar(m, 8'd45, LINE, 40));
+    expect_verdict(r(m, 8'd45, pattern(32'h777), 41), REJECT, "loose ended: value never written");
+    void'(ar(m, 8'd46, LINE, 42));
+    expect_verdict(r(m, 8'd46, pattern(32'h30c), 43), ACCEPT, "loose ended: one write whole");
+    void'(ar(m, 8'd47, LINE, 44));
+    expect_verdict(r(m, 8'd47, pattern(32'h30d), 45), REJECT,
+                   "loose ended: a second read agrees with the first");
+    expect_true(m.violations == 5, $sformatf("loose: %0d violations, expected 5", m.violations));
+  endtask
+
   // Many reads across six writes: serializations are merged, values still
   // checked
   task automatic case_merge();
@@ -746,6 +789,7 @@ module tb_refmodel;
     case_block_reset();
     case_deep_overlap();
     case_merge();
+    case_loose_bounded();
     bus_case();
 
     $display("%0d passed, %0d failed", checks, failures);
