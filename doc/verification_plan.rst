@@ -1289,13 +1289,17 @@ and run without failing CI.
 The tests of the regulator, the maintenance walker, the sweeper, the
 allocator, monitor rebinding and the register header pass, and so do the
 admission ordering test, the latency-class tail at four banks, the
-reserved-minimum conditions under load (``top_min_entry_bound``) and the
-forced waits of DR-22. Of the share tests, ``top_share_8p_rate2``,
-``top_share_8p_rate3_write``, ``top_share_64p_stream`` and
-``top_share_8p_join`` miss the 5% figure and are listed with their
-measured causes, as are the latency-class tail at two banks and the
-monitor curve under uneven traffic (``top_monitor_curve_uneven``), whose
-error is that of 1-in-128 set sampling.
+reserved-minimum conditions under load (``top_min_entry_bound``), the
+forced waits of DR-22 and the overwritten write-around waits
+(``top_drain_waround_overwrite``). Of the share tests,
+``top_share_8p_rate2``, ``top_share_8p_rate3_write``,
+``top_share_64p_stream``, ``top_share_8p_join`` and
+``top_share_owed_turns`` miss the 5% figure and are listed with their
+measured causes. So are ``top_drain_fill_two_entries``, whose bypass write
+waits behind a fill that holds the drain, the latency-class tail at two
+banks and the monitor curve under uneven traffic
+(``top_monitor_curve_uneven``), whose error is that of 1-in-128 set
+sampling.
 
 ``make coverage`` builds the top-level testbench in Verilator and runs to
 the end, but stays outside CI: ten of the 42 cover-point rows are not hit,
