@@ -243,8 +243,10 @@ loosening when it cannot keep them all, at the limits in the table below.
 | reads or 16 writes in flight              |                                                       |
 +-------------------------------------------+-------------------------------------------------------+
 
-A loose line is checked one read at a time against what section 6.3 of
-the specification allows that read: the line's value before the overlap,
+Apart from the read order noted at the end of this section, the model is
+exact within these limits and bounded beyond them. A loose
+line is checked one read at a time against what section 6.3 of the
+specification allows that read: the line's value before the overlap,
 with any of the overlapping writes applied whole in any order, and with
 every write accepted while loose whose B preceded the read's acceptance.
 Torn values, stale values and values never written still fail. What the
