@@ -1356,8 +1356,6 @@ module tb_top
   `include "tb_top_tests_maint.svh"
   `include "tb_top_tests_perf.svh"
   `include "tb_top_tests_bound.svh"
-  `include "tb_top_tests_share.svh"
-  `include "tb_top_tests_drain.svh"
 
   // ===========================================================================
   // Main
@@ -1447,5 +1445,13 @@ module tb_top
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     $finish;
   endtask
+
+  // ===========================================================================
+  // Later test sequences
+  // ===========================================================================
+  // These come after the processes above, so their own processes leave the
+  // random streams of the earlier tests' stimulus as they were.
+  `include "tb_top_tests_share.svh"
+  `include "tb_top_tests_drain.svh"
 
 endmodule
