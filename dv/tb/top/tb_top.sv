@@ -1356,6 +1356,7 @@ module tb_top
   `include "tb_top_tests_maint.svh"
   `include "tb_top_tests_perf.svh"
   `include "tb_top_tests_bound.svh"
+  `include "tb_top_tests_cover.svh"
 
   // ===========================================================================
   // Main
@@ -1379,6 +1380,7 @@ module tb_top
     if (is_perf_test(test_name)) run_perf_test(test_name);
     else if (is_maint_test(test_name)) run_maint_test(test_name);
     else if (is_bound_test(test_name)) run_bound_test(test_name);
+    else if (is_cover_test(test_name)) run_cover_test(test_name);
     else run_test(test_name);
     finish_test();
   end
@@ -1439,6 +1441,7 @@ module tb_top
     $display(
         "tb_top: %s: %0d responses checked, %0d memory reads, %0d memory writes, %0d installs, %0d resets",
         test_name, u_sb.responses_checked(), total_reads, total_writes, installs, resets);
+    corner_report();
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     $finish;
   endtask

@@ -1,0 +1,319 @@
+// =============================================================================
+// tb_top_tests_cover.svh : directed tests of rarely reached corners
+// =============================================================================
+
+// =============================================================================
+// Corner events counted in the design
+// =============================================================================
+// Each count watches the same signals as the cover property of its plan row,
+// so a test can fail when its corner never happened in its own run.
+typedef enum int {
+  CORNER_ECC_MERGE_SINGLE,
+  CORNER_ECC_MERGE_DOUBLE,
+  CORNER_ECC_COPY_SINGLE,
+  CORNER_ECC_COPY_DOUBLE,
+  CORNER_ECC_WRITE_BACK_SINGLE,
+  CORNER_ECC_WRITE_BACK_DOUBLE,
+  CORNER_ECC_POISON_FULL_WRITE,
+  CORNER_COMMIT_HELD_IN_FLIGHT,
+  CORNER_COMMIT_HELD_URGENT,
+  CORNER_RESPONSE_BUFFER_FULL,
+  CORNER_FORCE_DRAIN_FILL,
+  CORNER_FORCE_DRAIN_WALK,
+  CORNER_FORCE_DRAIN_AROUND,
+  CORNER_WALK_WAITS_FOR_WBB,
+  CORNER_FORCE_DRAIN_WITHHELD_OWN,
+  CORNER_FORCE_MARKED,
+  CORNER_FORCE_MEMORY_WAIT,
+  CORNER_FORCE_DATA_WAIT,
+  CORNER_FORCE_WITHHELD_OWN,
+  CORNER_FORCE_OLDER_FIRST,
+  CORNER_BUCKET_BELOW_BOTTOM,
+  CORNER_WBB_B_AT_MATCH,
+  CORNER_WBB_B_AT_WAIT,
+  CORNER_WBB_B_AT_COPY,
+  CORNER_WBB_B_AT_MEMORY_READ,
+  CORNER_COPY_BESIDE_FORWARD,
+  CORNER_KINDS
+} corner_t;
+
+longint unsigned corner_hits[CORNER_KINDS];
+
+localparam logic [1:0] WBB_DRAIN_FORCE = 2'd1;
+localparam logic [1:0] WBB_WAITER_FILL = 2'd0;
+localparam logic [1:0] WBB_WAITER_WALK = 2'd1;
+localparam logic [1:0] WBB_WAITER_AROUND = 2'd2;
+localparam int WBB_ENTRY_BITS = $clog2(WBB_ENTRIES);
+localparam int PART_BITS = (NUM_PARTITIONS > 1) ? $clog2(NUM_PARTITIONS) : 1;
+
+initial foreach (corner_hits[kind]) corner_hits[kind] = 0;
+
+// -----------------------------------------------------------------------------
+// Bank data path, input and miss unit
+// -----------------------------------------------------------------------------
+for (genvar b = 0; b < NUM_BANKS; b++) begin : g_corner_bank
+  logic [PART_BITS-1:0] wait_part_reg[WBB_ENTRIES];
+  logic [WBB_ENTRIES-1:0] memory_other;
+  logic [WBB_ENTRIES-1:0] wait_other;
+  logic [WBB_ENTRIES-1:0] withheld_own;
+  logic [WBB_ENTRIES-1:0] older_forced;
+  logic resolve_found;
+
+  assign resolve_found = u_dut.g_bank[b].u_miss.u_mshr.resolve_valid &&
+      !(|u_dut.g_bank[b].u_miss.u_mshr.resolve_newest) &&
+      !u_dut.g_bank[b].u_miss.u_mshr.no_source_reg[u_dut.g_bank[b].u_miss.u_mshr.resolve_index];
+
+  // Requester of each released movement's wait, recorded as the drain does
+  always @(posedge clk) begin
+    if (u_dut.g_bank[b].u_miss.u_wbb.u_drain.wait_valid &&
+        !u_dut.g_bank[b].u_miss.u_wbb.u_drain.wait_retry)
+      wait_part_reg[u_dut.g_bank[b].u_miss.u_wbb.u_drain.wait_entry] <=
+          u_dut.g_bank[b].u_miss.u_wbb.u_drain.wait_partition;
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < WBB_ENTRIES; entry++) begin
+      logic [PART_BITS-1:0] owner;
+      logic [PART_BITS-1:0] memory_part;
+      logic pending;
+      owner = u_dut.g_bank[b].u_miss.u_wbb.u_drain.entry_partition[entry*PART_BITS+:PART_BITS];
+      memory_part =
+          u_dut.g_bank[b].u_miss.u_wbb.u_drain.mem_wait_partition[entry*PART_BITS+:PART_BITS];
+      pending = u_dut.g_bank[b].u_miss.u_wbb.u_drain.pending[entry];
+      memory_other[entry] = u_dut.g_bank[b].u_miss.u_wbb.u_drain.mem_wait[entry] && pending &&
+          owner != memory_part;
+      wait_other[entry] = u_dut.g_bank[b].u_miss.u_wbb.u_drain.wait_force[entry] && pending &&
+          owner != wait_part_reg[entry];
+      withheld_own[entry] = pending && !u_dut.g_bank[b].u_miss.u_wbb.u_drain.force_raw[entry] &&
+          ((u_dut.g_bank[b].u_miss.u_wbb.u_drain.mem_wait[entry] && owner == memory_part) ||
+           (u_dut.g_bank[b].u_miss.u_wbb.u_drain.wait_force[entry] &&
+            owner == wait_part_reg[entry]));
+      older_forced[entry] = 1'b0;
+      for (int older = 0; older < WBB_ENTRIES; older++) begin
+        if ((u_dut.g_bank[b].u_miss.u_wbb.u_drain.mem_wait[entry] ||
+             u_dut.g_bank[b].u_miss.u_wbb.u_drain.wait_force[entry]) &&
+            u_dut.g_bank[b].u_miss.u_wbb.u_drain.block_flat[entry*WBB_ENTRIES+older] &&
+            u_dut.g_bank[b].u_miss.u_wbb.u_drain.force_raw[older] && older != entry)
+          older_forced[entry] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // SECDED results of merges, copies and write-backs
+      if (u_dut.g_bank[b].u_bank.u_back.s5_merge_write_reg) begin
+        if (u_dut.g_bank[b].u_bank.u_back.s5_corrected_reg) corner_hits[CORNER_ECC_MERGE_SINGLE]++;
+        if (u_dut.g_bank[b].u_bank.u_back.s5_uncorrectable_reg)
+          corner_hits[CORNER_ECC_MERGE_DOUBLE]++;
+        if ((|u_dut.g_bank[b].u_bank.u_back.s5_poison_reg) &&
+            (&u_dut.g_bank[b].u_bank.u_back.s5_wstrb_reg))
+          corner_hits[CORNER_ECC_POISON_FULL_WRITE]++;
+      end
+      if (u_dut.g_bank[b].u_bank.u_back.s5_copy_reg) begin
+        if (u_dut.g_bank[b].u_bank.u_back.s5_corrected_reg) corner_hits[CORNER_ECC_COPY_SINGLE]++;
+        if (u_dut.g_bank[b].u_bank.u_back.s5_uncorrectable_reg)
+          corner_hits[CORNER_ECC_COPY_DOUBLE]++;
+      end
+      if (u_dut.g_bank[b].u_bank.u_back.s5_data_push_reg && !u_dut.g_bank[b].u_bank.u_back.s5_around)
+      begin
+        if (u_dut.g_bank[b].u_bank.u_back.s5_corrected_reg)
+          corner_hits[CORNER_ECC_WRITE_BACK_SINGLE]++;
+        if (u_dut.g_bank[b].u_bank.u_back.s5_uncorrectable_reg)
+          corner_hits[CORNER_ECC_WRITE_BACK_DOUBLE]++;
+      end
+
+      // Mask commit hold
+      if (u_dut.g_bank[b].u_bank.u_front.u_input.commit_hold &&
+          u_dut.g_bank[b].u_bank.u_front.u_input.pipe_busy)
+        corner_hits[CORNER_COMMIT_HELD_IN_FLIGHT]++;
+      if (u_dut.g_bank[b].u_bank.u_front.u_input.hold_first &&
+          u_dut.g_bank[b].u_bank.u_front.u_input.op_exempt)
+        corner_hits[CORNER_COMMIT_HELD_URGENT]++;
+
+      // Drains of a full WBB
+      if (u_dut.g_bank[b].u_miss.u_wbb.drain_state_reg == WBB_DRAIN_FORCE) begin
+        if (u_dut.g_bank[b].u_miss.u_wbb.drain_kind_reg == WBB_WAITER_FILL)
+          corner_hits[CORNER_FORCE_DRAIN_FILL]++;
+        if (u_dut.g_bank[b].u_miss.u_wbb.drain_kind_reg == WBB_WAITER_WALK)
+          corner_hits[CORNER_FORCE_DRAIN_WALK]++;
+        if (u_dut.g_bank[b].u_miss.u_wbb.drain_kind_reg == WBB_WAITER_AROUND)
+          corner_hits[CORNER_FORCE_DRAIN_AROUND]++;
+      end
+      if (u_dut.g_bank[b].u_miss.u_wbb.walk_wait_reg) corner_hits[CORNER_WALK_WAITS_FOR_WBB]++;
+      if (u_dut.g_bank[b].u_miss.u_wbb.drain_start &&
+          |(u_dut.g_bank[b].u_miss.u_wbb.pending_vec & ~u_dut.g_bank[b].u_miss.u_wbb.drain_candidates))
+        corner_hits[CORNER_FORCE_DRAIN_WITHHELD_OWN]++;
+
+      // Forced entries and the waits behind them
+      if (|(u_dut.g_bank[b].u_miss.u_wbb.u_drain.mark & u_dut.g_bank[b].u_miss.u_wbb.u_drain.pending))
+        corner_hits[CORNER_FORCE_MARKED]++;
+      if (|memory_other) corner_hits[CORNER_FORCE_MEMORY_WAIT]++;
+      if (|wait_other) corner_hits[CORNER_FORCE_DATA_WAIT]++;
+      if (|withheld_own) corner_hits[CORNER_FORCE_WITHHELD_OWN]++;
+      if (|older_forced) corner_hits[CORNER_FORCE_OLDER_FIRST]++;
+
+      // B of a WBB entry in the cycle it is matched
+      if (u_dut.g_bank[b].u_miss.u_wbb.done_valid) begin
+        if (u_dut.g_bank[b].u_miss.u_wbb.cam_valid &&
+            u_dut.g_bank[b].u_miss.u_wbb.cam_match[u_dut.g_bank[b].u_miss.u_wbb.done_entry])
+          corner_hits[CORNER_WBB_B_AT_MATCH]++;
+        if (u_dut.g_bank[b].u_miss.u_wbb.wait_valid && !u_dut.g_bank[b].u_miss.u_wbb.wait_retry &&
+            u_dut.g_bank[b].u_miss.u_wbb.done_entry == u_dut.g_bank[b].u_miss.u_wbb.wait_entry)
+          corner_hits[CORNER_WBB_B_AT_WAIT]++;
+        if (resolve_found && u_dut.g_bank[b].u_miss.u_mshr.resolve_hit &&
+            u_dut.g_bank[b].u_miss.u_wbb.done_entry == u_dut.g_bank[b].u_miss.u_mshr.resolve_entry)
+        begin
+          if (u_dut.g_bank[b].u_miss.u_mshr.resolve_full) corner_hits[CORNER_WBB_B_AT_COPY]++;
+          else corner_hits[CORNER_WBB_B_AT_MEMORY_READ]++;
+        end
+      end
+
+      // A WBB copy asked for while the bank reads the same array to forward
+      if (u_dut.g_bank[b].u_miss.u_mshr.copy_req_valid && u_dut.g_bank[b].u_bank.m_forward_valid)
+        corner_hits[CORNER_COPY_BESIDE_FORWARD]++;
+    end
+  end
+end
+
+// -----------------------------------------------------------------------------
+// Ingress response buffer and regulator buckets
+// -----------------------------------------------------------------------------
+always @(posedge clk) begin
+  if (rst_n && (&u_dut.u_ingress.entry_waiting)) corner_hits[CORNER_RESPONSE_BUFFER_FULL]++;
+end
+
+for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_corner_bucket
+  always @(posedge clk) begin
+    if (rst_n && (u_dut.u_memport.u_regulator.g_partition[p].min_sum <
+                  u_dut.u_memport.u_regulator.bottom_reg ||
+                  u_dut.u_memport.u_regulator.g_partition[p].max_sum <
+                  u_dut.u_memport.u_regulator.bottom_reg))
+      corner_hits[CORNER_BUCKET_BELOW_BOTTOM]++;
+  end
+end
+
+function automatic void corner_report();
+  /*verilator no_inline_task*/
+  for (int kind = 0; kind < CORNER_KINDS; kind++)
+  if (corner_hits[kind] != 0) begin
+    corner_t name;
+    name = corner_t'(kind);
+    $display("tb_top: corner %s seen in %0d cycles", name.name(), corner_hits[kind]);
+  end
+endfunction
+
+// A test fails when the corner it was written for never happened
+function automatic void expect_corner(input corner_t kind);
+  /*verilator no_inline_task*/
+  check(corner_hits[kind] != 0, $sformatf("corner %s never happened", kind.name()));
+endfunction
+
+// =============================================================================
+// WBB copy beside a forwarding read
+// =============================================================================
+// Partition p (one way) writes part of b, reads b past its target list and
+// then misses on c in the same set, which supersedes b's MSHR. The superseded
+// MSHR hands its dirty line to the WBB, and the reads waiting on it are
+// released onto that full entry, each a forwarding read. Around that time q
+// reads lines that a bypass partition left in full WBB entries, each a WBB
+// copy. Memory holds every AW, so no entry leaves during a round, and the
+// copy lookups are moved one cycle later each round to sweep the collision.
+task automatic test_wbb_forward_copy();
+  /*verilator no_inline_task*/
+  int                 p;
+  int                 q;
+  int                 bypass;
+  int                 latency;
+  int                 waiting;
+  int                 copies;
+  int                 rounds;
+  logic        [63:0] b_line;
+  logic        [63:0] c_line;
+  logic        [63:0] copy_lines[$];
+  int unsigned        copy_reads[$];
+  int unsigned        prior;
+  longint unsigned    forwards_before;
+
+  p       = 1;
+  q       = 2;
+  bypass  = 3;
+  latency = int'(plusarg_int("latency", 120));
+  waiting = int'(plusarg_int("waiting", 5));
+  copies  = int'(plusarg_int("copies", 4));
+  rounds  = int'(plusarg_int("rounds", 32));
+  wait_init_done();
+  set_shadow(p, way_bit(0));
+  set_shadow(q, ALL_WAYS << (NUM_WAYS / 2));
+  set_shadow(bypass, '0);
+  commit_masks();
+  forwards_before = tb_top_forward_pkg::forwards;
+
+  for (int n = 0; n < rounds; n++) begin
+    int set;
+    int offset;
+    set    = 1 + n % (SETS_PER_BANK - 1);
+    offset = n % 32;
+    b_line = line_addr(0, set, part_tag(p, 2000 + n));
+    c_line = line_addr(0, set, part_tag(p, 3000 + n));
+    copy_lines.delete();
+    copy_reads.delete();
+
+    // Full bypass writes park the copy lines in the WBB
+    u_ddr.awready_percent = 0;
+    u_ddr.set_read_latency(latency, latency, 0);
+    for (int k = 0; k < copies; k++) begin
+      copy_lines.push_back(line_addr(0, set + 1 + k, part_tag(bypass, 4000 + n * 16 + k)));
+      write_req(7, 112 + k, copy_lines[k], bypass, '1);
+    end
+    drain_core(7, 5000);
+    foreach (copy_lines[k]) copy_reads.push_back(reads_of(copy_lines[k]));
+
+    // Dirty miss of b, readers past the target list, then c supersedes it
+    prior = reads_of(b_line);
+    write_req(0, 0, b_line, p, random_strobes());
+    wait_cycles(12);
+    for (int k = 0; k < MSHR_TARGETS - 1 + waiting; k++)
+      read_req(1 + k % 4, (1 + k % 4) * 16 + k / 4, b_line, p);
+    wait_cycles(30);
+    read_req(5, 80, c_line, p);
+    while (reads_of(b_line) == prior) @(posedge clk);
+
+    // Copy lookups timed against the release of b's readers
+    wait_cycles(latency - 10 + offset);
+    for (int k = 0; k < copies; k++) read_req(6, 96 + k, copy_lines[k], q);
+    drain_core(6, 5000);
+    for (int k = 0; k < copies; k++)
+      expect_reads(copy_lines[k], copy_reads[k], 0, "read of a line held in a full WBB entry");
+
+    u_ddr.awready_percent = 100;
+    drain();
+
+    // Every line read again from its own partition
+    read_req(0, 1, b_line, p);
+    for (int k = 0; k < copies; k++) read_req(6, 96 + k, copy_lines[k], q);
+    drain();
+  end
+
+  $display("tb_top: %0d forwarding reads, WBB copy requested beside a forwarding read in %0d cycles",
+           tb_top_forward_pkg::forwards - forwards_before, corner_hits[CORNER_COPY_BESIDE_FORWARD]);
+  check(tb_top_forward_pkg::forwards != forwards_before, "no read was forwarded from the WBB");
+  expect_corner(CORNER_COPY_BESIDE_FORWARD);
+  quiet_ddr();
+endtask
+
+// =============================================================================
+// Dispatch
+// =============================================================================
+function automatic bit is_cover_test(input string name);
+  /*verilator no_inline_task*/
+  return name inside {"top_wbb_forward_copy"};
+endfunction
+
+task automatic run_cover_test(input string name);
+  /*verilator no_inline_task*/
+  case (name)
+    "top_wbb_forward_copy": test_wbb_forward_copy();
+    default: $fatal(1, "tb_top: unknown test %s", name);
+  endcase
+endtask
