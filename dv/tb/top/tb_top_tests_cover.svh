@@ -303,17 +303,226 @@ task automatic test_wbb_forward_copy();
 endtask
 
 // =============================================================================
+// Data errors on merges, victim copies and write-backs
+// =============================================================================
+localparam logic [63:0] WORD_STROBES = 64'hFF;
+
+function automatic logic [63:0] word_strobes(input int word);
+  /*verilator no_inline_task*/
+  return WORD_STROBES << (8 * word);
+endfunction
+
+// Flip one bit of a word, or two bits for an uncorrectable word
+task automatic spoil_word(input logic [63:0] addr, input int way, input int word, input bit double);
+  /*verilator no_inline_task*/
+  flip_data_bits(bank_of(addr), set_of(addr), way, 64 * word + 3, double ? 64 * word + 11 : -1);
+  if (double) u_sb.model.note_data_error(34'(line_of(addr)), u_sb.cycle);
+endtask
+
+// A read after the error was overwritten must not get SLVERR from the note
+task automatic read_without_error(input int core, input int id, input logic [63:0] addr,
+                                  input int partition);
+  /*verilator no_inline_task*/
+  u_sb.model.error_window = 0;
+  read_req(core, id, addr, partition);
+  drain();
+  u_sb.model.error_window = 512;
+endtask
+
+task automatic expect_ecc_counts(input int unsigned corrected, input int unsigned uncorrectable,
+                                 input string what);
+  /*verilator no_inline_task*/
+  apb_expect(REG_ECC_CORR_COUNT, 32'(corrected), '1, {"ECC_CORR_COUNT after ", what});
+  apb_expect(REG_ECC_ERR_COUNT, 32'(uncorrectable), '1, {"ECC_ERR_COUNT after ", what});
+endtask
+
+// Partition p holds one way of bank 0 and q another. Each case spoils one
+// word of a resident line and then reads that row once, by a partial-write
+// merge, a victim copy or a victim write-back. Uncorrectable words are
+// rewritten in full before the line is read from memory, because memory
+// keeps the word as it was read.
+task automatic test_ecc_paths();
+  /*verilator no_inline_task*/
+  int                 p;
+  int                 q;
+  int                 way_p;
+  int                 way_q;
+  int unsigned        corrected;
+  int unsigned        uncorrectable;
+  logic        [63:0] line;
+  logic        [63:0] other;
+
+  p     = 1;
+  q     = 2;
+  way_p = 2;
+  way_q = 5;
+  wait_init_done();
+  set_shadow(p, way_bit(way_p));
+  set_shadow(q, way_bit(way_q));
+  commit_masks();
+  u_ddr.set_read_latency(20, 20, 0);
+  corrected     = 0;
+  uncorrectable = 0;
+
+  for (int double = 0; double < 2; double++) begin
+    int set;
+    set = 4 + 8 * double;
+
+    // Merge of a partial write over a spoiled word
+    line = line_addr(0, set, part_tag(p, 5000 + double));
+    write_req(0, 0, line, p, '1);
+    drain();
+    spoil_word(line, way_p, 0, double != 0);
+    write_req(0, 0, line, p, word_strobes(1));
+    drain();
+    if (double != 0) uncorrectable++;
+    else corrected++;
+    expect_ecc_counts(corrected, uncorrectable, "a merge");
+    read_req(1, 16, line, p);
+    drain();
+    if (double != 0) uncorrectable += 2;
+    write_req(0, 0, line, p, word_strobes(0));
+    drain();
+    read_without_error(1, 17, line, p);
+
+    // Victim copy: b's miss makes the line its victim record, and q's read
+    // copies the record from the data slot while b's fetch is slow
+    other = line_addr(0, set, part_tag(p, 5100 + double));
+    u_ddr.set_read_latency(400, 400, 0);
+    read_req(2, 32, other, p);
+    wait_cycles(40);
+    spoil_word(line, way_p, 3, double != 0);
+    read_req(3, 48, line, q);
+    drain_core(3, 2000);
+    if (double != 0) uncorrectable++;
+    else corrected++;
+    expect_ecc_counts(corrected, uncorrectable, "a victim copy");
+    u_ddr.set_read_latency(20, 20, 0);
+    drain();
+    write_req(3, 49, line, q, word_strobes(3));
+    drain();
+    if (double != 0) uncorrectable++;
+    read_without_error(3, 50, line, q);
+
+    // Write-back of a dirty victim over a spoiled word
+    line  = line_addr(0, set + 1, part_tag(p, 5200 + double));
+    other = line_addr(0, set + 1, part_tag(p, 5300 + double));
+    write_req(0, 1, line, p, '1);
+    drain();
+    spoil_word(line, way_p, 5, double != 0);
+    read_req(4, 64, other, p);
+    drain();
+    drain_memory();
+    if (double != 0) uncorrectable++;
+    else corrected++;
+    expect_ecc_counts(corrected, uncorrectable, "a victim write-back");
+    if (double != 0) write_req(0, 2, line, p, '1);
+    read_without_error(5, 80, line, p);
+    expect_ecc_counts(corrected, uncorrectable, "a read of the written-back line");
+  end
+
+  expect_corner(CORNER_ECC_MERGE_SINGLE);
+  expect_corner(CORNER_ECC_MERGE_DOUBLE);
+  expect_corner(CORNER_ECC_COPY_SINGLE);
+  expect_corner(CORNER_ECC_COPY_DOUBLE);
+  expect_corner(CORNER_ECC_WRITE_BACK_SINGLE);
+  expect_corner(CORNER_ECC_WRITE_BACK_DOUBLE);
+  apb_write(REG_STATUS, 32'h2);
+  quiet_ddr();
+endtask
+
+// A full-line write hit over a line with an uncorrectable word, first a
+// spoiled word and then a word that a merge left poisoned. The write replaces
+// every byte and is not among the data array reads that check words, so it
+// counts and logs nothing, and the line reads back clean.
+logic [31:0] ecc_corrected_before;
+logic [31:0] ecc_uncorrectable_before;
+
+task automatic ecc_before();
+  /*verilator no_inline_task*/
+  apb_write(REG_STATUS, 32'h2);
+  apb_read(REG_ECC_CORR_COUNT, ecc_corrected_before);
+  apb_read(REG_ECC_ERR_COUNT, ecc_uncorrectable_before);
+endtask
+
+task automatic ecc_after(input string what, input int unsigned corrected,
+                         input int unsigned uncorrectable, input bit status_set);
+  /*verilator no_inline_task*/
+  logic [31:0] corrected_now;
+  logic [31:0] uncorrectable_now;
+  logic [31:0] status;
+  apb_read(REG_ECC_CORR_COUNT, corrected_now);
+  apb_read(REG_ECC_ERR_COUNT, uncorrectable_now);
+  apb_read(REG_STATUS, status);
+  check(corrected_now - ecc_corrected_before == corrected &&
+            uncorrectable_now - ecc_uncorrectable_before == uncorrectable &&
+            status[STATUS_UNCORR_ERR] == status_set,
+        $sformatf(
+        "%s: ECC_CORR_COUNT +%0d, ECC_ERR_COUNT +%0d, STATUS.UNCORR_ERR %0d, expected +%0d, +%0d, %0d",
+        what,
+        corrected_now - ecc_corrected_before,
+        uncorrectable_now - ecc_uncorrectable_before,
+        status[STATUS_UNCORR_ERR],
+        corrected,
+        uncorrectable,
+        status_set
+        ));
+endtask
+
+task automatic test_ecc_poison_write();
+  /*verilator no_inline_task*/
+  int                 p;
+  int                 way;
+  logic        [63:0] line;
+
+  p   = 1;
+  way = 3;
+  wait_init_done();
+  set_mask_now(p, way_bit(way));
+  line = line_addr(0, 9, part_tag(p, 5400));
+  write_req(0, 0, line, p, '1);
+  drain();
+
+  // Spoiled word under a full-line write
+  spoil_word(line, way, 6, 1);
+  ecc_before();
+  write_req(0, 0, line, p, '1);
+  drain();
+  ecc_after("full-line write over a spoiled word", 0, 0, 0);
+  read_without_error(1, 16, line, p);
+
+  // Poisoned word left by a merge, then a full-line write
+  spoil_word(line, way, 2, 1);
+  ecc_before();
+  write_req(0, 0, line, p, word_strobes(4));
+  drain();
+  ecc_after("merge over a spoiled word", 0, 1, 1);
+  ecc_before();
+  write_req(0, 0, line, p, '1);
+  drain();
+  ecc_after("full-line write over a poisoned word", 0, 0, 0);
+  ecc_before();
+  read_without_error(1, 17, line, p);
+  ecc_after("read after the full-line write", 0, 0, 0);
+
+  expect_corner(CORNER_ECC_POISON_FULL_WRITE);
+  apb_write(REG_STATUS, 32'h2);
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 function automatic bit is_cover_test(input string name);
   /*verilator no_inline_task*/
-  return name inside {"top_wbb_forward_copy"};
+  return name inside {"top_wbb_forward_copy", "top_ecc_paths", "top_ecc_poison_write"};
 endfunction
 
 task automatic run_cover_test(input string name);
   /*verilator no_inline_task*/
   case (name)
     "top_wbb_forward_copy": test_wbb_forward_copy();
+    "top_ecc_paths":        test_ecc_paths();
+    "top_ecc_poison_write": test_ecc_poison_write();
     default: $fatal(1, "tb_top: unknown test %s", name);
   endcase
 endtask
