@@ -510,11 +510,189 @@ task automatic test_ecc_poison_write();
 endtask
 
 // =============================================================================
+// Response buffer full
+// =============================================================================
+// Every core's partition is latency-class, so no reserve holds entries back
+// and the request table can fill. With RREADY and BREADY low every entry ends
+// up holding a response that waits for its channel. Rounds of reads only,
+// writes only and both are run.
+task automatic test_response_buffer_full();
+  /*verilator no_inline_task*/
+  int unsigned waited;
+  int unsigned held;
+  logic [63:0] line;
+
+  wait_init_done();
+  for (int c = 0; c < NUM_CORES; c++) set_ctrl(c % NUM_PARTITIONS, 1, 0, 1);
+
+  // Resident lines for the reads
+  for (int c = 0; c < NUM_CORES; c++)
+  for (int k = 0; k < 16; k += 2)
+  read_req(c, c * 16 + k, line_addr(k % NUM_BANKS, 20 + c, part_tag(c % NUM_PARTITIONS, 6000 + k)),
+           c % NUM_PARTITIONS);
+  drain();
+
+  for (int round = 0; round < int'(plusarg_int("rounds", 3)); round++) begin
+    u_cu.rready_pct = 0;
+    u_cu.bready_pct = 0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      for (int k = 0; k < 16; k++) begin
+        line = line_addr(k % NUM_BANKS, 20 + c, part_tag(c % NUM_PARTITIONS, 6000 + k));
+        if (round % 3 == 0 || (round % 3 == 2 && k % 2 == 0))
+          read_req(c, c * 16 + k, line, c % NUM_PARTITIONS);
+        else write_req(c, c * 16 + k, line, c % NUM_PARTITIONS, (round % 2 == 0) ? '1 :
+                       random_strobes());
+      end
+    end
+    waited = 0;
+    while (!(&u_dut.u_ingress.entry_waiting) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("tb_top: round %0d: %0d of %0d entries hold a buffered response, RVALID %0d, BVALID %0d",
+             round, $countones(u_dut.u_ingress.entry_waiting), REQ_ENTRIES, s_axi_rvalid,
+             s_axi_bvalid);
+    held = u_sb.outstanding();
+    check(held == REQ_ENTRIES, $sformatf(
+          "round %0d: %0d requests outstanding with every response held, expected %0d",
+          round, held, REQ_ENTRIES));
+    check(s_axi_arready === 1'b0 && s_axi_awready === 1'b0, $sformatf(
+          "round %0d: a request channel is ready with the request table full", round));
+    wait_cycles(20);
+    u_cu.rready_pct = 100;
+    u_cu.bready_pct = 100;
+    drain();
+  end
+
+  expect_corner(CORNER_RESPONSE_BUFFER_FULL);
+  for (int c = 0; c < NUM_CORES; c++) set_ctrl(c % NUM_PARTITIONS, 0, 0, 1);
+endtask
+
+// =============================================================================
+// Mask commit held by an urgent lookup
+// =============================================================================
+// Latency-class partitions keep urgent read hits in front of every bank while
+// commits of unchanged masks start at drifting offsets, so some hold begins
+// with an urgent lookup presented.
+task automatic commit_churn_urgent(input int unsigned commits);
+  /*verilator no_inline_task*/
+  for (int n = 0; n < int'(commits); n++) begin
+    commit_masks();
+    wait_cycles(7 + n % 13);
+  end
+endtask
+
+task automatic test_commit_held_urgent();
+  /*verilator no_inline_task*/
+  int unsigned commits;
+  int unsigned reads;
+
+  commits = plusarg_int("commits", 60);
+  reads   = plusarg_int("reads", 300);
+  wait_init_done();
+  for (int c = 0; c < NUM_CORES; c++) set_ctrl(c % NUM_PARTITIONS, 1, 0, 1);
+  for (int c = 0; c < NUM_CORES; c++)
+  for (int k = 0; k < 32; k++)
+  read_req(c, c * 16 + k % 16, line_addr(k % NUM_BANKS, 30 + k % 8, part_tag(c % NUM_PARTITIONS,
+                                                                               6100 + k)),
+           c % NUM_PARTITIONS);
+  drain();
+
+  fork
+    commit_churn_urgent(commits);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      for (int n = 0; n < int'(reads); n++)
+      read_req(c, c * 16 + n % 16, line_addr((n + c) % NUM_BANKS, 30 + n % 8, part_tag(
+               c % NUM_PARTITIONS, 6100 + n % 32)), c % NUM_PARTITIONS);
+    end
+  join
+  drain();
+
+  $display("tb_top: %0d commits, held by an urgent lookup at their start in %0d bank cycles",
+           commits, corner_hits[CORNER_COMMIT_HELD_URGENT]);
+  expect_corner(CORNER_COMMIT_HELD_URGENT);
+  for (int c = 0; c < NUM_CORES; c++) set_ctrl(c % NUM_PARTITIONS, 0, 0, 1);
+endtask
+
+// =============================================================================
+// Released writes waiting on a WBB entry's B
+// =============================================================================
+// As in the forwarding test, p's dirty miss of b is superseded, so its fill
+// hands b to the WBB as a full entry charged to p. Writes of b that waited on
+// the full target list are then released onto that entry and wait for its B.
+// In the first rounds p has 1/256 of the port, so the entry stays unissued:
+// a write of q forces it, and a write of p alone leaves it to p's tokens. The
+// later rounds give p its share back and move the write latency one cycle a
+// round, so the entry's B meets the wait notices at some offset.
+task automatic test_wbb_released_waits();
+  /*verilator no_inline_task*/
+  int                 p;
+  int                 q;
+  int                 latency;
+  int                 rounds;
+  int                 throttled;
+  logic        [63:0] b_line;
+  logic        [63:0] c_line;
+
+  p         = 1;
+  q         = 2;
+  latency   = int'(plusarg_int("latency", 120));
+  rounds    = int'(plusarg_int("rounds", 48));
+  throttled = int'(plusarg_int("throttled", 6));
+  wait_init_done();
+  set_shadow(p, way_bit(0));
+  set_shadow(q, ALL_WAYS << (NUM_WAYS / 2));
+  commit_masks();
+  apb_write(part_reg(p, PART_BW), (32'd1 << 16) | 32'd0);
+
+  for (int n = 0; n < rounds; n++) begin
+    int  set;
+    bit  q_writes;
+    bit  p_writes;
+    set      = 1 + n % (SETS_PER_BANK - 1);
+    q_writes = n >= throttled || n % 2 == 0;
+    p_writes = n >= throttled || n % 2 != 0;
+    b_line   = line_addr(0, set, part_tag(p, 7000 + n));
+    c_line   = line_addr(0, set, part_tag(p, 7100 + n));
+    if (n == throttled) apb_write(part_reg(p, PART_BW), 32'd256 << 16);
+    u_ddr.set_read_latency(latency, latency, 0);
+    u_ddr.write_latency_min = 1 + n % 24;
+    u_ddr.write_latency_max = 1 + n % 24;
+
+    // Dirty miss of b with a full target list, writes waiting behind it
+    write_req(0, 0, b_line, p, random_strobes());
+    wait_cycles(12);
+    for (int k = 0; k < MSHR_TARGETS - 1; k++) read_req(1 + k, (1 + k) * 16, b_line, p);
+    wait_cycles(12);
+    if (q_writes) write_req(4, 64, b_line, q, random_strobes());
+    wait_cycles(6);
+    if (p_writes) write_req(5, 80, b_line, p, random_strobes());
+    wait_cycles(20);
+    read_req(6, 96, c_line, p);
+    drain();
+    read_req(0, 1, b_line, q);
+    drain();
+  end
+
+  $display("tb_top: released waits forced for another partition in %0d cycles, held for the own partition in %0d, B in the cycle of a wait notice %0d times",
+           corner_hits[CORNER_FORCE_DATA_WAIT], corner_hits[CORNER_FORCE_WITHHELD_OWN],
+           corner_hits[CORNER_WBB_B_AT_WAIT]);
+  expect_corner(CORNER_FORCE_DATA_WAIT);
+  expect_corner(CORNER_FORCE_WITHHELD_OWN);
+  expect_corner(CORNER_WBB_B_AT_WAIT);
+  quiet_ddr();
+  u_ddr.write_latency_min = 2;
+  u_ddr.write_latency_max = 30;
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 function automatic bit is_cover_test(input string name);
   /*verilator no_inline_task*/
-  return name inside {"top_wbb_forward_copy", "top_ecc_paths", "top_ecc_poison_write"};
+  return name inside {"top_wbb_forward_copy", "top_ecc_paths", "top_ecc_poison_write",
+                      "top_response_buffer_full", "top_commit_held_urgent",
+                      "top_wbb_released_waits"};
 endfunction
 
 task automatic run_cover_test(input string name);
@@ -523,6 +701,9 @@ task automatic run_cover_test(input string name);
     "top_wbb_forward_copy": test_wbb_forward_copy();
     "top_ecc_paths":        test_ecc_paths();
     "top_ecc_poison_write": test_ecc_poison_write();
+    "top_response_buffer_full": test_response_buffer_full();
+    "top_commit_held_urgent": test_commit_held_urgent();
+    "top_wbb_released_waits": test_wbb_released_waits();
     default: $fatal(1, "tb_top: unknown test %s", name);
   endcase
 endtask
