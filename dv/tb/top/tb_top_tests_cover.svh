@@ -686,13 +686,62 @@ task automatic test_wbb_released_waits();
 endtask
 
 // =============================================================================
+// Older entry of a line forced first
+// =============================================================================
+// Partition a has an empty mask and 1/256 of the port, so its two partial
+// writes of a line stay in the WBB as an older and a newer entry. A read of r
+// then waits for the newer entry's B before its memory read, which forces the
+// newer entry and, ahead of it, the older one. The first rounds spend a's
+// burst, so the later ones find its buckets empty.
+task automatic test_wbb_forced_older();
+  /*verilator no_inline_task*/
+  int                 a;
+  int                 r;
+  int                 rounds;
+  logic        [63:0] line;
+  int unsigned        prior;
+
+  a      = 2;
+  r      = 1;
+  rounds = int'(plusarg_int("rounds", 12));
+  wait_init_done();
+  set_shadow(a, '0);
+  set_shadow(r, ALL_WAYS << (NUM_WAYS / 2));
+  commit_masks();
+  apb_write(part_reg(a, PART_BW), (32'd1 << 16) | 32'd0);
+  u_ddr.set_read_latency(20, 40, 0);
+
+  for (int n = 0; n < rounds; n++) begin
+    line = line_addr(0, 1 + n % (SETS_PER_BANK - 1), part_tag(a, 7200 + n));
+    write_req(0, 0, line, a, random_strobes());
+    drain_core(0, 5000);
+    write_req(0, 1, line, a, random_strobes());
+    drain_core(0, 5000);
+    prior = reads_of(line);
+    read_req(1, 16, line, r);
+    drain_core(1, 20000);
+    expect_reads(line, prior, 1, "read behind two partial entries");
+    check(writes_of(line) >= 2, $sformatf("line %h read before both of its entries were written",
+                                          line_of(line)));
+  end
+
+  $display("tb_top: newer entry waited on with an older one forced first in %0d cycles",
+           corner_hits[CORNER_FORCE_OLDER_FIRST]);
+  expect_corner(CORNER_FORCE_MEMORY_WAIT);
+  expect_corner(CORNER_FORCE_OLDER_FIRST);
+  apb_write(part_reg(a, PART_BW), 32'd256 << 16);
+  drain();
+  quiet_ddr();
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 function automatic bit is_cover_test(input string name);
   /*verilator no_inline_task*/
   return name inside {"top_wbb_forward_copy", "top_ecc_paths", "top_ecc_poison_write",
                       "top_response_buffer_full", "top_commit_held_urgent",
-                      "top_wbb_released_waits"};
+                      "top_wbb_released_waits", "top_wbb_forced_older"};
 endfunction
 
 task automatic run_cover_test(input string name);
@@ -704,6 +753,7 @@ task automatic run_cover_test(input string name);
     "top_response_buffer_full": test_response_buffer_full();
     "top_commit_held_urgent": test_commit_held_urgent();
     "top_wbb_released_waits": test_wbb_released_waits();
+    "top_wbb_forced_older":   test_wbb_forced_older();
     default: $fatal(1, "tb_top: unknown test %s", name);
   endcase
 endtask
