@@ -735,13 +735,64 @@ task automatic test_wbb_forced_older();
 endtask
 
 // =============================================================================
+// B of a WBB entry in the cycle a new MSHR takes its line from it
+// =============================================================================
+// A bypass partition leaves a line in the WBB, full in even rounds and
+// partial in odd ones, and q misses on it a little later each round. Memory
+// answers every write after a fixed latency, so the entry's B moves across
+// the copy or memory-read decision of q's MSHR.
+task automatic test_wbb_b_at_copy();
+  /*verilator no_inline_task*/
+  int                 q;
+  int                 bypass;
+  int                 rounds;
+  logic        [63:0] line;
+  int unsigned        prior;
+
+  q      = 2;
+  bypass = 3;
+  rounds = int'(plusarg_int("rounds", 96));
+  wait_init_done();
+  set_shadow(q, ALL_WAYS << (NUM_WAYS / 2));
+  set_shadow(bypass, '0);
+  commit_masks();
+  u_ddr.set_read_latency(20, 20, 0);
+  u_ddr.write_latency_min = 24;
+  u_ddr.write_latency_max = 24;
+
+  for (int n = 0; n < rounds; n++) begin
+    bit full;
+    full = n % 2 == 0;
+    line = line_addr(n % NUM_BANKS, 1 + (n / NUM_BANKS) % (SETS_PER_BANK - 1), part_tag(
+                     bypass, 7400 + n));
+    write_req(0, 0, line, bypass, full ? '1 : random_strobes());
+    drain_core(0, 5000);
+    wait_cycles((n / 2) % 48);
+    prior = reads_of(line);
+    read_req(1, 16, line, q);
+    drain();
+    if (full && (n / 2) % 48 < 8)
+      expect_reads(line, prior, 0, "miss on a line held in a full WBB entry");
+  end
+
+  $display("tb_top: entry B in the cycle of a WBB copy %0d times, of a memory read after write-back %0d times",
+           corner_hits[CORNER_WBB_B_AT_COPY], corner_hits[CORNER_WBB_B_AT_MEMORY_READ]);
+  expect_corner(CORNER_WBB_B_AT_COPY);
+  expect_corner(CORNER_WBB_B_AT_MEMORY_READ);
+  quiet_ddr();
+  u_ddr.write_latency_min = 2;
+  u_ddr.write_latency_max = 30;
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 function automatic bit is_cover_test(input string name);
   /*verilator no_inline_task*/
   return name inside {"top_wbb_forward_copy", "top_ecc_paths", "top_ecc_poison_write",
                       "top_response_buffer_full", "top_commit_held_urgent",
-                      "top_wbb_released_waits", "top_wbb_forced_older"};
+                      "top_wbb_released_waits", "top_wbb_forced_older",
+                      "top_wbb_b_at_copy"};
 endfunction
 
 task automatic run_cover_test(input string name);
@@ -754,6 +805,7 @@ task automatic run_cover_test(input string name);
     "top_commit_held_urgent": test_commit_held_urgent();
     "top_wbb_released_waits": test_wbb_released_waits();
     "top_wbb_forced_older":   test_wbb_forced_older();
+    "top_wbb_b_at_copy":      test_wbb_b_at_copy();
     default: $fatal(1, "tb_top: unknown test %s", name);
   endcase
 endtask
