@@ -785,6 +785,59 @@ task automatic test_wbb_b_at_copy();
 endtask
 
 // =============================================================================
+// Error counter past 16 bits
+// =============================================================================
+// Sixteen lines per bank sit in way 0 with one flipped bit each. A read hit
+// corrects the word in the data passed on but leaves the array as it is, so
+// every later hit of those lines is one more corrected read. More than 2^16
+// hits take ECC_CORR_COUNT past its low half.
+task automatic test_ecc_count_carry();
+  /*verilator no_inline_task*/
+  int                 p;
+  int unsigned        target;
+  int unsigned        n;
+  longint unsigned    beats_before;
+  longint unsigned    reads_before;
+  logic        [31:0] corrected;
+  logic        [63:0] lines      [$];
+
+  p      = 1;
+  target = plusarg_int("reads", 66000);
+  wait_init_done();
+  set_mask_now(p, way_bit(0));
+  for (int i = 0; i < 16 * NUM_BANKS; i++) begin
+    lines.push_back(line_addr(i % NUM_BANKS, 2 + 3 * (i / NUM_BANKS), part_tag(p, 7600 + i)));
+    read_req(i % NUM_CORES, (i % NUM_CORES) * 16 + (i / NUM_CORES) % 16, lines[i], p);
+  end
+  drain();
+  foreach (lines[i]) flip_data_bits(bank_of(lines[i]), set_of(lines[i]), 0, 64 * (i % 8) + i % 64,
+                                    -1);
+  apb_expect(REG_ECC_CORR_COUNT, 32'd0, '1, "ECC_CORR_COUNT before the hits");
+
+  beats_before = s_r_beats;
+  reads_before = total_reads;
+  n = 0;
+  while (n < target) begin
+    foreach (cores[c]) begin
+      while (cores[c].directed.size() < 24 && n < target) begin
+        read_req(c, c * 16 + n % 8, lines[n%lines.size()], p);
+        n++;
+      end
+    end
+    @(posedge clk);
+  end
+  drain();
+  check(total_reads == reads_before, "a read of a resident line went to memory");
+  apb_read(REG_ECC_CORR_COUNT, corrected);
+  $display("tb_top: %0d corrected read hits, ECC_CORR_COUNT %0d", s_r_beats - beats_before,
+           corrected);
+  check(longint'(corrected) == s_r_beats - beats_before, $sformatf(
+        "ECC_CORR_COUNT %0d after %0d corrected read hits", corrected, s_r_beats - beats_before));
+  check(corrected > 32'hFFFF, "fewer than 2^16 corrected reads were made");
+  apb_expect(REG_ECC_ERR_COUNT, 32'd0, '1, "ECC_ERR_COUNT after single-bit errors only");
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 function automatic bit is_cover_test(input string name);
@@ -792,7 +845,7 @@ function automatic bit is_cover_test(input string name);
   return name inside {"top_wbb_forward_copy", "top_ecc_paths", "top_ecc_poison_write",
                       "top_response_buffer_full", "top_commit_held_urgent",
                       "top_wbb_released_waits", "top_wbb_forced_older",
-                      "top_wbb_b_at_copy"};
+                      "top_wbb_b_at_copy", "top_ecc_count_carry"};
 endfunction
 
 task automatic run_cover_test(input string name);
@@ -806,6 +859,7 @@ task automatic run_cover_test(input string name);
     "top_wbb_released_waits": test_wbb_released_waits();
     "top_wbb_forced_older":   test_wbb_forced_older();
     "top_wbb_b_at_copy":      test_wbb_b_at_copy();
+    "top_ecc_count_carry":    test_ecc_count_carry();
     default: $fatal(1, "tb_top: unknown test %s", name);
   endcase
 endtask
