@@ -2,6 +2,8 @@
 // tb_top_tests_cover.svh : directed tests of rarely reached corners
 // =============================================================================
 
+`include "hw_l2_defs.vh"
+
 // =============================================================================
 // Corner events counted in the design
 // =============================================================================
@@ -34,6 +36,38 @@ typedef enum int {
   CORNER_WBB_B_AT_COPY,
   CORNER_WBB_B_AT_MEMORY_READ,
   CORNER_COPY_BESIDE_FORWARD,
+  CORNER_RELEASED_READ_WAY,
+  CORNER_RELEASED_WRITE_WAY,
+  CORNER_RELEASED_READ_PENDING,
+  CORNER_RELEASED_WRITE_PENDING,
+  CORNER_RELEASED_READ_VICTIM,
+  CORNER_RELEASED_WRITE_VICTIM,
+  CORNER_RELEASED_READ_NOINSTALL,
+  CORNER_RELEASED_WRITE_NOINSTALL,
+  CORNER_RELEASED_READ_WBB_FULL,
+  CORNER_RELEASED_WRITE_WBB_FULL,
+  CORNER_RELEASED_READ_WBB_PARTIAL,
+  CORNER_RELEASED_WRITE_WBB_PARTIAL,
+  CORNER_RELEASED_READ_NOWHERE,
+  CORNER_RELEASED_WRITE_AROUND,
+  CORNER_WRITE_MERGE_LIVE,
+  CORNER_WRITE_MERGE_NOINSTALL,
+  CORNER_HIT_READ_IN,
+  CORNER_HIT_READ_OUT,
+  CORNER_HIT_WRITE_IN,
+  CORNER_HIT_WRITE_OUT,
+  CORNER_MERGE_READ_IN,
+  CORNER_MERGE_READ_OUT,
+  CORNER_MERGE_WRITE_IN,
+  CORNER_MERGE_WRITE_OUT,
+  CORNER_WAIT_READ_IN,
+  CORNER_WAIT_READ_OUT,
+  CORNER_WAIT_WRITE_IN,
+  CORNER_WAIT_WRITE_OUT,
+  CORNER_MISS_READ_EMPTY_MASK,
+  CORNER_MISS_WRITE_EMPTY_MASK,
+  CORNER_RETRY_READ,
+  CORNER_RETRY_WRITE,
   CORNER_KINDS
 } corner_t;
 
@@ -166,6 +200,79 @@ for (genvar b = 0; b < NUM_BANKS; b++) begin : g_corner_bank
         begin
           if (u_dut.g_bank[b].u_miss.u_mshr.resolve_full) corner_hits[CORNER_WBB_B_AT_COPY]++;
           else corner_hits[CORNER_WBB_B_AT_MEMORY_READ]++;
+        end
+      end
+
+      // Released data movements by the first place that holds their line
+      if (u_dut.g_bank[b].u_bank.u_back.u_decide.is_lookup) begin
+        logic move_read;
+        logic move_write;
+        logic at_way;
+        logic at_pending;
+        logic at_victim;
+        logic at_noinstall;
+        logic at_wbb;
+        logic at_nowhere;
+        move_read = u_dut.g_bank[b].u_bank.u_back.u_decide.code == `HW_L2_OP_MOVE_READ;
+        move_write = u_dut.g_bank[b].u_bank.u_back.u_decide.code == `HW_L2_OP_MOVE_WRITE;
+        at_way = u_dut.g_bank[b].u_bank.u_back.u_decide.hit_valid;
+        at_pending = !at_way && u_dut.g_bank[b].u_bank.u_back.u_decide.hit_pending;
+        at_victim = !at_way && !at_pending && u_dut.g_bank[b].u_bank.u_back.u_decide.victim_valid;
+        at_noinstall = !at_way && !at_pending && !at_victim &&
+            u_dut.g_bank[b].u_bank.u_back.u_decide.noinstall_valid;
+        at_wbb = !at_way && !at_pending && !at_victim && !at_noinstall &&
+            u_dut.g_bank[b].u_bank.u_back.u_decide.wbb_valid;
+        at_nowhere = !at_way && !at_pending && !at_victim && !at_noinstall && !at_wbb;
+        if (move_read) begin
+          if (at_way) corner_hits[CORNER_RELEASED_READ_WAY]++;
+          if (at_pending) corner_hits[CORNER_RELEASED_READ_PENDING]++;
+          if (at_victim) corner_hits[CORNER_RELEASED_READ_VICTIM]++;
+          if (at_noinstall) corner_hits[CORNER_RELEASED_READ_NOINSTALL]++;
+          if (at_wbb && u_dut.g_bank[b].u_bank.u_back.u_decide.wbb_full)
+            corner_hits[CORNER_RELEASED_READ_WBB_FULL]++;
+          if (at_wbb && !u_dut.g_bank[b].u_bank.u_back.u_decide.wbb_full)
+            corner_hits[CORNER_RELEASED_READ_WBB_PARTIAL]++;
+          if (at_nowhere && u_dut.g_bank[b].u_bank.u_back.u_decide.alloc_valid)
+            corner_hits[CORNER_RELEASED_READ_NOWHERE]++;
+        end
+        if (move_write) begin
+          if (at_way) corner_hits[CORNER_RELEASED_WRITE_WAY]++;
+          if (at_pending) corner_hits[CORNER_RELEASED_WRITE_PENDING]++;
+          if (at_victim) corner_hits[CORNER_RELEASED_WRITE_VICTIM]++;
+          if (at_noinstall) corner_hits[CORNER_RELEASED_WRITE_NOINSTALL]++;
+          if (at_wbb && u_dut.g_bank[b].u_bank.u_back.u_decide.wbb_full)
+            corner_hits[CORNER_RELEASED_WRITE_WBB_FULL]++;
+          if (at_wbb && !u_dut.g_bank[b].u_bank.u_back.u_decide.wbb_full)
+            corner_hits[CORNER_RELEASED_WRITE_WBB_PARTIAL]++;
+          if (at_nowhere && u_dut.g_bank[b].u_bank.u_back.u_decide.around_push)
+            corner_hits[CORNER_RELEASED_WRITE_AROUND]++;
+        end
+        if ((move_write || u_dut.g_bank[b].u_bank.u_back.u_decide.code == `HW_L2_OP_WRITE) &&
+            at_pending && u_dut.g_bank[b].u_bank.u_back.u_decide.merge_valid)
+          corner_hits[CORNER_WRITE_MERGE_LIVE]++;
+        if (move_write && at_noinstall && u_dut.g_bank[b].u_bank.u_back.u_decide.merge_valid)
+          corner_hits[CORNER_WRITE_MERGE_NOINSTALL]++;
+
+        // Lookup outcomes, in and outside the requester's mask
+        if (u_dut.g_bank[b].u_bank.u_back.u_decide.code inside {`HW_L2_OP_READ, `HW_L2_OP_WRITE})
+        begin
+          int base;
+          bit write;
+          bit inside_mask;
+          write = u_dut.g_bank[b].u_bank.u_back.u_decide.code == `HW_L2_OP_WRITE;
+          inside_mask = u_dut.g_bank[b].u_bank.u_back.u_decide.hit_in_mask;
+          base = -1;
+          case (u_dut.g_bank[b].u_bank.u_back.u_decide.out_code)
+            `HW_L2_OUT_HIT: base = CORNER_HIT_READ_IN;
+            `HW_L2_OUT_MERGE: base = CORNER_MERGE_READ_IN;
+            `HW_L2_OUT_WAIT_MSHR: base = CORNER_WAIT_READ_IN;
+            `HW_L2_OUT_RETRY: corner_hits[write ? CORNER_RETRY_WRITE : CORNER_RETRY_READ]++;
+            default: ;
+          endcase
+          if (base >= 0) corner_hits[base+2*int'(write)+int'(!inside_mask)]++;
+          if (u_dut.g_bank[b].u_bank.u_back.u_decide.alloc_valid &&
+              u_dut.g_bank[b].u_bank.u_back.u_decide.mask_empty)
+            corner_hits[write ? CORNER_MISS_WRITE_EMPTY_MASK : CORNER_MISS_READ_EMPTY_MASK]++;
         end
       end
 
@@ -838,6 +945,166 @@ task automatic test_ecc_count_carry();
 endtask
 
 // =============================================================================
+// Lookup outcomes and released data movements
+// =============================================================================
+// Partition p owns way 0 of bank 0, q the upper half of the ways, e has an
+// empty mask and m one MSHR. Lines of p are looked up by q to reach the
+// outcomes outside q's mask.
+task automatic release_outcomes(input int p, input int q, input int e, input int m);
+  /*verilator no_inline_task*/
+  logic [63:0] x;
+  logic [63:0] y;
+  logic [63:0] z;
+
+  // Hits in and outside the mask
+  x = line_addr(0, 40, part_tag(p, 7700));
+  read_req(0, 0, x, p);
+  drain();
+  read_req(1, 16, x, q);
+  drain();
+  write_req(1, 17, x, q, random_strobes());
+  drain();
+  read_req(0, 1, x, p);
+  write_req(0, 2, x, p, random_strobes());
+  drain();
+
+  // Merges and waits on a slow miss, then the waiters released onto the way
+  u_ddr.set_read_latency(200, 200, 0);
+  y = line_addr(0, 41, part_tag(p, 7701));
+  read_req(0, 0, y, p);
+  wait_cycles(12);
+  write_req(0, 1, y, p, random_strobes());
+  read_req(1, 16, y, q);
+  write_req(2, 32, y, q, random_strobes());
+  wait_cycles(12);
+  read_req(3, 48, y, p);
+  write_req(4, 64, y, p, random_strobes());
+  read_req(5, 80, y, q);
+  write_req(6, 96, y, q, random_strobes());
+  z = line_addr(0, 42, part_tag(p, 7702));
+  read_req(7, 112, z, p);
+  wait_cycles(12);
+  read_req(7, 113, z, p);
+  drain();
+
+  // Misses of an empty mask, and retries of a partition with one MSHR
+  u_ddr.set_read_latency(100, 100, 0);
+  read_req(0, 3, line_addr(0, 43, part_tag(e, 7703)), e);
+  write_req(1, 18, line_addr(0, 44, part_tag(e, 7704)), e, random_strobes());
+  set_mshr(m, 0, 1);
+  read_req(2, 33, line_addr(0, 45, part_tag(m, 7705)), m);
+  read_req(3, 49, line_addr(0, 46, part_tag(m, 7706)), m);
+  write_req(4, 65, line_addr(0, 47, part_tag(m, 7707)), m, random_strobes());
+  drain();
+  set_mshr(m, 0, MSHRS_PER_BANK);
+endtask
+
+// Waiters of a superseded MSHR of x are released at its fill and match x
+// again. Mode 0 sends a read of e (empty mask) after the supersede, whose
+// match-again MSHR installs nothing and is still fetching x at the release.
+// Mode 1 leaves x nowhere, so the read is fetched around the cache and the
+// write goes around it. Mode 2 starts with a partial write of p and fails
+// x's fetch, so the superseded MSHR hands only the written bytes to the WBB
+// and the released read waits for that partial entry. Mode 3 is mode 0 with
+// a read of q, whose match-again MSHR takes one of q's ways, so the released
+// read and write find x pending in a live MSHR.
+task automatic release_after_supersede(input int p, input int q, input int e, input int round,
+                                       input int mode);
+  /*verilator no_inline_task*/
+  logic [63:0] x;
+  logic [63:0] v;
+  x = line_addr(0, 48 + round, part_tag(p, 7710 + round));
+  v = line_addr(0, 48 + round, part_tag(p, 7720 + round));
+  u_ddr.set_read_latency(150, 150, 0);
+  if (mode == 2) begin
+    u_ddr.add_error_range(line_of(x), line_of(x), 2'b10, 1, 0);
+    write_req(0, 0, x, p, random_strobes());
+  end else begin
+    read_req(0, 0, x, p);
+  end
+  wait_cycles(12);
+  for (int k = 1; k < MSHR_TARGETS; k++) read_req(k, k * 16, x, p);
+  wait_cycles(12);
+  read_req(4, 64, x, p);
+  if (mode != 2) write_req(5, 80, x, p, random_strobes());
+  wait_cycles(12);
+  read_req(6, 96, v, p);
+  wait_cycles(20);
+  u_ddr.set_read_latency(300, 300, 0);
+  if (mode == 0) read_req(7, 112, x, e);
+  if (mode == 3) read_req(7, 112, x, q);
+  drain();
+  u_ddr.range_count = 0;
+  read_req(0, 1, x, p);
+  drain();
+endtask
+
+// Waiters of p's miss of x are released when x is installed. A miss of v in
+// the same set, sent a little later each round, takes x's way first in some
+// rounds, so the released read and write find x as v's victim record.
+task automatic release_onto_victim(input int p, input int q, input int round);
+  /*verilator no_inline_task*/
+  logic [63:0] x;
+  logic [63:0] v;
+  int unsigned prior;
+  x = line_addr(0, 1 + round % 32, part_tag(p, 7800 + round));
+  v = line_addr(0, 1 + round % 32, part_tag(p, 7900 + round));
+  u_ddr.set_read_latency(100, 100, 0);
+  prior = reads_of(x);
+  read_req(0, 0, x, p);
+  wait_cycles(12);
+  for (int k = 1; k < MSHR_TARGETS; k++) read_req(k, k * 16, x, p);
+  wait_cycles(12);
+  read_req(4, 64, x, q);
+  write_req(5, 80, x, q, random_strobes());
+  while (reads_of(x) == prior) @(posedge clk);
+  u_ddr.set_read_latency(300, 300, 0);
+  wait_cycles(90 + round % 24);
+  read_req(6, 96, v, p);
+  drain();
+  read_req(7, 112, x, q);
+  drain();
+endtask
+
+task automatic test_release_matrix();
+  /*verilator no_inline_task*/
+  int p;
+  int q;
+  int e;
+  int m;
+  p = 1;
+  q = 2;
+  e = 3;
+  m = 4;
+  wait_init_done();
+  set_shadow(p, way_bit(0));
+  set_shadow(q, ALL_WAYS << (NUM_WAYS / 2));
+  set_shadow(e, '0);
+  commit_masks();
+
+  release_outcomes(p, q, e, m);
+  for (int round = 0; round < 16; round++) release_after_supersede(p, q, e, round, round % 4);
+  for (int round = 0; round < int'(plusarg_int("rounds", 48)); round++)
+    release_onto_victim(p, q, round);
+  quiet_ddr();
+
+  for (int kind = CORNER_HIT_READ_IN; kind <= CORNER_RETRY_WRITE; kind++)
+    expect_corner(corner_t'(kind));
+  expect_corner(CORNER_RELEASED_READ_WAY);
+  expect_corner(CORNER_RELEASED_WRITE_WAY);
+  expect_corner(CORNER_RELEASED_READ_VICTIM);
+  expect_corner(CORNER_RELEASED_WRITE_VICTIM);
+  expect_corner(CORNER_RELEASED_READ_NOINSTALL);
+  expect_corner(CORNER_RELEASED_WRITE_NOINSTALL);
+  expect_corner(CORNER_WRITE_MERGE_NOINSTALL);
+  expect_corner(CORNER_RELEASED_READ_NOWHERE);
+  expect_corner(CORNER_RELEASED_WRITE_AROUND);
+  expect_corner(CORNER_RELEASED_READ_WBB_PARTIAL);
+  expect_corner(CORNER_RELEASED_READ_PENDING);
+  expect_corner(CORNER_RELEASED_WRITE_PENDING);
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 function automatic bit is_cover_test(input string name);
@@ -845,7 +1112,8 @@ function automatic bit is_cover_test(input string name);
   return name inside {"top_wbb_forward_copy", "top_ecc_paths", "top_ecc_poison_write",
                       "top_response_buffer_full", "top_commit_held_urgent",
                       "top_wbb_released_waits", "top_wbb_forced_older",
-                      "top_wbb_b_at_copy", "top_ecc_count_carry"};
+                      "top_wbb_b_at_copy", "top_ecc_count_carry",
+                      "top_release_matrix"};
 endfunction
 
 task automatic run_cover_test(input string name);
@@ -860,6 +1128,7 @@ task automatic run_cover_test(input string name);
     "top_wbb_forced_older":   test_wbb_forced_older();
     "top_wbb_b_at_copy":      test_wbb_b_at_copy();
     "top_ecc_count_carry":    test_ecc_count_carry();
+    "top_release_matrix":     test_release_matrix();
     default: $fatal(1, "tb_top: unknown test %s", name);
   endcase
 endtask
