@@ -77,7 +77,6 @@ localparam logic [1:0] WBB_DRAIN_FORCE = 2'd1;
 localparam logic [1:0] WBB_WAITER_FILL = 2'd0;
 localparam logic [1:0] WBB_WAITER_WALK = 2'd1;
 localparam logic [1:0] WBB_WAITER_AROUND = 2'd2;
-localparam int WBB_ENTRY_BITS = $clog2(WBB_ENTRIES);
 localparam int PART_BITS = (NUM_PARTITIONS > 1) ? $clog2(NUM_PARTITIONS) : 1;
 
 initial foreach (corner_hits[kind]) corner_hits[kind] = 0;
@@ -528,8 +527,19 @@ task automatic test_ecc_paths();
     expect_ecc_counts(corrected, uncorrectable, "a read of the written-back line");
   end
 
+  // Full-line write over a spoiled word. What it counts is checked by
+  // top_ecc_poison_write, so only the data is checked here.
+  line = line_addr(0, 30, part_tag(p, 5500));
+  write_req(0, 3, line, p, '1);
+  drain();
+  spoil_word(line, way_p, 7, 1);
+  write_req(0, 3, line, p, '1);
+  drain();
+  read_without_error(5, 81, line, p);
+
   expect_corner(CORNER_ECC_MERGE_SINGLE);
   expect_corner(CORNER_ECC_MERGE_DOUBLE);
+  expect_corner(CORNER_ECC_POISON_FULL_WRITE);
   expect_corner(CORNER_ECC_COPY_SINGLE);
   expect_corner(CORNER_ECC_COPY_DOUBLE);
   expect_corner(CORNER_ECC_WRITE_BACK_SINGLE);
