@@ -518,6 +518,43 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | decided from port events and at least half the misses         |
 |                                      |         | qualifying                                                    |
 +--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_wbb_forward_copy``             |         | a one-way partition's dirty miss superseded with readers past |
+|                                      |         | its target list, so that they are forwarded from the WBB,     |
+|                                      |         | while another partition misses on lines that a bypass         |
+|                                      |         | partition left in full WBB entries, one cycle later each      |
+|                                      |         | round                                                         |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_ecc_paths``                    |         | single and double-bit errors under a partial-write merge, a   |
+|                                      |         | victim copy and a victim write-back, error counts after each  |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_ecc_poison_write``             |         | full-line write hits over a spoiled word and over a word that |
+|                                      |         | a merge left poisoned, nothing counted or logged              |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_ecc_count_carry``              |         | 66,000 read hits of lines with one flipped bit,               |
+|                                      |         | ``ECC_CORR_COUNT`` equal to the corrected reads               |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_response_buffer_full``         |         | 128 requests of latency-class partitions on 128 IDs with      |
+|                                      |         | RREADY and BREADY low, reads, writes and both                 |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_commit_held_urgent``           |         | 60 commits of unchanged masks at drifting offsets while       |
+|                                      |         | latency-class hits reach every bank                           |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_wbb_released_waits``           |         | writes of two partitions released onto a superseded MSHR's    |
+|                                      |         | full WBB entry, its owner at 1/256 of the port, then the      |
+|                                      |         | entry's B moved across the wait notices                       |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_wbb_forced_older``             |         | two partial WBB entries of one line of a partition at 1/256   |
+|                                      |         | of the port, and a read of another partition behind them      |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_wbb_b_at_copy``                |         | full and partial WBB entries of a bypass partition missed on  |
+|                                      |         | by another partition 0 to 47 cycles after their write-back    |
+|                                      |         | starts                                                        |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_release_matrix``               |         | hits, merges and waits of reads and writes in and outside     |
+|                                      |         | the mask, misses of an empty mask, retries, and waiters       |
+|                                      |         | released onto a way, a live MSHR, a victim record, a          |
+|                                      |         | non-installing MSHR, a partial WBB entry and nowhere          |
++--------------------------------------+---------+---------------------------------------------------------------+
 
 There is one clock and one reset, so the reset tests reset the whole block
 together with every model. ``top_reset_traffic`` asserts reset with
@@ -810,6 +847,9 @@ one miss stream is kept. The next table gives the selection.
 +----------------------+------------------------------------------+-----------------------------------------------+
 | top level, small     | ``top_maint_ops_small``                  | the one-bank, 8-way, 8-partition build        |
 +----------------------+------------------------------------------+-----------------------------------------------+
+| top level, corners   | the directed tests of section 8.3        | cover points that no other selected test      |
+|                      |                                          | reaches                                       |
++----------------------+------------------------------------------+-----------------------------------------------+
 
 8.2 Exclusions
 --------------
@@ -848,6 +888,51 @@ Two rows are observed through a nearby event, as the table below gives.
 |                                | buckets stop at minus one burst depth (section 8.2), so  |
 |                                | no bucket goes below -65,536 bytes.                      |
 +--------------------------------+----------------------------------------------------------+
+
+The directed tests below were written for the rows that the other selected
+tests missed. Each one counts the events of its cover properties in the
+testbench, through hierarchical references to the signals that the cover
+modules watch, so that the counts exist in the simulator as well. It prints
+the counts in its log and fails when one of its events never happened.
+
++------------------------------+-------------------------------------------------------------+
+| Test                         | Cover properties counted                                    |
++==============================+=============================================================+
+| ``top_wbb_forward_copy``     | a WBB copy requested in the cycle of a forwarding read of   |
+|                              | the same bank, the case of planted fault M23                |
++------------------------------+-------------------------------------------------------------+
+| ``top_ecc_paths``            | ``cov_ecc_merge_*``, ``cov_ecc_copy_*``,                    |
+|                              | ``cov_ecc_write_back_*``                                    |
++------------------------------+-------------------------------------------------------------+
+| ``top_ecc_poison_write``     | ``cov_ecc_poison_full_write``, also reached by              |
+|                              | ``top_ecc_paths``                                           |
++------------------------------+-------------------------------------------------------------+
+| ``top_ecc_count_carry``      | none. It takes ``ECC_CORR_COUNT`` past 2^16 and checks it   |
+|                              | against the corrected reads, but it does not reach the      |
+|                              | missed lines of the control unit's counter (section 8.4)    |
++------------------------------+-------------------------------------------------------------+
+| ``top_response_buffer_full`` | ``cov_response_buffer_full``                                |
++------------------------------+-------------------------------------------------------------+
+| ``top_commit_held_urgent``   | ``cov_commit_held_urgent``                                  |
++------------------------------+-------------------------------------------------------------+
+| ``top_wbb_released_waits``   | ``cov_force_data_wait``, ``cov_force_withheld_own``,        |
+|                              | ``cov_wbb_b_at_wait``                                       |
++------------------------------+-------------------------------------------------------------+
+| ``top_wbb_forced_older``     | ``cov_force_memory_wait``, ``cov_force_older_first``        |
++------------------------------+-------------------------------------------------------------+
+| ``top_wbb_b_at_copy``        | ``cov_wbb_b_at_copy``, ``cov_wbb_b_at_memory_read``         |
++------------------------------+-------------------------------------------------------------+
+| ``top_release_matrix``       | the hit, merge and wait outcomes in and outside the mask,   |
+|                              | ``cov_miss_*_empty_mask``, ``cov_retry_read``,              |
+|                              | ``cov_retry_write``, ``cov_write_merge_noinstall`` and      |
+|                              | every ``cov_released_*`` case but the writes onto WBB       |
+|                              | entries, which ``top_wbb_released_waits`` reaches           |
++------------------------------+-------------------------------------------------------------+
+
+The drains for a full WBB (``cov_force_drain_*``), marked entries, a walker
+op waiting for an entry and the charge cut at the bottom are left to
+``top_forced_waits``, which prints the same counts but does not require
+them.
 
 8.4 Status
 ----------
@@ -952,6 +1037,60 @@ counter, a victim marked dirty by a released write in ``hw_l2_miss_mshr``,
 and the drain and forced-wait paths of ``hw_l2_miss_wbb``. No exclusion
 was added for them, because each is reachable.
 
+8.5 Reach of the Directed Tests
+-------------------------------
+
+The full run of section 8.4 was not repeated after the directed tests of
+section 8.3 were added. Their reach was measured in Verilator on their own,
+with the build and run settings of ``make coverage`` and a selection of
+just these ten tests, one build and two runs at a time. The model took
+1,156 s to build and the whole run 1,291 s on the shared machine.
+``top_forced_waits`` was then run once on the same model and its coverage
+merged with theirs. Verilator stops a test at its first error, so the two
+tests in the known-issues list wrote no coverage. The next table gives the
+result for the ten rows that the full run missed.
+
++--------------------------------+--------------------------------------+-----------------------------------+
+| Row                            | Reached by                           | Result                            |
++================================+======================================+===================================+
+| lookup outcomes                | ``top_release_matrix``               | hit, except                       |
+|                                |                                      | ``cov_retry_wake_quota``, which   |
+|                                |                                      | the retry wake row shares and the |
+|                                |                                      | full run hit                      |
++--------------------------------+--------------------------------------+-----------------------------------+
+| write merge                    | ``top_release_matrix``               | hit                               |
++--------------------------------+--------------------------------------+-----------------------------------+
+| released data movement         | ``top_release_matrix``,              | hit                               |
+|                                | ``top_wbb_released_waits``,          |                                   |
+|                                | ``top_wbb_forward_copy``             |                                   |
++--------------------------------+--------------------------------------+-----------------------------------+
+| ECC on a merge, copy and       | ``top_ecc_paths``                    | hit                               |
+| write-back                     |                                      |                                   |
++--------------------------------+--------------------------------------+-----------------------------------+
+| poison cleared by a full write | ``top_ecc_paths``                    | hit                               |
++--------------------------------+--------------------------------------+-----------------------------------+
+| forced drain                   | ``top_wbb_released_waits``,          | hit                               |
+|                                | ``top_wbb_forced_older``,            |                                   |
+|                                | ``top_forced_waits``                 |                                   |
++--------------------------------+--------------------------------------+-----------------------------------+
+| B in the match cycle           | ``top_wbb_b_at_copy``,               | hit                               |
+|                                | ``top_wbb_released_waits``,          |                                   |
+|                                | ``top_wbb_forward_copy``             |                                   |
++--------------------------------+--------------------------------------+-----------------------------------+
+| set op waiting for the WBB     | ``top_forced_waits``                 | hit. The operations of the row    |
+| (maintenance operations row)   |                                      | are left to the maintenance tests |
++--------------------------------+--------------------------------------+-----------------------------------+
+| response buffer full           | ``top_response_buffer_full``         | not hit. At most 126 of the 128   |
+|                                |                                      | entries hold a buffered response  |
++--------------------------------+--------------------------------------+-----------------------------------+
+| commit held                    | ``top_commit_held_urgent``           | hit                               |
++--------------------------------+--------------------------------------+-----------------------------------+
+
+The control unit's counter module (``hw_l2_ctrl_counter``) had 10 of its 13
+lines covered in this run, as in a run of ``top_wbb_forward_copy`` alone, so
+``top_ecc_count_carry`` does not reach the carry into the upper half of a
+control unit counter that the full run missed.
+
 9 Mutants
 =========
 
@@ -989,6 +1128,12 @@ joins CI in the landing where its own tests first pass.
 +------------+----------+--------------------------------------+
 | total      | 30       |                                      |
 +------------+----------+--------------------------------------+
+
+Planted fault M23 grants an MSHR's WBB copy in a cycle in which the WBB
+read port serves a forwarding read, so the copy takes the forwarded
+entry's data. No test made the two meet in one bank until
+``top_wbb_forward_copy`` was written, and that test kills the fault through
+the scoreboard's data check. No fault is waived at this revision.
 
 10 Formal Properties
 ====================
@@ -1224,7 +1369,9 @@ monitor curve under uneven traffic (``top_monitor_curve_uneven``), whose
 error is that of 1-in-128 set sampling.
 
 ``make coverage`` builds the top-level testbench in Verilator and runs to
-the end, but stays outside CI: ten of the 42 cover-point rows are not hit,
+the end, but stays outside CI: ten of the 42 cover-point rows were not hit
+in the full run of section 8.4, of which the directed tests of section 8.3
+reach all but the full response buffer in a run of their own (section 8.5),
 nine selected tests failed in Verilator at the revision of section 8.4, and
 the run takes longer than CI's budget allows beside the simulator's tests. The formal
 proofs of section 10 cover ordering, the quotas, the request table limits,

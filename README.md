@@ -101,7 +101,7 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 | Address-range clean with other partitions' reserved minima holding every miss slot | | done in 805 cycles | `make test` (`top_clean_min_hold`) |
 | Memory port alone, 64 MSHRs recycling, 128-cycle latency | | 88.9% busy | `make test` (`memport_busy_b4_p64`) |
 | Unit and top-level tests | | 256 passed, 0 failed, 5 listed known failures | `make test` |
-| Planted faults (deliberate test bugs), 30 over the eight units | | 30 in the table: 28 killed, 1 proved equivalent with eqy, 1 waived (M23, see known issues) | `make mutants` |
+| Planted faults (deliberate test bugs), 30 over the eight units | | 30 in the table: 28 killed and 1 proved equivalent with eqy in the last full run, and M23, waived in that run, killed by `top_wbb_forward_copy` when run alone | `make mutants` |
 | Formal properties of the formal build | | proved by PDR: allocator masks disjoint, miss-slot quotas and reserved grants, request table limits at the flags; bounded: pool count (depth 9), whole-ingress table limits (10), ingress per-ID order with no loss or duplicate (11), bank placement and same-set window (16), exact occupancy (18) | `make formal` |
 | Line and branch coverage of the RTL, cover points of the verification plan (outside CI) | 90%, every point | 98.8% of lines, 98.7% of branches, 32 of 42 cover points (missed, see known issues) | `make coverage` |
 | Message protocol model (two request entries, one set, two ways, three lines, two partitions, two MSHRs, one WBB entry) | | no error, 8,306,157 states | `make model` |
@@ -182,14 +182,15 @@ and left open.
 - Monitor curves miss 10% under traffic that differs from set to set (`top_monitor_curve_uneven`, 52.5% worst, at 1 way of group 0, and 9.4% to 23.5% at other way counts; 24.9% worst with 64 sampled sets). The curves are exact on the sampled sets, so the error is that of sampling 32 sets, which see sequences of their own. The test is listed in `dv/known_failures.txt`.
 - Timing: admission misses the 235 ps margin by 208 ps (27 ps of real margin) with 384,630 cells, after two restructurings of its pick path. Its worst paths run from the grant returned by a lookup outcome and from the MSHR minima inputs through the grant and urgency counts into the second pick stage's order and the held op's rank. The request table is about half of the cells, and its window check and per-entry partition lookups about 121,000 of them. The tag sent to a bank is now selected from the table by the presented entry, and at the unit's ports that output was 126 ps short of its 400 ps output delay on one build. The memory port keeps the margin by 3 ps. The full top synthesized with its units kept whole misses 425 MHz by 44 ps (-279 ps after the margin), on paths from a miss unit's selected MSHR through admission's grants into the second pick stage's held rank and the request table's picked flags, and ingress's R outputs miss the margin by 35 ps there.
 - Admission presents a newly eligible urgent lookup with one cycle to spare against the admission testbench's four-cycle ordering slack, so rare races (the write slot freeing in the cycle the fallback read is presented) may remain.
-- `make coverage` runs to its end but fails and stays outside CI: 10 of the 42 cover-point rows are not hit (ECC on merges, copies and write-backs, several forced-drain cases, a full response buffer, a commit held by an urgent lookup, the control unit's counter carry), and nine selected tests failed in Verilator only (three on the ingress checker's channel assertion under reset, two allocation tests whose stimulus follows Verilator's random stream, and admission unit tests run before the admission changes landed). The run took 1,592 s on the shared machine, too long beside the simulator's tests for CI's budget.
+- `make coverage` runs to its end but fails and stays outside CI: 10 of the 42 cover-point rows are not hit (ECC on merges, copies and write-backs, several forced-drain cases, a full response buffer, a commit held by an urgent lookup, the control unit's counter carry), and nine selected tests failed in Verilator only (three on the ingress checker's channel assertion under reset, two allocation tests whose stimulus follows Verilator's random stream, and admission unit tests run before the admission changes landed). The run took 1,592 s on the shared machine, too long beside the simulator's tests for CI's budget. Ten directed tests were added for those rows (Highworth-L2 Verification Plan, section 8.3). Run in Verilator on their own, with `top_forced_waits` merged in, they reach every missed row but the full response buffer. The full run has not been repeated with them, and the carry into the upper half of the control unit's counter is still not reached.
+- A full-line write hit over a line with an uncorrectable word counts an uncorrectable error in `ECC_ERR_COUNT` and sets `STATUS.UNCORR_ERR`, although a full-line write is not among the data array reads of the specification's data protection section. The data is correct. `top_ecc_poison_write` shows it and is listed in `dv/known_failures.txt`.
+- The response buffer never holds a response for every request entry: with the request table full and RREADY and BREADY low, at most 126 of the 128 entries count as buffered, so the plan's "response buffer full" cover point is not reached. Whether it can be reached, or must be restated, is open. `top_response_buffer_full` is listed in `dv/known_failures.txt`.
 - `make formal` does not prove progress within the reserved-minimum bound, which needs admission and the bank together, and the pool count is proved to depth 9 only. Under load the quota and occupancy proofs ran close to their 540 s task limit.
 - `make pnr` fails on hold in the bank: -291.9 ps at WC and -148.5 ps at BC, on 753 and 2,042 endpoints. The failing paths run from input ports (50 ps minimum delay) to the first registers, whose clock arrives 356 ps after the clock port at WC through the tree that spans the 15 macros. Hold repair stopped at its buffer limit after about 35,000 buffers. The RTL is not at fault. A second run of the bank, outside `make pnr`, timed the ports against a virtual clock whose latency follows the built tree, as a neighbouring block with a like tree would launch and capture them. It met hold at WC (+13.2 ps, setup +606.5 ps) and missed it at BC by 72.9 ps (setup +959.7 ps), with every net routed and no DRC violation. That constraint is not adopted, because every block would have to be laid out again with it.
 - Layout (`make pnr`) covers ingress, the memory port, the monitors, the allocation engine, the control unit and one bank, laid out on an earlier revision, before the latest bank, miss and memory port changes. Admission and miss handling (88,490 cells at the layout build) are above the limit of about 60,000 cells set for one layout run on two cores, so they are not laid out, nor is the full top. Their timing is known from `make synth` alone. Ingress is laid out with 64 request-table entries, half of the layout build's 128.
 - No top-level test runs on a netlist. The gate-level runs cover the allocation engine alone, with its unit test.
 - `alloc_random_w16_p64` fails when the allocation engine starts from X instead of the random two-state start of the test runner (267 of 31,040 checks, seed 1), in the RTL and in both netlists alike. No control output is X after reset, and the test passes from random starts at seeds 1 to 5. The cause is not found.
 - Forced drain: a write-around waiting for a write-back entry has one register, which the latest retry notice overwrites, and a fill that needs two entries and holds one can keep the drain busy while only its own partition's entries are left. A partition that only writes can owe up to 15 AR turns and then skips them when it starts reading. The owed turns have no memory-port unit test or checker assertion.
-- Planted fault M23 (a copy read granted while the write-back buffer's read port serves a forward read) survives since the latest forced-drain and admission changes: no test makes a forward read and a copy request of one bank meet in one cycle, and 75 top-level tests run against it did not kill it. It is waived with that reason in `dv/mutants_waived.txt` until a directed test is written.
 - The reference model still loosens its checks (counted in each random test's log) on deep overlaps of one line; directed tests fail on any loosening.
 - The ctrl share of the planted faults was drawn before the maintenance walker and sweeper existed, so none of the 30 faults sits on their lines. The memory port's share was topped up after the regulator removed two of its lines.
 - The message protocol model runs with two request table entries, because three did not finish within five minutes. Neither model checks liveness beyond stuck states, and three rules of the specification (write merges into a pending MSHR, released writes merging into a non-installing MSHR, the match-again allocation) are not modelled.
