@@ -10,6 +10,10 @@
 SIM_TEST_CMD = poppy sim -f {filelist} --top {top} --seed {seed} \
                --two-state=random:{seed} --two-state-module {dut} {args}
 
+# The same run with every register of the design starting at X
+SIM_TEST_X_CMD = poppy sim -f {filelist} --top {top} --seed {seed} {args}
+export SIM_TEST_X_CMD
+
 # Compile only, for the mutant build check
 SIM_BUILD_CMD = poppy sim --lint-only -f {filelist} --top {top} {args}
 
