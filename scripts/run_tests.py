@@ -79,6 +79,8 @@ def judge(returncode, log):
 
 
 def run_one(test, command, logdir, timeout):
+    if not command:
+        return test, False, "no simulator command for a start from X", 0.0, ""
     cmd = command.format(**test)
     logpath = os.path.join(logdir, test["name"] + ".log")
     start = time.time()
@@ -112,6 +114,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--command", default=os.environ.get("SIM_TEST_CMD", ""))
+    parser.add_argument(
+        "--x-command",
+        default=os.environ.get("SIM_TEST_X_CMD", ""),
+        help="command for tests whose dut is '-', which start from X",
+    )
     args = parser.parse_args()
 
     if not args.command:
@@ -124,7 +131,12 @@ def main():
 
     passed = failed = expected = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, test, args.command, args.logdir, args.timeout) for test in tests]
+        futures = [
+            pool.submit(
+                run_one, test, args.x_command if test["dut"] == "-" else args.command, args.logdir, args.timeout
+            )
+            for test in tests
+        ]
         for future in concurrent.futures.as_completed(futures):
             test, ok, why, seconds, logpath = future.result()
             if ok:
