@@ -338,17 +338,30 @@ module tb_alloc #(
     while ($countones(epoch_pool) < size) epoch_pool[$urandom_range(NUM_PARTITIONS-1)] = 1'b1;
   endtask
 
-  task automatic new_settings();
+  logic [COUNT_W*NUM_PARTITIONS-1:0] drawn_floor;
+  logic [COUNT_W*NUM_PARTITIONS-1:0] drawn_ceiling;
+  logic                              drawn_enable;
+  logic                              drawn_mode;
+
+  task automatic draw_settings();
     for (int part = 0; part < NUM_PARTITIONS; part++) begin
       automatic int ceiling = NUM_WAYS;
       automatic int floor = 0;
       if ($urandom_range(99) < ceiling_pct) ceiling = 1 + $urandom_range(NUM_WAYS - 1);
       if ($urandom_range(99) < floor_pct) floor = $urandom_range(ceiling < 4 ? ceiling : 4);
-      cfg_ceiling[part*COUNT_W+:COUNT_W] = COUNT_W'(ceiling);
-      cfg_floor[part*COUNT_W+:COUNT_W]   = COUNT_W'(floor);
+      drawn_ceiling[part*COUNT_W+:COUNT_W] = COUNT_W'(ceiling);
+      drawn_floor[part*COUNT_W+:COUNT_W]   = COUNT_W'(floor);
     end
-    cfg_alloc_enable = ($urandom_range(99) < enable_pct);
-    cfg_alloc_mode   = (mode_sel == 2) ? 1'($urandom_range(1)) : 1'(mode_sel);
+    drawn_enable = ($urandom_range(99) < enable_pct);
+    drawn_mode   = (mode_sel == 2) ? 1'($urandom_range(1)) : 1'(mode_sel);
+  endtask
+
+  task automatic new_settings();
+    draw_settings();
+    cfg_ceiling      = drawn_ceiling;
+    cfg_floor        = drawn_floor;
+    cfg_alloc_enable = drawn_enable;
+    cfg_alloc_mode   = drawn_mode;
   endtask
 
   task automatic new_snapshot();
@@ -527,7 +540,15 @@ module tb_alloc #(
         snap_countdown = 1 + $urandom_range(SNAP_DELAY_MAX - 1);
         new_snapshot();
         new_pool();
-        if ($urandom_range(3) == 0) new_settings();
+        // Written after the edge, because the engine and the model both sample
+        // the enable at this edge and a blocking write races with them
+        if ($urandom_range(3) == 0) begin
+          draw_settings();
+          cfg_ceiling      <= drawn_ceiling;
+          cfg_floor        <= drawn_floor;
+          cfg_alloc_enable <= drawn_enable;
+          cfg_alloc_mode   <= drawn_mode;
+        end
       end
       if (m_apply_valid && m_apply_ready && commit_countdown == 0) begin
         commit_masks = m_result_mask;
