@@ -12,6 +12,7 @@ dv/sva/hw_l2_ctrl_chk.sv
 dv/sva/hw_l2_ingress_chk.sv
 dv/sva/hw_l2_memport_chk.sv
 dv/sva/hw_l2_miss_chk.sv
+dv/sva/hw_l2_min_entry_chk.sv
 dv/sva/hw_l2_top_chk.sv
 dv/sva/hw_l2_umon_chk.sv
 dv/sva/hw_ram_1p_chk.sv
