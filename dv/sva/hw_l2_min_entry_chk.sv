@@ -189,7 +189,7 @@ module hw_l2_min_entry_chk #(
 
     wire other_urgent_of_set = take_lookup && op_urgent[b] && b_op_set == l_set && b_op_entry != l_entry;
     wire held_early = age_reg == AGE_W'(3) && commit_hold && hold_reg;
-    wire clear_wait = (l_taken_reg || l_take || room[l_index]) &&
+    wire clear_wait = (l_taken_reg || room[l_index]) &&
         !(!l_taken_reg && age_reg >= AGE_W'(3) && urgent_older_due) &&
         !(!l_taken_reg && other_urgent_of_set) && !(!l_taken_reg && l_write && other_write_waits) &&
         !held_early;
