@@ -134,9 +134,11 @@ coverage:
 # -----------------------------------------------------------------------------
 # The longest tasks are listed first, so the parallel run ends sooner
 FORMAL_TASKS := \
+  fv_min_entry:bmc \
+  fv_min_entry:cover \
   fv_ingress_order:bmc \
   fv_admit_quota:prove \
-  fv_admit_quota:bmc \
+  fv_admit_quota:pool \
   fv_occupancy:bmc \
   fv_bank_place:bmc \
   fv_bank_window:bmc \
