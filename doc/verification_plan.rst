@@ -1018,8 +1018,8 @@ their results are listed below.
 |                        |              | grant in every cycle without a take or free while    |          |                  |
 |                        |              | the pool is not negative                             |          |                  |
 +------------------------+--------------+------------------------------------------------------+----------+------------------+
-| pool                   | admit        | the pool equals ``MSHRS_PER_BANK`` less the sum of   | 9        | bounded pass     |
-|                        |              | max(held plus granted, minimum), and a grant above   |          |                  |
+| pool                   | admit        | the pool equals ``MSHRS_PER_BANK`` less the sum of   | complete | proved           |
+|                        |              | max(held plus granted, minimum), and a grant above   |          | (k-induction)    |
 |                        |              | the minimum needs a positive pool and port room      |          |                  |
 +------------------------+--------------+------------------------------------------------------+----------+------------------+
 | occupancy              | bank, umon   | every occupancy counter equals the valid ways it     | 18       | bounded pass     |
@@ -1039,9 +1039,9 @@ their results are listed below.
 | same-set window        | bank         | no op is taken at the bank input while an op of its  | 16       | bounded pass     |
 |                        |              | set is in the window                                 |          |                  |
 +------------------------+--------------+------------------------------------------------------+----------+------------------+
-| progress               | admit, bank  | a miss within its reserved minimum enters an MSHR    |          | not proved       |
-|                        |              | within 16 cycles under the specification's           |          |                  |
-|                        |              | conditions                                           |          |                  |
+| progress               | admit, bank, | a miss within its reserved minimum enters an MSHR    | 24       | bounded pass     |
+|                        | miss         | within 16 cycles of its handshake under the          |          |                  |
+|                        |              | specification's conditions                           |          |                  |
 +------------------------+--------------+------------------------------------------------------+----------+------------------+
 | disjoint masks         | alloc        | the mask layout gives disjoint masks from any old    | complete | proved (PDR)     |
 |                        |              | masks                                                |          |                  |
@@ -1087,6 +1087,8 @@ are listed below.
 +------------------------+-----------------------+---------------------------------------------+----------------------------------------------+
 | disjoint masks         | ``fv_alloc_masks``    | none                                        | ``a_result_disjoint`` (allocator checker)    |
 +------------------------+-----------------------+---------------------------------------------+----------------------------------------------+
+| progress               | ``fv_min_entry``      | see below                                   | ``a_min_entry`` (reserved-minimum checker)   |
++------------------------+-----------------------+---------------------------------------------+----------------------------------------------+
 
 The ingress harness watches one free ID and numbers its requests in
 acceptance order. The bank model returns that number in the read data, and
@@ -1120,11 +1122,23 @@ values of the cycle in which the grant was decided. The harness runs as
 three tasks. PDR proves the quota row completely. It took three minutes in
 one run and 524 seconds, close to the limit, in another on a machine loaded
 about nine times over its cores. The reserved grant row is proved by PDR in
-a separate task that assumes the proved quota properties. PDR had not
-decided the pool definition after nine minutes, so the pool row is a
-bounded task that assumes the same properties. Its depth is 9, because
-depth 10 took 163 seconds in one run and ran past the limit in another on
-the loaded machine.
+a separate task that assumes the proved quota properties. The pool row is
+proved by k-induction (smtbmc with yices, depth 4) in a third task that
+assumes the same properties, with no invariant beyond them. Depth 4 took
+365 and 452 seconds in two runs, and depth 3 passed in 514 seconds, all on
+the machine loaded five to ten times over its cores.
+Strengthening invariants were also tried, checked as assertions in the
+pool task: the reset state in the first cycle after a reset, the four
+registered comparisons of each partition's used count against its applied
+minimum (``reach_below_reg`` to ``reach_above_two_reg``), and a
+``grant_now`` bit of the previous cycle implying what ``a_grant_pool``
+requires of a take. At depth 1 the step cannot close, because the
+clocked assertions of the harness judge the values of the previous cycle,
+and at depth 2 neither yices nor boolector decided within the limit. With
+``a_grant_pool`` and the last two invariants left out, yices had not
+decided the pool definition at depth 2 after 300 seconds. The invariants
+are therefore not used. PDR had not
+decided the pool definition after nine minutes in an earlier run.
 
 The request table is proved at two levels. ``fv_ingress_table`` drives
 ``hw_l2_ingress_quota`` (the counts and ``s_axi_part_full`` flags) from a
@@ -1165,8 +1179,8 @@ counterexample. The faults are listed below.
 | ``fv_admit_quota``     | ``grant_now`` compares the used count with ``<=`` against    | ``a_grant_max``, step 3            |
 | (quota)                | the maximum                                                  |                                    |
 +------------------------+--------------------------------------------------------------+------------------------------------+
-| ``fv_admit_quota``     | a free shrinks the pool when the used count equals the       | ``a_pool``, step 6                 |
-| (pool)                 | minimum (``>=`` for ``>``)                                   |                                    |
+| ``fv_admit_quota``     | a free shrinks the pool when the used count equals the       | ``a_pool``, induction step (step 6 |
+| (pool)                 | minimum (``>=`` for ``>``)                                   | in the earlier bounded run)        |
 +------------------------+--------------------------------------------------------------+------------------------------------+
 | ``fv_admit_quota``     | ``grant_now`` sees a partition below its minimum only when   | ``a_reserved_grant``, step 7       |
 | (reserved grant)       | its used count plus one is below it                          |                                    |
@@ -1177,19 +1191,97 @@ counterexample. The faults are listed below.
 +------------------------+--------------------------------------------------------------+------------------------------------+
 | ``fv_occupancy``       | the counter never subtracts a line that a tag write removes  | ``a_occupancy``, step 17           |
 +------------------------+--------------------------------------------------------------+------------------------------------+
+| ``fv_min_entry``       | ``grant_now`` drops the reserved term, so a partition below  | ``a_min_entry``, step 22           |
+|                        | its minimum needs a positive pool                            |                                    |
++------------------------+--------------------------------------------------------------+------------------------------------+
 
-The reserved-minimum bound (progress) has no harness at this revision. The
-reserved grant row proves its admission step, that a partition below its
-minimum is not refused a grant while the pool is not negative, in every
-cycle without a take or free. The bound
-itself needs admission and the bank together with the fills and walker ops
-of section 7.4 of the specification, and it is checked in simulation only
-by the admission tests, which measure it.
+The reserved-minimum bound (progress) is proved to a bound by
+``fv_min_entry``, which joins admission, one bank and its miss unit at the
+formal build, with four write-back buffer entries and two targets per
+MSHR. The harness stands in for
+ingress, the memory port, the walker and the control unit with the rules
+below:
+
+* a request is written only into a free table entry, with a partition
+  below ``NUM_PARTITIONS`` and not before the bank has initialized, and
+  its entry completes in the cycle after its bank response is taken;
+* write data is reported only for a write entry that still waits for it;
+* the minima, maxima, latency classes, weights, masks and strict bits are
+  fixed from reset within their register ranges, and the minima sum to at
+  most ``MSHRS_PER_BANK``;
+* one walker op is out at a time, and a commit hold stays up until the
+  bank has drained;
+* a memory read is issued once while its MSHR is pending and answered with
+  its two beats in order, and a write response may come for any issued
+  write, also before its data is read, because the data port is not
+  modelled;
+* no completion marks are sent.
+
+A free input picks one request at its table write. The handshake is taken
+as the cycle before the table write (cycle 0), and monitors decide the
+conditions of section 7.4 of the specification as listed below. Several
+are stricter than the specification, which only narrows the requests that
+the proof covers.
+
+* The partition's held plus granted count is below its applied minimum,
+  and the pool is not negative, in every cycle from 0 up to and including
+  the dispatch cycle.
+* No other request of the partition to the same set, and no request of
+  the same line and ID, holds a table entry at the table write.
+* No request that held an entry at the table write has an untaken lookup
+  while its partition is urgent, from cycle 3 until the watched request
+  is taken.
+* No other urgent lookup of the set is taken from cycle -24 until the
+  watched request is taken.
+* No commit hold that was up in cycle 2 is still up in cycle 3.
+* The bank has initialized.
+* A write is watched only when its data is reported with the request, so
+  that its AW handshake is its handshake. With one bank the write slot
+  condition always holds.
+
+The assertion requires that a watched request which meets every condition
+has, by cycle 16, allocated an MSHR (``m_alloc_valid`` with its entry) or
+had an outcome other than an allocation or a retry (a hit, merge or wait,
+which needs no MSHR of its own). BMC proves it to 24 cycles from reset.
+The bank initializes in the first six cycles, so only requests written in
+the first few cycles after that reach their cycle 16 inside the bound, and
+the traffic ahead of them is limited to what can start after reset. The
+cover task reaches the cycle-16 check of a qualifying request
+(``c_min_entry_due``) and an allocation of a qualifying request in cycle
+8 or later (``c_min_entry_alloc``), in steps 22 and 15. Run as the tasks
+of ``make formal``, the proof took 490 seconds (231 seconds of process
+time) under a load of about 85 on the 8 cores, and the cover task 160
+seconds under a load of about 40. The margin to the limit is small, so
+the depth is not raised.
+
+The write-back buffer's ``encode`` function is static and is called from
+a clocked and a combinational block, which the formal front end turns into
+a second driver of its input from a flop that nothing reads. The harness
+script deletes that flop before the proof.
+
+The reserved-minimum checker (``hw_l2_min_entry_chk``) states the same
+property as a concurrent assertion bound into the top. It watches one
+request per bank at a time, the next one whose start conditions hold, and
+adds the write slot condition across banks. Its results in the four
+top-level tests of the bound, run by ``make test``, are listed below.
+
++--------------------------+------------------------------------------+---------------------------+
+| Test                     | Watched misses that met every condition  | Slowest MSHR entry        |
++==========================+==========================================+===========================+
+| ``top_min_entry``        | 200                                      | 13 cycles                 |
++--------------------------+------------------------------------------+---------------------------+
+| ``top_min_entry_stress`` | 177                                      | 13 cycles                 |
++--------------------------+------------------------------------------+---------------------------+
+| ``top_min_entry_loaded`` | 298                                      | 11 cycles                 |
++--------------------------+------------------------------------------+---------------------------+
+| ``top_min_entry_bound``  | 189                                      | 13 cycles                 |
++--------------------------+------------------------------------------+---------------------------+
 
 The concurrent assertions run in every test whose testbench binds the
 checker: the miss-slot checker in the admission tests (``admit_*``) and the
 top-level tests, the ingress checker in the ingress tests (``ingress_*``)
-and the top-level tests, and the bank checker in the top-level tests.
+and the top-level tests, and the bank and reserved-minimum checkers in the
+top-level tests.
 
 11 Continuous Integration
 =========================
@@ -1229,4 +1321,5 @@ nine selected tests failed in Verilator at the revision of section 8.4, and
 the run takes longer than CI's budget allows beside the simulator's tests. The formal
 proofs of section 10 cover ordering, the quotas, the request table limits,
 exact occupancy, the masks, placement and the window. Progress within the
-reserved-minimum bound is checked in simulation only.
+reserved-minimum bound is proved only to 24 cycles from reset and is
+checked in the top-level tests by a bound checker.
