@@ -18,7 +18,10 @@ a line ``N passed, N failed`` at its end and stops with an error on any
 failed check or assertion. Every test runs with the bound checkers and the
 assertions of the RTL on, and compiles in both the simulator and Verilator,
 which measures coverage. Every top-level test also runs once from a random
-two-state initial state. A new test that fails stays in the suite and is
+two-state initial state. The first random test of the allocation engine
+also runs with every register starting at X
+(``alloc_random_w16_p64_xstart``), which its test list marks with ``-`` in
+place of the module that gets the random start. A new test that fails stays in the suite and is
 entered in the known-issues list with its reason.
 
 2 Units and Testbenches
