@@ -29,8 +29,8 @@ EQUIV_VERSION_CMD = eqcheck --version
 gate_test_cmd = poppy sim -f $(1) --top $(2) --seed $(4) -nospecify \
                 --two-state=random:$(4) --two-state-module $(3) $(5)
 
-# $(call gate_reset_cmd,FILELIST,TOP): four-state, every register at X
-gate_reset_cmd = poppy sim -f $(1) --top $(2) -nospecify
+# $(call gate_reset_cmd,FILELIST,TOP,ARGS): four-state, every register at X
+gate_reset_cmd = poppy sim -f $(1) --top $(2) -nospecify $(3)
 
 # -----------------------------------------------------------------------------
 # Presence check of the layout tools
