@@ -2,6 +2,9 @@
 # pnr.mk : layout, sign-off and equivalence of each block
 # =============================================================================
 
+# The rules below are expanded as this file is read, before the Makefile
+# sets BUILD.
+BUILD    ?= build
 PNR_OUT   = $(BUILD)/pnr
 PNR_CORES ?= 2
 
@@ -20,7 +23,7 @@ PNR_BLOCKS := \
   ingress:hw_l2_ingress:rtl/ingress.f:SETS_PER_BANK=64,REQ_ENTRIES=64 \
   bank:hw_l2_bank:rtl/bank.f:SETS_PER_BANK=64
 
-PNR_NAMES := $(foreach block,$(PNR_BLOCKS),$(word 1,$(subst :, ,$(block))))
+PNR_NAMES := $(foreach block,$(PNR_BLOCKS),$(word 1,$(subst :, ,$(block)))) top
 
 # -----------------------------------------------------------------------------
 # Gate-level runs
@@ -108,6 +111,86 @@ $(call pnr_gate_run,routed,$(PNR_OUT)/$(PNR_GATE_BLOCK)/flow/results/asap7/$(PNR
 endef
 
 $(eval $(pnr_gate))
+
+# -----------------------------------------------------------------------------
+# Top-level netlist runs
+# -----------------------------------------------------------------------------
+# The full top is synthesized flat with the RAM macros, then runs one
+# top-level test from a random two-state start and a start from X. The macro
+# cells run on the RAM wrappers' behavioral models (pnr/gate/macro_models.f).
+GATE_OUT      = $(PNR_OUT)/top
+GATE_BUILD   ?= SETS_PER_BANK=64,SAMPLED_SETS=16
+GATE_TEST    ?= top_smoke
+GATE_SEED    ?= 1
+GATE_TIMEOUT ?= 3600
+GATE_RESYNTH ?= 1
+
+# The testbench sets parameters that the netlist no longer has, so the copy
+# under test declares them, unused.
+GATE_HEADER := parameter integer NUM_BANKS = 0, parameter integer NUM_WAYS = 0, \
+  parameter integer SETS_PER_BANK = 0, parameter integer NUM_PARTITIONS = 0, \
+  parameter integer SAMPLED_SETS = 0, parameter integer MSHRS_PER_BANK = 0, \
+  parameter integer MSHR_TARGETS = 0, parameter integer WBB_ENTRIES = 0, \
+  parameter integer REQ_ENTRIES = 0, parameter integer ADDR_WIDTH = 0, \
+  parameter integer EPOCH_CYCLES = 0
+
+GATE_PARAMS     = $(foreach setting,$(call pnr_list,$(GATE_BUILD)),-G$(setting))
+GATE_TEST_ARGS  = +test=$(GATE_TEST) $(GATE_PARAMS)
+GATE_RESET_ARGS = $(filter -GNUM_PARTITIONS=% -GADDR_WIDTH=%,$(GATE_PARAMS))
+
+# Bound checkers and the RTL file list stay out, since a flat netlist has
+# none of the modules they bind to.
+GATE_TB_FILTER := -e '^-f rtl/' -e '^dv/sva/' -e 'tb_top_bind\.sv'
+
+# $(call gate_top_run,NAME,COMMAND,LOG,PATTERN): one run, judged by its exit
+# code and closing line, and failed when it exceeds GATE_TIMEOUT seconds
+define gate_top_run
+	@start=$$$$(date +%s); note=""; \
+	  timeout $(GATE_TIMEOUT) $(2) > $(3) 2>&1; status=$$$$?; \
+	  if [ $$$$status = 0 ] && grep -Eq '$(4)' $(3); then result=pass; else result=FAIL; fi; \
+	  if [ $$$$status = 124 ]; then note=", time-out"; fi; \
+	  echo "gate     top $(1): $$$$result$$$$note, $$$$(( $$$$(date +%s) - start )) s" >> $$@
+endef
+
+define gate_top
+$(GATE_OUT)/summary.txt:
+	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
+	@if [ "$(GATE_RESYNTH)" = 1 ]; then rm -rf $(GATE_OUT); fi
+	@mkdir -p $(GATE_OUT)/sim && rm -f $$@ $(GATE_OUT)/sim/*
+	@if [ "$(GATE_RESYNTH)" = 1 ]; then \
+	  echo "gate: synthesis of hw_l2_top ($(GATE_BUILD))"; start=$$$$(date +%s); \
+	  if $(call synth_netlist_cmd,hw_l2_top,rtl/top.f,$(GATE_OUT)/synth,$(call pnr_list,$(GATE_BUILD)),) \
+	    > $(GATE_OUT)/synth.txt 2>&1 && grep -q '^hw_l2_top cells=[0-9]' $(GATE_OUT)/synth.txt; \
+	  then result=pass; else result=FAIL; fi; \
+	  echo "gate     top synthesis, $(GATE_BUILD): $$$$result, $$$$(( $$$$(date +%s) - start )) s," \
+	    "$$$$(grep -o '^hw_l2_top cells=[0-9]* registers=[0-9]* macros=[0-9]*' $(GATE_OUT)/synth.txt)" \
+	    > $(GATE_OUT)/synth_summary.txt; \
+	fi
+	@cat $(GATE_OUT)/synth_summary.txt > $$@ 2> /dev/null || echo "gate     top synthesis: FAIL, no summary" > $$@
+	@sed -E '0,/^module hw_l2_top ?\(/s//module hw_l2_top #($(GATE_HEADER)) (/' \
+	  $(GATE_OUT)/synth/hw_l2_top.v > $(GATE_OUT)/sim/hw_l2_top.v \
+	  || echo "gate     top netlist: FAIL, $(GATE_OUT)/synth/hw_l2_top.v is missing" >> $$@
+	@{ echo +define+HW_L2_NETLIST; printf '%s\n' $(ASAP7_CELL_MODELS); \
+	  echo "-f pnr/gate/macro_models.f"; echo $(GATE_OUT)/sim/hw_l2_top.v; \
+	  grep -v $(GATE_TB_FILTER) dv/tb/top/tb_top.f; } > $(GATE_OUT)/sim/test.f
+	@{ echo +incdir+rtl/include; printf '%s\n' $(ASAP7_CELL_MODELS); \
+	  echo "-f pnr/gate/macro_models.f"; echo $(GATE_OUT)/sim/hw_l2_top.v; \
+	  echo pnr/gate/tb_top_reset.sv; } > $(GATE_OUT)/sim/reset.f
+	@echo "gate: $(GATE_TEST) on the netlist"
+$(call gate_top_run,netlist $(GATE_TEST) seed $(GATE_SEED),$(call gate_test_cmd,$(GATE_OUT)/sim/test.f,tb_top,hw_l2_top,$(GATE_SEED),$(GATE_TEST_ARGS)),$(GATE_OUT)/sim/test.log,^[1-9][0-9]* passed$(comma) 0 failed$$$$)
+	@echo "gate: netlist from X"
+$(call gate_top_run,netlist start from X,$(call gate_reset_cmd,$(GATE_OUT)/sim/reset.f,tb_top_reset,$(GATE_RESET_ARGS)),$(GATE_OUT)/sim/reset.log,^PASS)
+	@cat $$@
+endef
+
+$(eval $(gate_top))
+
+.PHONY: gate
+gate: pnr-tool-check
+	@$(MAKE) --no-print-directory $(GATE_OUT)/summary.txt || true
+	@test -s $(GATE_OUT)/summary.txt || { echo "gate: no summary"; exit 1; }
+	@test $$(grep -c ': pass' $(GATE_OUT)/summary.txt) = 3 || { echo "gate: failed"; exit 1; }
+	@echo "gate: the top netlist passes its test and leaves reset known"
 
 # -----------------------------------------------------------------------------
 # Every block, then the check

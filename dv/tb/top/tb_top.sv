@@ -1431,11 +1431,14 @@ module tb_top
       check(u_sb.merges() == 0 && u_sb.loosenings() == 0, $sformatf(
             "directed test loosened the reference model: %0d merges, %0d loosenings",
             u_sb.merges(), u_sb.loosenings()));
-    // The bank checkers must have seen the traffic, or they are not bound
+    // The bank checkers must have seen the traffic, or they are not bound.
+    // A netlist keeps no bank to bind them to.
+`ifndef HW_L2_NETLIST
     check(
         allocations != 0 && occupancy_events != 0, $sformatf(
         "bank checkers saw %0d allocations and %0d occupancy events", allocations, occupancy_events
         ));
+`endif
     $display(
         "tb_top: %s: %0d responses checked, %0d memory reads, %0d memory writes, %0d installs, %0d resets",
         test_name, u_sb.responses_checked(), total_reads, total_writes, installs, resets);
