@@ -134,7 +134,14 @@ GATE_HEADER := parameter integer NUM_BANKS = 0, parameter integer NUM_WAYS = 0, 
   parameter integer REQ_ENTRIES = 0, parameter integer ADDR_WIDTH = 0, \
   parameter integer EPOCH_CYCLES = 0
 
-GATE_PARAMS     = $(foreach setting,$(call pnr_list,$(GATE_BUILD)),-G$(setting))
+# The testbench defaults differ from the RTL's for these, so the netlist's
+# values are passed wherever the build leaves them at default.
+GATE_RTL_DEFAULTS := SETS_PER_BANK=1024 SAMPLED_SETS=32 EPOCH_CYCLES=1048576
+
+gate_name      = $(word 1,$(subst =, ,$(1)))
+GATE_SETTINGS  = $(call pnr_list,$(GATE_BUILD)) \
+                 $(foreach setting,$(GATE_RTL_DEFAULTS),$(if $(filter $(call gate_name,$(setting))=%,$(call pnr_list,$(GATE_BUILD))),,$(setting)))
+GATE_PARAMS     = $(foreach setting,$(GATE_SETTINGS),-G$(setting))
 GATE_TEST_ARGS  = +test=$(GATE_TEST) $(GATE_PARAMS)
 GATE_RESET_ARGS = $(filter -GNUM_PARTITIONS=% -GADDR_WIDTH=%,$(GATE_PARAMS))
 
