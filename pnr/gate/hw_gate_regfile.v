@@ -40,16 +40,18 @@ module hw_gate_regfile #(
   // Unknown controls and partial writes
   // ===========================================================================
   // The model writes whole rows only. The wrappers hold the mask open, so a
-  // partial mask is reported rather than modelled.
+  // partial mask is reported rather than modelled. As in the SRAM model,
+  // unknown values are found with $isunknown alone, which a two-state start
+  // keeps false.
   integer row;
 
   always @(posedge clk) begin
-    if (wen === 1'bx || wen === 1'bz || (wen === 1'b1 && $isunknown(waddr))) begin
+    if ($isunknown(wen) || (wen && $isunknown(waddr))) begin
       for (row = 0; row < DEPTH; row = row + 1) begin
         u_ram.mem[row] <= {WIDTH{1'bx}};
       end
     end
-    if (wen === 1'b1 && wmask !== {WIDTH{1'b1}}) begin
+    if (wen && wmask != {WIDTH{1'b1}}) begin
       $error("%m: write mask %h is not full", wmask);
     end
   end

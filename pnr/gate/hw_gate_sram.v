@@ -37,11 +37,12 @@ module hw_gate_sram #(
   // Unknown controls
   // ===========================================================================
   // An enable, write enable or address at X may have written any row, so
-  // the whole array is made unknown.
+  // the whole array is made unknown. The test uses $isunknown alone, because
+  // a two-state start reads an X literal as 0.
   integer row;
 
   always @(posedge clk) begin
-    if (ce === 1'bx || ce === 1'bz || (ce === 1'b1 && ($isunknown(we) || $isunknown(addr)))) begin
+    if ($isunknown(ce) || (ce && ($isunknown(we) || $isunknown(addr)))) begin
       for (row = 0; row < DEPTH; row = row + 1) begin
         u_ram.mem[row] <= {WIDTH{1'bx}};
       end
