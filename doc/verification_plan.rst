@@ -1201,7 +1201,77 @@ half an hour. ``make model`` runs the protocol models outside CI. A check
 that cannot run fails. The results of each run, and what was not run, are
 reported in the README.
 
-12 Status
+12 Gate-Level Runs
+==================
+
+The synthesized netlist of the full top is run in the simulator by
+``make pnr`` and, on its own, by ``make gate``. Both are release steps
+outside CI. The top is synthesized flat with the RAM wrappers tiled over the
+ASAP7 macros, at the build set by ``GATE_BUILD`` in ``pnr/pnr.mk``. The
+netlist runs with the ASAP7 RVT cell models, their timing checks off. The
+platform does not model every macro cell (``fakeram7_64x256`` is a black
+box), so each cell is modelled in ``pnr/gate/`` on the behavioral model of
+its RAM wrapper. The model drives X
+on its read data in every cycle after a write or an idle cycle, as the
+specification allows, and makes its whole array unknown when an enable,
+write enable or address is X.
+
+The runs below are made on one netlist, one simulation at a time. Each
+fails on a missing file, an exit code other than 0, a missing closing line
+or a time-out of ``GATE_TIMEOUT`` seconds (3,600 by default).
+
++----------------+--------------------------------------------+------------------------------------------+
+| Run            | Testbench and start                        | Passes when                              |
++================+============================================+==========================================+
+| top-level test | ``tb_top`` with ``top_smoke``, seed 1, the | exit 0 and ``N passed, 0 failed``        |
+|                | netlist from a random two-state state      |                                          |
++----------------+--------------------------------------------+------------------------------------------+
+| start from X   | ``pnr/gate/tb_top_reset.sv``, every        | every valid and ready output,            |
+|                | register at X, every bus idle with its     | ``s_axi_part_full``, ``s_apb_pready``,   |
+|                | ready inputs high, 8 cycles of reset       | ``s_apb_pslverr`` and ``irq`` known in   |
+|                |                                            | each of the 256 cycles after reset       |
++----------------+--------------------------------------------+------------------------------------------+
+
+``top_smoke`` covers read and write hits and misses, a dirty victim written
+back, merged reads, retried misses, bypass writes, a read of a victim in the
+write-back buffer and APB writes of the masks and quotas. The testbench is
+compiled with ``HW_L2_NETLIST`` and without the bound checkers and
+assertions of the RTL, because a flat netlist has none of the modules they
+bind to. The reference model, the scoreboard and the AXI and APB protocol
+checkers on the ports stay in. The netlist declares the testbench's
+parameters unused, and the testbench is given the netlist's values,
+including the RTL's reset epoch length (``EPOCH_CYCLES`` 1,048,576).
+
+The smallest shipped top build (``NUM_BANKS`` 1, ``NUM_WAYS`` 8,
+``NUM_PARTITIONS`` 8, ``SETS_PER_BANK`` 16, others at default) is the
+default of ``GATE_BUILD``, because ``top_smoke`` on the layout build
+(``SETS_PER_BANK`` 64, ``SAMPLED_SETS`` 16) was still running after
+24 minutes. ``make gate GATE_BUILD=SETS_PER_BANK=64,SAMPLED_SETS=16`` runs
+the layout build. ``GATE_RESYNTH=0`` reruns the simulations on the last
+netlist, which must have been synthesized at the same ``GATE_BUILD``.
+
+The table below gives the results at this revision. The simulations were
+measured by ``make gate GATE_RESYNTH=0`` on netlists written by the same
+synthesis command run on its own, on two threads, with the machine shared
+with other runs.
+
++-------------------------------+----------------------------------------+---------------------------------+
+| Step                          | Smallest build                         | Layout build                    |
++===============================+========================================+=================================+
+| synthesis                     | 358,979 cells, 65,994 registers,       | 1,179,475 cells, 202,279        |
+|                               | 51 macros, 477 s                       | registers, 181 macros, 1,665 s  |
++-------------------------------+----------------------------------------+---------------------------------+
+| ``top_smoke``, seed 1         | pass, 45 checks, 303 s                 | not ended after 24 minutes      |
++-------------------------------+----------------------------------------+---------------------------------+
+| start from X                  | pass, 3 s                              | not run                         |
++-------------------------------+----------------------------------------+---------------------------------+
+
+The netlist run of ``top_smoke`` makes 45 checks, one fewer than the RTL
+run, because the count of events seen by the bound bank checkers is left
+out. The designers' RTL changes before the release, so these runs are
+repeated on the release revision.
+
+13 Status
 =========
 
 At this revision ``make test`` runs the unit tests of the shared RTL, the

@@ -118,8 +118,10 @@ $(eval $(pnr_gate))
 # The full top is synthesized flat with the RAM macros, then runs one
 # top-level test from a random two-state start and a start from X. The macro
 # cells run on the RAM wrappers' behavioral models (pnr/gate/macro_models.f).
+# The smallest shipped top build is used, because the test on the layout
+# build (1.2 million cells) ran past 20 minutes.
 GATE_OUT      = $(PNR_OUT)/top
-GATE_BUILD   ?= SETS_PER_BANK=64,SAMPLED_SETS=16
+GATE_BUILD   ?= NUM_BANKS=1,NUM_WAYS=8,NUM_PARTITIONS=8,SETS_PER_BANK=16
 GATE_TEST    ?= top_smoke
 GATE_SEED    ?= 1
 GATE_TIMEOUT ?= 3600
@@ -202,8 +204,8 @@ gate: pnr-tool-check
 # -----------------------------------------------------------------------------
 # Every block, then the check
 # -----------------------------------------------------------------------------
-# PNR_NAMES on the command line picks blocks. The gate-level runs follow
-# their block.
+# PNR_NAMES on the command line picks blocks, and top picks the top-level
+# netlist runs. The allocation engine's gate-level runs follow its block.
 PNR_SUMMARIES = $(foreach name,$(PNR_NAMES),$(PNR_OUT)/$(name)/summary.txt) \
                 $(if $(filter $(PNR_GATE_BLOCK),$(PNR_NAMES)),$(PNR_OUT)/gate/summary.txt)
 
