@@ -1242,13 +1242,14 @@ checkers on the ports stay in. The netlist declares the testbench's
 parameters unused, and the testbench is given the netlist's values,
 including the RTL's reset epoch length (``EPOCH_CYCLES`` 1,048,576).
 
-The smallest shipped top build (``NUM_BANKS`` 1, ``NUM_WAYS`` 8,
-``NUM_PARTITIONS`` 8, ``SETS_PER_BANK`` 16, others at default) is the
-default of ``GATE_BUILD``, because ``top_smoke`` on the layout build
-(``SETS_PER_BANK`` 64, ``SAMPLED_SETS`` 16) was still running after
-24 minutes. ``make gate GATE_BUILD=SETS_PER_BANK=64,SAMPLED_SETS=16`` runs
-the layout build. ``GATE_RESYNTH=0`` reruns the simulations on the last
-netlist, which must have been synthesized at the same ``GATE_BUILD``.
+The default of ``GATE_BUILD`` is the layout build (``SETS_PER_BANK`` 64,
+``SAMPLED_SETS`` 16, others at default). Its ``top_smoke`` run takes about
+25 minutes, so the smallest shipped top build (``NUM_BANKS`` 1,
+``NUM_WAYS`` 8, ``NUM_PARTITIONS`` 8, ``SETS_PER_BANK`` 16) is also given,
+for a quicker check with
+``make gate GATE_BUILD=NUM_BANKS=1,NUM_WAYS=8,NUM_PARTITIONS=8,SETS_PER_BANK=16``.
+``GATE_RESYNTH=0`` reruns the simulations on the last netlist, which must
+have been synthesized at the same ``GATE_BUILD``.
 
 The table below gives the results at this revision. The simulations were
 measured by ``make gate GATE_RESYNTH=0`` on netlists written by the same
@@ -1261,9 +1262,9 @@ with other runs.
 | synthesis                     | 358,979 cells, 65,994 registers,       | 1,179,475 cells, 202,279        |
 |                               | 51 macros, 477 s                       | registers, 181 macros, 1,665 s  |
 +-------------------------------+----------------------------------------+---------------------------------+
-| ``top_smoke``, seed 1         | pass, 45 checks, 303 s                 | not ended after 24 minutes      |
+| ``top_smoke``, seed 1         | pass, 45 checks, 303 s                 | pass, 45 checks, 1,470 s        |
 +-------------------------------+----------------------------------------+---------------------------------+
-| start from X                  | pass, 3 s                              | not run                         |
+| start from X                  | pass, 3 s                              | pass, 13 s                      |
 +-------------------------------+----------------------------------------+---------------------------------+
 
 The netlist run of ``top_smoke`` makes 45 checks, one fewer than the RTL
