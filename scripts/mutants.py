@@ -140,12 +140,17 @@ def write_table(rows):
 def draw(args):
     rows = read_table()
     held = [row for row in rows if row["unit"] == args.unit]
-    if held and not args.top_up:
-        sys.exit(f"{args.unit} already has rows; later draws only add rows for new units (or --top-up)")
-    share = SHARES[args.unit]
-    taken = {f"{row['file']}:{row['line']}" for row in held}
+    if held and not (args.top_up or args.files):
+        sys.exit(f"{args.unit} already has rows; later draws only add rows for new units (or --top-up, --files)")
+    taken = {f"{row['file']}:{row['line']}" for row in rows}
+    paths = unit_files(args.unit)
+    if args.files:
+        paths = args.files.split(",")
+        outside = [path for path in paths if path not in unit_files(args.unit)]
+        if outside:
+            sys.exit(f"not files of {args.unit}: " + ", ".join(outside))
     pools = {"control": [], "data": []}
-    for path in unit_files(args.unit):
+    for path in paths:
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 text = text.rstrip("\n")
@@ -155,14 +160,21 @@ def draw(args):
                     continue
                 kind = "control" if CONTROL.search(code_of(text)) else "data"
                 pools[kind].append(f"{path}:{number}")
-    # A top-up replaces rows whose lines are gone, keeping the control half
-    wanted = {"control": (share + 1) // 2, "data": share // 2}
-    for row in held:
-        wanted[row["kind"]] -= 1
-    wanted = {kind: max(count, 0) for kind, count in wanted.items()}
-    if not any(wanted.values()):
-        sys.exit(f"{args.unit} holds its full share")
-    seed_suffix = f"-top-up-{len(rows)}" if held else ""
+    # A top-up replaces rows whose lines are gone, keeping the control half.
+    # A draw over named files adds rows on lines that were written after the
+    # unit's share was drawn.
+    if args.files:
+        wanted = {"control": (args.count + 1) // 2, "data": args.count // 2}
+        seed_suffix = f"-files-{args.files}"
+    else:
+        share = SHARES[args.unit]
+        wanted = {"control": (share + 1) // 2, "data": share // 2}
+        for row in held:
+            wanted[row["kind"]] -= 1
+        wanted = {kind: max(count, 0) for kind, count in wanted.items()}
+        if not any(wanted.values()):
+            sys.exit(f"{args.unit} holds its full share")
+        seed_suffix = f"-top-up-{len(rows)}" if held else ""
     next_id = max([int(row["id"][1:]) for row in rows] + removed_ids() + [0]) + 1
     for kind in ("control", "data"):
         picks = shuffled(pools[kind], f"{args.unit}-{kind}{seed_suffix}")[: wanted[kind]]
@@ -321,6 +333,8 @@ def main():
     draw_parser.add_argument("unit", choices=sorted(SHARES))
     draw_parser.add_argument("--test", required=True, help="test name or glob that must catch each fault")
     draw_parser.add_argument("--top-up", action="store_true", help="replace rows of the unit whose lines are gone")
+    draw_parser.add_argument("--files", default="", help="comma-separated files of the unit to draw from")
+    draw_parser.add_argument("--count", type=int, default=2, help="faults drawn over --files")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("units", nargs="+")
     run_parser.add_argument("--command", default=os.environ.get("SIM_TEST_CMD", ""))
