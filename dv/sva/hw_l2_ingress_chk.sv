@@ -347,12 +347,19 @@ module hw_l2_ingress_chk #(
   ))
   else $error("ingress: completion without a taken response");
 
-  a_release_after_done :
+  // Each channel has a property of its own. Verilator ignores the disable
+  // condition of an "and" of two implications when both antecedents hold, so
+  // a random start state fired the joined form under reset.
+  a_r_release_after_done :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
-      (r_free_valid |-> !model_presented[r_free_entry] || model_done[r_free_entry] ||
-          (m_done_valid && m_done_entry == r_free_entry)) and
-      (b_free_valid |-> !model_presented[b_free_entry] || model_done[b_free_entry] ||
-          (m_done_valid && m_done_entry == b_free_entry)))
+      r_free_valid |-> !model_presented[r_free_entry] || model_done[r_free_entry] ||
+      (m_done_valid && m_done_entry == r_free_entry))
+  else $error("ingress: entry released before its completion");
+
+  a_b_release_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      b_free_valid |-> !model_presented[b_free_entry] || model_done[b_free_entry] ||
+      (m_done_valid && m_done_entry == b_free_entry))
   else $error("ingress: entry released before its completion");
 
   a_error_never_done :
@@ -382,9 +389,13 @@ module hw_l2_ingress_chk #(
 
   a_r_channel_match :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
-      (r_send_valid |-> !model_write[r_send_entry] && model_valid[r_send_entry] && !model_sent[r_send_entry]) and
-      (b_send_valid |-> model_write[b_send_entry] && model_valid[b_send_entry] && !model_sent[b_send_entry]))
-  else $error("ingress: response sent on the wrong channel or twice");
+      r_send_valid |-> !model_write[r_send_entry] && model_valid[r_send_entry] && !model_sent[r_send_entry])
+  else $error("ingress: R sent for a write, a free entry or twice");
+
+  a_b_channel_match :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      b_send_valid |-> model_write[b_send_entry] && model_valid[b_send_entry] && !model_sent[b_send_entry])
+  else $error("ingress: B sent for a read, a free entry or twice");
 
   a_r_beats_together :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
