@@ -438,8 +438,10 @@ module tb_alloc #(
       s_snap_valid    = 1'b0;
       s_epoch_restart = 1'b0;
 
-      // Reset in mid-run or mid-epoch
-      if (resets > 0 && !in_reset && $urandom_range(m_running ? 300 : 4000) == 0) begin
+      // Reset in mid-run or mid-epoch. The resets still owed to runs are
+      // kept for them, so the count does not depend on the random stream.
+      if (resets > 0 && !in_reset && $urandom_range(m_running ? 300 : 4000) == 0 &&
+          (m_running || resets > min_run_resets - run_resets)) begin
         resets--;
         if (m_running) run_resets++;
         rst_n    = 1'b0;
@@ -680,9 +682,16 @@ module tb_alloc #(
         start_due      = cycle + 1;
       end
 
-      if (epochs_seen >= epochs && !run_open && !m_run_done) finish_test();
+      // The run goes on past its epochs until the wanted counts are seen,
+      // within the cycle watchdog
+      if (epochs_seen >= epochs && counts_met() && !run_open && !m_run_done) finish_test();
     end
   end
+
+  function automatic bit counts_met();
+    return runs_infeasible >= min_infeasible && run_resets >= min_run_resets &&
+        withdraws >= min_withdraws && applies_seen >= min_applies;
+  endfunction
 
   task automatic finish_test();
     if (first_access_checks != resets_released || resets_released == 0)
