@@ -9,8 +9,11 @@ import fnmatch
 import glob
 import os
 import re
+import signal
 import subprocess
 import sys
+import tempfile
+import threading
 import time
 
 SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
@@ -51,6 +54,12 @@ def matches(name, patterns):
     return any(fnmatch.fnmatch(name, pattern) for pattern in patterns.split(","))
 
 
+def read_globs(path):
+    with open(path) as handle:
+        globs = [raw.split("#", 1)[0].strip() for raw in handle]
+    return [glob for glob in globs if glob]
+
+
 def read_known(path):
     known = {}
     if os.path.exists(path):
@@ -78,29 +87,44 @@ def judge(returncode, log):
     return True, f"{passed} checks"
 
 
-def run_one(test, command, logdir, timeout):
+def call(command, timeout, cwd=None):
+    """Run a shell command in a group of its own and return its exit code,
+    output, and the processor seconds of the command and its children."""
+    with tempfile.TemporaryFile() as output:
+        process = subprocess.Popen(
+            command, shell=True, cwd=cwd, stdout=output, stderr=subprocess.STDOUT, start_new_session=True
+        )
+        expired = threading.Event()
+
+        def stop():
+            expired.set()
+            os.killpg(process.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+        output.seek(0)
+        log = output.read().decode(errors="replace")
+    returncode = process.returncode
+    if expired.is_set():
+        log += f"\nwall-clock time-out after {timeout} s\n"
+        returncode = -1
+    return returncode, log, usage.ru_utime + usage.ru_stime
+
+
+def run_one(test, command, logdir, timeout, cwd=None):
     cmd = command.format(**test)
     logpath = os.path.join(logdir, test["name"] + ".log")
     start = time.time()
-    try:
-        result = subprocess.run(
-            cmd,
-            shell=True,
-            stdout=subprocess.PIPE,
-            stderr=subprocess.STDOUT,
-            timeout=timeout,
-            text=True,
-            errors="replace",
-        )
-        log, returncode = result.stdout, result.returncode
-    except subprocess.TimeoutExpired as expired:
-        log = (expired.stdout or b"").decode(errors="replace") if isinstance(expired.stdout, bytes) else (expired.stdout or "")
-        log += f"\nwall-clock time-out after {timeout} s\n"
-        returncode = -1
+    returncode, log, cpu = call(cmd, timeout, cwd)
+    seconds = time.time() - start
     with open(logpath, "w") as handle:
         handle.write("$ " + cmd + "\n" + log)
+        handle.write(f"# {seconds:.1f} s wall, {cpu:.1f} s processor\n")
     ok, why = judge(returncode, log)
-    return test, ok, why, time.time() - start, logpath
+    return test, ok, why, seconds, logpath
 
 
 def main():
@@ -108,6 +132,7 @@ def main():
     parser.add_argument("--lists", default="dv/tb/*/tests*.txt")
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--filter", default="*", help="comma-separated globs over test names")
+    parser.add_argument("--skip", default="", help="file of test name globs that another run takes, one a line")
     parser.add_argument("--logdir", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
@@ -117,6 +142,11 @@ def main():
     if not args.command:
         sys.exit("no simulator command: SIM_TEST_CMD is empty")
     tests = [test for test in read_lists(args.lists) if matches(test["name"], args.filter)]
+    if args.skip:
+        skipped = ",".join(read_globs(args.skip))
+        taken = [test for test in tests if matches(test["name"], skipped)]
+        tests = [test for test in tests if test not in taken]
+        print(f"{len(taken)} tests left to the runs of {args.skip}", flush=True)
     if not tests:
         sys.exit("no test matches")
     known = read_known(args.known)
