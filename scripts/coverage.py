@@ -10,13 +10,13 @@ import fnmatch
 import glob
 import os
 import re
-import signal
+import shlex
 import subprocess
 import sys
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import judge, matches, read_known, read_lists  # noqa: E402
+from run_tests import call, judge, matches, read_known, read_lists  # noqa: E402
 
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
@@ -50,33 +50,18 @@ def model_key(test):
     return (test["filelist"], test["top"], params), plusargs
 
 
-def call(command, timeout, stdout):
-    # The command runs in a group of its own so that a time-out also stops
-    # the compiler and make processes it started.
-    process = subprocess.Popen(command, stdout=stdout, stderr=subprocess.STDOUT, start_new_session=True)
-    try:
-        output, _ = process.communicate(timeout=timeout)
-        returncode = process.returncode
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        output, _ = process.communicate()
-        returncode = None
-    return returncode, (output or b"").decode(errors="replace")
-
-
 def build_model(key, directory, extra_files, jobs, timeout):
     filelist, top, params = key
     os.makedirs(directory, exist_ok=True)
     command = ["nice", "verilator", *VERILATOR_FLAGS, "-j", str(jobs), "-f", filelist, *extra_files,
                "--top-module", top, *params, "-Mdir", directory, "-o", "sim"]
     start = time.time()
+    returncode, output, cpu = call(shlex.join(command), timeout)
+    seconds = time.time() - start
     with open(os.path.join(directory, "build.log"), "w") as log:
-        log.write("$ " + " ".join(command) + "\n")
-        log.flush()
-        returncode, _ = call(command, timeout, stdout=log)
-        if returncode is None:
-            log.write(f"\nwall-clock time-out after {timeout} s\n")
-    return returncode == 0 and os.path.exists(os.path.join(directory, "sim")), time.time() - start
+        log.write("$ " + " ".join(command) + "\n" + output)
+        log.write(f"# {seconds:.1f} s wall, {cpu:.1f} s processor\n")
+    return returncode == 0 and os.path.exists(os.path.join(directory, "sim")), seconds, cpu
 
 
 def run_test(test, plusargs, model, rundir, timeout):
@@ -87,16 +72,14 @@ def run_test(test, plusargs, model, rundir, timeout):
         os.remove(datfile)
     command = [os.path.abspath(model), f"+verilator+seed+{test['seed']}", RUN_FLAGS,
                f"+verilator+coverage+file+{datfile}", *plusargs.split()]
-    returncode, log = call(command, timeout, stdout=subprocess.PIPE)
-    if returncode is None:
-        log += f"\nwall-clock time-out after {timeout} s\n"
-        returncode = -1
+    returncode, log, cpu = call(shlex.join(command), timeout)
     with open(os.path.join(rundir, "run.log"), "w") as handle:
         handle.write("$ " + " ".join(command) + "\n" + log)
+        handle.write(f"# {time.time() - start:.1f} s wall, {cpu:.1f} s processor\n")
     ok, why = judge(returncode, log)
     if not os.path.exists(datfile):
         ok, why = False, why + "; no coverage file"
-    return ok, why, datfile, time.time() - start
+    return ok, why, datfile, time.time() - start, cpu
 
 
 # -----------------------------------------------------------------------------
@@ -237,12 +220,13 @@ def run_suite(args, merged):
             for future in done:
                 if future in waiting:
                     key = waiting.pop(future)
-                    built, seconds = future.result()
+                    built, seconds, cpu = future.result()
                     if not built:
                         broken.append(key)
                         print(f"BUILD FAIL     {key[1]} {' '.join(key[2])}  ({models[key]}/build.log)", flush=True)
                         continue
-                    print(f"BUILT          {key[1]} {' '.join(key[2])}  {seconds:.0f} s", flush=True)
+                    print(f"BUILT          {key[1]} {' '.join(key[2])}  {seconds:.0f} s, {cpu:.0f} s processor",
+                          flush=True)
                     for test in tests:
                         test_key, plusargs = model_key(test)
                         if test_key == key:
@@ -251,12 +235,12 @@ def run_suite(args, merged):
                             running[runs.submit(run_test, test, plusargs, model, rundir, args.timeout)] = test
                 else:
                     test = running.pop(future)
-                    ok, why, datfile, seconds = future.result()
+                    ok, why, datfile, seconds, cpu = future.result()
                     state = "PASS" if ok else "KNOWN FAILURE" if test["name"] in known else "FAIL"
                     failed += state == "FAIL"
                     if os.path.exists(datfile):
                         datfiles.append(datfile)
-                    print(f"{state:14} {test['name']:40} {seconds:7.1f} s  {why}", flush=True)
+                    print(f"{state:14} {test['name']:40} {seconds:7.1f} s {cpu:7.1f} s processor  {why}", flush=True)
     if not datfiles:
         sys.exit(f"coverage: {len(broken)} builds and {failed} tests failed, and no run wrote coverage")
 
