@@ -23,6 +23,11 @@ read_verilog -sv -I{root}/rtl/include -I{root}/rtl/ctrl -I{root}/rtl/common gate
 chparam {params} {module}
 prep -top {module}
 
+# One partition for the whole module, because a partition for every output
+# bit of a replicated unit runs for hours
+[collect *]
+group *
+
 [strategy sby]
 use sby
 depth 5

@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import concurrent.futures
 import csv
 import glob
 import hashlib
@@ -12,10 +13,12 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants.tsv"
 WAIVERS = "dv/mutants_waived.txt"
 MAX_WAIVERS = 2
+TEST_TIMEOUT = 1800
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # Share of the 30 faults per unit
@@ -218,6 +221,63 @@ def locate(row):
     return lines, None
 
 
+def named_tests(root, patterns):
+    sys.path.insert(0, "scripts")
+    import run_tests
+
+    registered = run_tests.read_lists(os.path.join(root, "dv/tb/*/tests*.txt"))
+    chosen = []
+    for pattern in patterns.split(","):
+        for test in registered:
+            if run_tests.matches(test["name"], pattern) and test not in chosen:
+                chosen.append(test)
+    return chosen
+
+
+def try_fault(row, command, build_command, known, proofs):
+    lines, index = locate(row)
+    if index is None:
+        return "LINE GONE", f"{row['file']}:{row['line']}"
+    if row["id"] in proofs:
+        import mutant_eqy
+
+        proved = mutant_eqy.prove(row["id"], *proofs[row["id"]])
+        return ("PROVED", "equivalent by eqy") if proved else ("NOT PROVED", "eqy found a difference or no answer")
+
+    root = os.path.join("build", "mutants", row["id"])
+    shutil.rmtree(root, ignore_errors=True)
+    for folder in ("rtl", "dv", "scripts"):
+        shutil.copytree(folder, os.path.join(root, folder))
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(os.path.join(root, row["file"]), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+    tests = named_tests(root, row["test"])
+    if not tests:
+        return "NO TEST", f"no registered test matches {row['test']}"
+    if not builds(root, tests, build_command):
+        return "BUILD ERROR", "no kill; the row leaves the table"
+
+    # Tests run one at a time in the table's order and the first failure
+    # ends the fault. A test that fails without the fault proves nothing, and
+    # a wall-clock time-out is no kill.
+    sys.path.insert(0, "scripts")
+    import run_tests
+
+    logdir = os.path.join(root, "build", "mutant_logs")
+    os.makedirs(logdir, exist_ok=True)
+    passed = []
+    for test in tests:
+        if test["name"] in known:
+            continue
+        _, ok, why, seconds, _ = run_tests.run_one(test, command, logdir, TEST_TIMEOUT, cwd=root)
+        if not ok and "wall-clock time-out" not in why:
+            return "KILLED", f"by {test['name']} after {len(passed)} passing tests ({why})"
+        passed.append(test["name"])
+    return "SURVIVED", f"{len(passed)} tests pass: {' '.join(passed)}"
+
+
 def run(args):
     rows = [row for row in read_table() if row["unit"] in args.units]
     if args.ids:
@@ -227,68 +287,36 @@ def run(args):
             row["test"] = args.test
     if not rows:
         sys.exit("no faults for " + " ".join(args.units))
-    killed = survived = waived = 0
     waivers = read_waivers()
     sys.path.insert(0, "scripts")
     import mutant_eqy
+    import run_tests
 
+    known = run_tests.read_known("dv/known_failures.txt")
     proofs = {fault: (module, builds) for fault, module, builds in mutant_eqy.read_proofs()}
-    for row in rows:
-        lines, index = locate(row)
-        if index is None:
-            print(f"{row['id']}  LINE GONE   {row['file']}:{row['line']}")
-            survived += 1
-            continue
-        root = os.path.join("build", "mutants", row["id"])
-        shutil.rmtree(root, ignore_errors=True)
-        for folder in ("rtl", "dv", "scripts"):
-            shutil.copytree(folder, os.path.join(root, folder))
-        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["new"]
-        with open(os.path.join(root, row["file"]), "w") as handle:
-            handle.write("\n".join(lines) + "\n")
 
-        if row["id"] in proofs:
-            import mutant_eqy
-
-            if mutant_eqy.prove(row["id"], *proofs[row["id"]]):
+    # The longest lists start first, and each fault holds one job
+    rows.sort(key=lambda row: -len(row["test"]))
+    killed = survived = waived = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {
+            pool.submit(try_fault, row, args.command, args.build_command, known, proofs): (row, time.time())
+            for row in rows
+        }
+        for future in concurrent.futures.as_completed(futures):
+            row, begun = futures[future]
+            state, why = future.result()
+            place = f"{row['file']}:{row['line']}"
+            if state in ("KILLED", "PROVED"):
                 killed += 1
+            elif state == "SURVIVED" and row["id"] in waivers:
+                state, why = "WAIVED", waivers[row["id"]]
+                waived += 1
             else:
                 survived += 1
-            continue
-        if not builds(root, row["test"], args.build_command):
-            print(f"{row['id']}  BUILD ERROR {row['file']}:{row['line']}  (no kill; the row leaves the table)")
-            survived += 1
-            continue
-        result = subprocess.run(
-            [
-                sys.executable,
-                "scripts/run_tests.py",
-                "--filter",
-                row["test"],
-                "--known",
-                "dv/known_failures.txt",
-                "--logdir",
-                "build/mutant_logs",
-                "--command",
-                args.command,
-            ],
-            cwd=root,
-            stdout=subprocess.PIPE,
-            stderr=subprocess.STDOUT,
-            text=True,
-        )
-        if result.returncode != 0:
-            print(f"{row['id']}  KILLED      {row['file']}:{row['line']}  by {row['test']}")
-            killed += 1
-        elif row["id"] in waivers:
-            print(f"{row['id']}  WAIVED      {row['file']}:{row['line']}  {waivers[row['id']]}")
-            waived += 1
-        else:
-            print(f"{row['id']}  SURVIVED    {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}")
-            survived += 1
+            print(f"{row['id']}  {state:11} {place}  {time.time() - begun:6.0f} s  {why}", flush=True)
     print(f"mutants: {killed} killed or proved equivalent, {waived} waived, {survived} not killed")
-    print(f"{killed} passed, {survived} failed")
+    print(f"{killed + waived} passed, {survived} failed")
     sys.exit(1 if survived else 0)
 
 
@@ -308,14 +336,12 @@ def read_waivers():
     return waivers
 
 
-def builds(root, pattern, command):
-    sys.path.insert(0, "scripts")
-    import run_tests
-
+def builds(root, tests, command):
     seen = set()
-    for test in run_tests.read_lists(os.path.join(root, "dv/tb/*/tests*.txt")):
-        key = (test["filelist"], test["top"])
-        if not run_tests.matches(test["name"], pattern) or key in seen:
+    for test in tests:
+        words = test["args"].split()
+        key = (test["filelist"], test["top"], tuple(word for word in words if word.startswith("-G")))
+        if key in seen:
             continue
         seen.add(key)
         result = subprocess.run(
@@ -341,6 +367,7 @@ def main():
     run_parser.add_argument("--build-command", default=os.environ.get("SIM_BUILD_CMD", ""))
     run_parser.add_argument("--ids", default="", help="comma-separated fault IDs to run")
     run_parser.add_argument("--test", default="", help="tests to run instead of the table's, for trying a new test")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="faults run at once")
     args = parser.parse_args()
     if args.verb == "draw":
         draw(args)
