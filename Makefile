@@ -65,42 +65,59 @@ MUTANT_UNITS := ingress memport ctrl admit bank miss alloc umon
 
 MODELS := model/hw_l2_msgs.m model/hw_l2_pipe.m
 
-.PHONY: all ci lint test elab model mutants coverage formal synth pnr clean
+# Tests of the coverage selection, which the coverage runs also count as
+# test runs in CI
+COVERAGE_TESTS := dv/coverage/tests.txt
+
+.PHONY: all ci ci-checks lint test elab model mutants coverage formal synth pnr clean
 
 all: lint elab test
 
-ci: lint elab test mutants formal
+# -----------------------------------------------------------------------------
+# CI: coverage beside the other checks
+# -----------------------------------------------------------------------------
+# The coverage lane starts first because its top-level builds are the longest
+# path. Every check runs to its end, and any failure fails the target.
+ci:
+	@$(MAKE) --no-print-directory -k -j 2 TEST_SKIP=$(COVERAGE_TESTS) coverage ci-checks
+	@echo "ci: every check passes"
+
+ci-checks: lint elab formal test mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang, every build
 # -----------------------------------------------------------------------------
 lint:
-	@set -e; for build in $(BUILDS); do \
-	  IFS=: read -r top list params <<< "$$build"; \
+	@mkdir -p $(BUILD)/lint
+	@printf '%s\n' $(BUILDS) | xargs -P $(JOBS) -n 1 bash -c ' \
+	  IFS=: read -r top list params <<< "$$0"; \
 	  gflags=""; for p in $${params//,/ }; do gflags="$$gflags -G$$p"; done; \
-	  echo "lint $$top $$params"; \
-	  verilator --lint-only -Wall --quiet-stats lint/waivers.vlt -Irtl/include \
-	    -f $$list --top-module $$top $$gflags; \
-	  slang --quiet -Werror -Irtl/include -f $$list --top $$top $$gflags; \
-	done
+	  log=$(BUILD)/lint/$$top$${params//[=,]/_}.log; start=$$SECONDS; \
+	  if { verilator --lint-only -Wall --quiet-stats lint/waivers.vlt -Irtl/include \
+	         -f $$list --top-module $$top $$gflags && \
+	       slang --quiet -Werror -Irtl/include -f $$list --top $$top $$gflags; } > $$log 2>&1; \
+	  then echo "lint $$top $$params: clean, $$((SECONDS - start)) s"; \
+	  else cat $$log; echo "lint $$top $$params: FAIL"; exit 1; fi'
 	@echo "lint: clean"
 
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
 test:
-	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --logdir $(BUILD)/test
+	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --logdir $(BUILD)/test $(if $(TEST_SKIP),--skip $(TEST_SKIP))
 
 # -----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net
 # -----------------------------------------------------------------------------
 elab:
-	@set -e; for build in $(BUILDS); do \
-	  IFS=: read -r top list params <<< "$$build"; \
+	@mkdir -p $(BUILD)/elab
+	@printf '%s\n' $(BUILDS) | xargs -P $(JOBS) -n 1 bash -c ' \
+	  IFS=: read -r top list params <<< "$$0"; \
 	  gflags=""; for p in $${params//,/ }; do gflags="$$gflags -G $$p"; done; \
-	  echo "elab $$top $$params"; \
-	  $(call elab_cmd,$$top,$$list,$$gflags); \
-	done
+	  log=$(BUILD)/elab/$$top$${params//[=,]/_}.log; start=$$SECONDS; \
+	  if $(call elab_cmd,$$top,$$list,$$gflags) > $$log 2>&1; \
+	  then echo "elab $$top $$params: clean, $$((SECONDS - start)) s"; \
+	  else cat $$log; echo "elab $$top $$params: FAIL"; exit 1; fi'
 	@echo "elab: clean"
 
 # -----------------------------------------------------------------------------
@@ -121,13 +138,15 @@ model:
 # Mutants of the units whose own tests pass
 # -----------------------------------------------------------------------------
 mutants:
-	$(PYTHON) scripts/mutants.py run $(MUTANT_UNITS)
+	$(PYTHON) scripts/mutants.py run $(MUTANT_UNITS) --jobs $(JOBS)
 
 # -----------------------------------------------------------------------------
-# Line, branch and cover point coverage in Verilator (outside CI)
+# Line, branch and cover point coverage in Verilator
 # -----------------------------------------------------------------------------
+# Two models build at a time, each with half the jobs
 coverage:
-	$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/coverage
+	$(PYTHON) scripts/coverage.py --jobs $(JOBS) --builds 2 --build-jobs $$(( ($(JOBS) + 1) / 2 )) \
+	  --selection $(COVERAGE_TESTS) --build $(BUILD)/coverage
 
 # -----------------------------------------------------------------------------
 # Formal proofs at the formal build, in parallel
