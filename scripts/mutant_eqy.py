@@ -5,6 +5,8 @@
 
 import argparse
 import os
+import shutil
+import signal
 import subprocess
 import sys
 
@@ -12,6 +14,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import mutants  # noqa: E402
 
 PROOFS = "dv/mutants_proved.txt"
+TIMEOUT = 1200
 
 EQY_TEMPLATE = """[gold]
 read_verilog -sv -I{root}/rtl/include -I{root}/rtl/ctrl -I{root}/rtl/common gold.v
@@ -61,7 +64,8 @@ def prove(fault, module, builds):
     runs = []
     for number, build in enumerate(builds):
         folder = os.path.abspath(os.path.join("build", "mutant_eqy", f"{fault}_{number}"))
-        os.makedirs(folder, exist_ok=True)
+        shutil.rmtree(folder, ignore_errors=True)
+        os.makedirs(folder)
         with open(os.path.join(folder, "gold.v"), "w") as handle:
             handle.write(gold)
         with open(os.path.join(folder, "gate.v"), "w") as handle:
@@ -70,12 +74,23 @@ def prove(fault, module, builds):
         with open(os.path.join(folder, "proof.eqy"), "w") as handle:
             handle.write(EQY_TEMPLATE.format(root=os.getcwd(), module=module, params=params))
         process = subprocess.Popen(
-            ["eqy", "-f", "proof.eqy"], cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True
+            ["eqy", "-f", "proof.eqy"],
+            cwd=folder,
+            stdout=subprocess.PIPE,
+            stderr=subprocess.STDOUT,
+            text=True,
+            start_new_session=True,
         )
         runs.append((build, process))
     ok = True
     for build, process in runs:
-        output, _ = process.communicate()
+        # An undecided proof is no proof
+        try:
+            output, _ = process.communicate(timeout=TIMEOUT)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            output, _ = process.communicate()
+            output += f"\nwall-clock time-out after {TIMEOUT} s\n"
         passed = process.returncode == 0 and "DONE (PASS" in output
         print(f"{fault}  {'PROVED' if passed else 'NOT PROVED'}  {module} {build}")
         ok = ok and passed
