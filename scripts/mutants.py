@@ -235,6 +235,12 @@ def named_tests(root, patterns):
 
 
 def try_fault(row, command, build_command, known, proofs):
+    start = time.time()
+    state, why = fault_result(row, command, build_command, known, proofs)
+    return state, why, time.time() - start
+
+
+def fault_result(row, command, build_command, known, proofs):
     lines, index = locate(row)
     if index is None:
         return "LINE GONE", f"{row['file']}:{row['line']}"
@@ -299,13 +305,10 @@ def run(args):
     rows.sort(key=lambda row: -len(row["test"]))
     killed = survived = waived = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {
-            pool.submit(try_fault, row, args.command, args.build_command, known, proofs): (row, time.time())
-            for row in rows
-        }
+        futures = {pool.submit(try_fault, row, args.command, args.build_command, known, proofs): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
-            row, begun = futures[future]
-            state, why = future.result()
+            row = futures[future]
+            state, why, seconds = future.result()
             place = f"{row['file']}:{row['line']}"
             if state in ("KILLED", "PROVED"):
                 killed += 1
@@ -314,7 +317,7 @@ def run(args):
                 waived += 1
             else:
                 survived += 1
-            print(f"{row['id']}  {state:11} {place}  {time.time() - begun:6.0f} s  {why}", flush=True)
+            print(f"{row['id']}  {state:11} {place}  {seconds:6.0f} s  {why}", flush=True)
     print(f"mutants: {killed} killed or proved equivalent, {waived} waived, {survived} not killed")
     print(f"{killed + waived} passed, {survived} failed")
     sys.exit(1 if survived else 0)
