@@ -710,6 +710,14 @@ merged, an annotated copy of the sources is written beside them, and the
 figures are taken over ``rtl/`` only. A failed build or test still leaves
 the figures of the other runs, and fails the run.
 
+``make coverage`` is part of CI, and its runs are test runs. A selected test
+is judged exactly as in ``make test``, and ``make ci`` leaves the selection
+out of the simulator's run, so every selected test runs once, in Verilator.
+The simulator cannot share one build among runs that start from their own
+random two-state state, so each of its runs compiles the design again. A
+Verilator model is built once per file list, top and parameter set and
+serves every selected test of that set.
+
 A line counts as covered when every coverage point that spans it was hit.
 Each arm of an ``if``, a ``case`` and a conditional operator counts as one
 branch. Verilator places line points in procedural blocks only, so a
@@ -767,7 +775,7 @@ build settings below keep that compile parallel and short.
 | ``OPT_SLOW=-O0``              | code run once at start compiled unoptimized       |
 +-------------------------------+---------------------------------------------------+
 | ``--builds``, ``--build-jobs``| models built at once (2) and compile jobs of each |
-|                               | (3)                                               |
+|                               | (half of ``JOBS``, which is ``nproc`` by default) |
 +-------------------------------+---------------------------------------------------+
 
 8.1 Test Selection
@@ -960,7 +968,7 @@ control logic. A script draws the lines once with ``shuf`` over the files of
 each unit and picks each line's fault from a fixed list of operators
 (comparison, logic and arithmetic operator swaps, dropped inversions,
 flipped constants). The table of faults holds the unit, file, line, old
-text, new text and the test that must catch the fault, and it is committed
+text, new text and the tests that must catch the fault, and it is committed
 before any run. A row leaves the table only when it does not build or its
 line is gone, and later draws only add rows. Each fault is applied to a
 copy of the RTL and run against its test. A surviving fault gets a new test
@@ -968,27 +976,46 @@ or is proved equivalent with eqy or mcy, and at most two are waived, each
 with its reason. The shares of the units are listed below. A unit's share
 joins CI in the landing where its own tests first pass.
 
-+------------+----------+--------------------------------------+
-| Unit       | Faults   | Joins CI with                        |
-+============+==========+======================================+
-| ingress    | 5        | ingress testbench                    |
-+------------+----------+--------------------------------------+
-| memport    | 3        | memport testbench                    |
-+------------+----------+--------------------------------------+
-| admit      | 4        | admission at the top level           |
-+------------+----------+--------------------------------------+
-| bank       | 5        | bank at the top level                |
-+------------+----------+--------------------------------------+
-| miss       | 5        | miss handling at the top level       |
-+------------+----------+--------------------------------------+
-| umon       | 3        | monitors at the top level            |
-+------------+----------+--------------------------------------+
-| alloc      | 2        | allocator at the top level           |
-+------------+----------+--------------------------------------+
-| ctrl       | 3        | control at the top level             |
-+------------+----------+--------------------------------------+
-| total      | 30       |                                      |
-+------------+----------+--------------------------------------+
+The maintenance walker (``hw_l2_ctrl_walk``), the maintenance unit with its
+sweeper (``hw_l2_ctrl_maint``) and the regulator (``hw_l2_memport_regulator``)
+were written after the control and memory port shares were drawn. A later
+draw over these three files added two faults each, one in control logic and
+one in data, as the last column of the table shows.
+
++------------+----------+--------------------------------------+----------------------+
+| Unit       | Faults   | Joins CI with                        | Added over new files |
++============+==========+======================================+======================+
+| ingress    | 5        | ingress testbench                    |                      |
++------------+----------+--------------------------------------+----------------------+
+| memport    | 5        | memport testbench                    | 2 (regulator)        |
++------------+----------+--------------------------------------+----------------------+
+| admit      | 4        | admission at the top level           |                      |
++------------+----------+--------------------------------------+----------------------+
+| bank       | 5        | bank at the top level                |                      |
++------------+----------+--------------------------------------+----------------------+
+| miss       | 5        | miss handling at the top level       |                      |
++------------+----------+--------------------------------------+----------------------+
+| umon       | 3        | monitors at the top level            |                      |
++------------+----------+--------------------------------------+----------------------+
+| alloc      | 2        | allocator at the top level           |                      |
++------------+----------+--------------------------------------+----------------------+
+| ctrl       | 7        | control at the top level             | 4 (walker,           |
+|            |          |                                      | maintenance)         |
++------------+----------+--------------------------------------+----------------------+
+| total      | 36       |                                      | 6                    |
++------------+----------+--------------------------------------+----------------------+
+
+``make mutants`` runs the faults in parallel, one job each. A fault's tests
+run one at a time in the order of its row, and the first test that fails
+kills the fault, so each row lists the test that catches its fault first.
+A test in the known-issues list is not run against a fault, because its
+failure shows nothing. A build error or a wall-clock time-out is no kill,
+and the testbench's cycle watchdog is one. A fault proved equivalent is
+checked again by eqy in every run. The proof takes the whole module as one
+partition and runs at the parameter builds named in
+``dv/mutants_proved.txt``. With a partition for every output bit, the
+64-partition regulator splits into 20,244 partitions of two to three
+seconds each.
 
 10 Formal Properties
 ====================
@@ -1200,6 +1227,19 @@ it adds ``make coverage``, ``make formal`` and ``make mutants``, aiming at
 half an hour. ``make model`` runs the protocol models outside CI. A check
 that cannot run fails. The results of each run, and what was not run, are
 reported in the README.
+
+``make ci`` runs two lanes side by side. One lane is ``make coverage``,
+which starts first because the Verilator build of the default top is the
+longest single step. The other runs ``make lint``, ``make elab``,
+``make formal``, ``make test`` and ``make mutants`` in turn, and two of
+them run at once when the coverage lane is done. Every target spreads its
+work over ``JOBS`` processes (``nproc`` by default), every check runs to
+its end, and any failure fails the target. In this run ``make test`` leaves
+out the tests of the coverage selection, which run in Verilator instead.
+
+Each test log ends with the wall-clock and processor seconds of its run,
+and each coverage build log with those of its build, so the slowest steps
+can be read from the logs of any run.
 
 12 Status
 =========

@@ -74,10 +74,10 @@ about 6 minutes of proofs). The tools each target uses, with their versions, are
 |--------|--------------|----|
 | `make lint` | Verilator `-Wall` and slang on every unit build and parameter corner | yes |
 | `make elab` | elaboration check: no latch, combinational loop, undriven or multiply driven net | yes |
-| `make test` | every registered test (`dv/tb/*/tests*.txt`), random initial state, assertions on | yes |
-| `make mutants` | the 30 planted faults (`dv/mutants.tsv`) against their tests | yes |
+| `make test` | every registered test (`dv/tb/*/tests*.txt`), random initial state, assertions on; in CI the tests of the coverage selection run in `make coverage` instead | yes |
+| `make mutants` | the planted faults (`dv/mutants.tsv`) against their tests | yes |
 | `make formal` | SymbiYosys proofs of the formal build (`dv/formal/`) | yes |
-| `make coverage` | line, branch and cover-point figures in Verilator (`dv/coverage/`) | no, see known issues |
+| `make coverage` | line, branch and cover-point figures in Verilator (`dv/coverage/`); its runs are test runs | yes |
 | `make model` | the two Murphi protocol models | no |
 | `make synth` | synthesis of each unit and of the full top at 425 MHz, ASAP7 slow corner, with the RAM macros (needs `FLOW_HOME`) | no |
 | `make pnr` | synthesis, layout at the slow and fast corners, sign-off and equivalence of each unit at the layout build, and gate-level runs of the allocation engine (needs `FLOW_HOME`) | no, a release step |
@@ -101,7 +101,7 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 | Address-range clean with other partitions' reserved minima holding every miss slot | | done in 805 cycles | `make test` (`top_clean_min_hold`) |
 | Memory port alone, 64 MSHRs recycling, 128-cycle latency | | 88.9% busy | `make test` (`memport_busy_b4_p64`) |
 | Unit and top-level tests | | 256 passed, 0 failed, 5 listed known failures | `make test` |
-| Planted faults (deliberate test bugs), 30 over the eight units | | 30 in the table: 28 killed, 1 proved equivalent with eqy, 1 waived (M23, see known issues) | `make mutants` |
+| Planted faults (deliberate test bugs), 30 over the eight units and 6 over the walker, maintenance unit and regulator | | 36 in the table: 32 killed, 2 proved equivalent with eqy (M09, M38), 2 waived (M23, M35, see known issues) | `make mutants` |
 | Formal properties of the formal build | | proved by PDR: allocator masks disjoint, miss-slot quotas and reserved grants, request table limits at the flags; bounded: pool count (depth 9), whole-ingress table limits (10), ingress per-ID order with no loss or duplicate (11), bank placement and same-set window (16), exact occupancy (18) | `make formal` |
 | Line and branch coverage of the RTL, cover points of the verification plan (outside CI) | 90%, every point | 98.8% of lines, 98.7% of branches, 32 of 42 cover points (missed, see known issues) | `make coverage` |
 | Message protocol model (two request entries, one set, two ways, three lines, two partitions, two MSHRs, one WBB entry) | | no error, 8,306,157 states | `make model` |
@@ -191,7 +191,8 @@ and left open.
 - Forced drain: a write-around waiting for a write-back entry has one register, which the latest retry notice overwrites, and a fill that needs two entries and holds one can keep the drain busy while only its own partition's entries are left. A partition that only writes can owe up to 15 AR turns and then skips them when it starts reading. The owed turns have no memory-port unit test or checker assertion.
 - Planted fault M23 (a copy read granted while the write-back buffer's read port serves a forward read) survives since the latest forced-drain and admission changes: no test makes a forward read and a copy request of one bank meet in one cycle, and 75 top-level tests run against it did not kill it. It is waived with that reason in `dv/mutants_waived.txt` until a directed test is written.
 - The reference model still loosens its checks (counted in each random test's log) on deep overlaps of one line; directed tests fail on any loosening.
-- The ctrl share of the planted faults was drawn before the maintenance walker and sweeper existed, so none of the 30 faults sits on their lines. The memory port's share was topped up after the regulator removed two of its lines.
+- The ctrl and memory port shares of the planted faults were drawn before the maintenance walker, the sweeper and the current regulator existed. A later draw over `hw_l2_ctrl_walk.v`, `hw_l2_ctrl_maint.v` (which holds the sweeper) and `hw_l2_memport_regulator.v` added two faults to each (M34 to M39). The two in the maintenance unit fell on its operand registers, not on sweeper lines, so the sweeper still has no planted fault of its own.
+- Planted fault M35 (the walker's set register reset to the last set instead of set 0) survives and is waived: every walk start loads the register before an op is presented and the banks read the set only with a valid op, so no port shows it. It is not proved equivalent, because the walker's own set output differs while no op is valid and eqy compares that output.
 - The message protocol model runs with two request table entries, because three did not finish within five minutes. Neither model checks liveness beyond stuck states, and three rules of the specification (write merges into a pending MSHR, released writes merging into a non-installing MSHR, the match-again allocation) are not modelled.
 - The reference model and the testbench handle only 40-bit addresses.
 - `duplicates` reports repeated port lists between units, checkers, formal harnesses and the gate-level reset testbench, the set-up of the two ingress formal harnesses, per-channel check code in the testbenches, repeated cover-property shapes, and small helper functions (oldest-first pick, one-hot encode) repeated in the write-back buffer's modules; they are left as they are.
