@@ -278,7 +278,7 @@ def fault_result(row, command, build_command, known, proofs):
         if test["name"] in known:
             continue
         _, ok, why, seconds, _ = run_tests.run_one(test, command, logdir, TEST_TIMEOUT, cwd=root)
-        if not ok and "wall-clock time-out" not in why:
+        if not ok and why != run_tests.TIMED_OUT:
             return "KILLED", f"by {test['name']} after {len(passed)} passing tests ({why})"
         passed.append(test["name"])
     return "SURVIVED", f"{len(passed)} tests pass: {' '.join(passed)}"

@@ -17,6 +17,7 @@ import threading
 import time
 
 SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
+TIMED_OUT = "wall-clock time-out"
 FAILURE_MARKS = re.compile(r"(assertion failed|Assertion failed|\bERROR\b|%Error|\$fatal|FATAL)")
 
 
@@ -73,6 +74,8 @@ def read_known(path):
 
 
 def judge(returncode, log):
+    if TIMED_OUT in log:
+        return False, "wall-clock time-out"
     if returncode != 0:
         return False, f"exit code {returncode}"
     summaries = [SUMMARY.match(line) for line in log.splitlines()]
@@ -109,7 +112,7 @@ def call(command, timeout, cwd=None):
         log = output.read().decode(errors="replace")
     returncode = process.returncode
     if expired.is_set():
-        log += f"\nwall-clock time-out after {timeout} s\n"
+        log += f"\n{TIMED_OUT} after {timeout} s\n"
         returncode = -1
     return returncode, log, usage.ru_utime + usage.ru_stime
 
