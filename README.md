@@ -74,10 +74,10 @@ about 6 minutes of proofs). The tools each target uses, with their versions, are
 |--------|--------------|----|
 | `make lint` | Verilator `-Wall` and slang on every unit build and parameter corner | yes |
 | `make elab` | elaboration check: no latch, combinational loop, undriven or multiply driven net | yes |
-| `make test` | every registered test (`dv/tb/*/tests*.txt`), random initial state, assertions on | yes |
-| `make mutants` | the 30 planted faults (`dv/mutants.tsv`) against their tests | yes |
+| `make test` | every registered test (`dv/tb/*/tests*.txt`), random initial state, assertions on; in CI the tests of the coverage selection run in `make coverage` instead | yes |
+| `make mutants` | the planted faults (`dv/mutants.tsv`) against their tests | yes |
 | `make formal` | SymbiYosys proofs of the formal build (`dv/formal/`) | yes |
-| `make coverage` | line, branch and cover-point figures in Verilator (`dv/coverage/`) | no, see known issues |
+| `make coverage` | line, branch and cover-point figures in Verilator (`dv/coverage/`); its runs are test runs | yes |
 | `make model` | the two Murphi protocol models | no |
 | `make synth` | synthesis of each unit and of the full top at 425 MHz, ASAP7 slow corner, with the RAM macros (needs `FLOW_HOME`) | no |
 | `make pnr` | synthesis, layout at the slow and fast corners, sign-off and equivalence of each unit at the layout build, and gate-level runs of the allocation engine (needs `FLOW_HOME`) | no, a release step |
@@ -192,7 +192,8 @@ and left open.
 - `alloc_random_w16_p64` fails when the allocation engine starts from X instead of the random two-state start of the test runner (267 of 31,040 checks, seed 1), in the RTL and in both netlists alike. No control output is X after reset, and the test passes from random starts at seeds 1 to 5. The cause is not found.
 - Forced drain: a write-around waiting for a write-back entry has one register, which the latest retry notice overwrites, and a fill that needs two entries and holds one can keep the drain busy while only its own partition's entries are left. A partition that only writes can owe up to 15 AR turns and then skips them when it starts reading. The owed turns have no memory-port unit test or checker assertion.
 - The reference model still loosens its checks (counted in each random test's log) on deep overlaps of one line; directed tests fail on any loosening.
-- The ctrl share of the planted faults was drawn before the maintenance walker and sweeper existed, so none of the 30 faults sits on their lines. The memory port's share was topped up after the regulator removed two of its lines.
+- The ctrl and memory port shares of the planted faults were drawn before the maintenance walker, the sweeper and the current regulator existed. A later draw over `hw_l2_ctrl_walk.v`, `hw_l2_ctrl_maint.v` (which holds the sweeper) and `hw_l2_memport_regulator.v` added two faults to each (M34 to M39). The two in the maintenance unit fell on its operand registers, not on sweeper lines, so the sweeper still has no planted fault of its own.
+- Planted fault M35 (the walker's set register reset to the last set instead of set 0) survives and is waived: every walk start loads the register before an op is presented and the banks read the set only with a valid op, so no port shows it. It is not proved equivalent, because the walker's own set output differs while no op is valid and eqy compares that output.
 - The message protocol model runs with two request table entries, because three did not finish within five minutes. Neither model checks liveness beyond stuck states, and three rules of the specification (write merges into a pending MSHR, released writes merging into a non-installing MSHR, the match-again allocation) are not modelled.
 - The reference model and the testbench handle only 40-bit addresses.
 - `duplicates` reports repeated port lists between units, checkers, formal harnesses and the gate-level reset testbench, the set-up of the two ingress formal harnesses, per-channel check code in the testbenches, repeated cover-property shapes, and small helper functions (oldest-first pick, one-hot encode) repeated in the write-back buffer's modules; they are left as they are.
