@@ -121,7 +121,7 @@ slack is the synthesis tool's estimate before placement.
 | Unit | Cells | Registers | Macros | Worst setup slack after the 235 ps margin | Make target |
 |------|-------|-----------|--------|-------------------------------------------|-------------|
 | `hw_l2_ingress` | 92,504 | 11,506 | 17 | +2 ps | `make synth` |
-| `hw_l2_admit` | 369,835 | 19,846 | 0 | +11 ps | `make synth` |
+| `hw_l2_admit` | 387,573 | 22,406 | 0 | +48 ps | `make synth` |
 | `hw_l2_bank` (one bank) | 48,607 | 12,267 | 136 | +22 ps | `make synth` |
 | `hw_l2_miss` (one bank) | 89,337 | 19,885 | 24 | +20 ps | `make synth` |
 | `hw_l2_memport` | 65,495 | 10,140 | 0 | +3 ps | `make synth` |
@@ -180,7 +180,7 @@ and left open.
 - The reserved-minimum bound (Specification, section 7.4) now excludes only older urgent lookups of the bank taken after the second cycle of the miss, and a mask commit begun before the miss is presented. A count of waiting older urgent lookups could not be made a condition: one such lookup still waiting after cycle 2 can let a fill open the window of the miss's set and cost about six cycles, so a worked case ends at cycle 17. A count would need admission to tell the bank the set of the urgent lookup behind the one it presents. The worst case was found with an exhaustive search of the bank input that was not committed and does not cover commit holds, response-queue or write-back push slots.
 - Two bandwidth share cases miss 5%: eight partitions at one line every 2 cycles (`top_share_8p_rate2`, 16.3%; every partition holds about two MSHRs per bank whatever its share, and the pool is empty in about half the cycles, so the large share has a read candidate only 40% of the time) and eight partitions with writes at one line every 3 cycles (`top_share_8p_rate3_write`, 14.3%, the same MSHR shortage). Both are listed in `dv/known_failures.txt`. The regulator's own tests pass apart from `memport_reg_small_share`, where a 2/256 share gets 12 lines of a window against 12.8 (6.2%), a whole-line limit.
 - Monitor curves miss 10% under traffic that differs from set to set (`top_monitor_curve_uneven`, 52.5% worst, at 1 way of group 0, and 9.4% to 23.5% at other way counts; 24.9% worst with 64 sampled sets). The curves are exact on the sampled sets, so the error is that of sampling 32 sets, which see sequences of their own. The test is listed in `dv/known_failures.txt`.
-- Timing: admission keeps the 235 ps margin by 11 ps with 369,835 cells. Its pick reads only registered grant and class terms, and its worst paths now run from the presented op's partition and from the bank's window export through the second pick stage into the request table's picked flags. The window export (`s_window_valid`, `s_window_set`) still reaches the pick in its own cycle, because a registered copy would let the pick choose a set that a fill entered in the cycle before, and so does the miss unit's registered `m_wbb_free` level. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain: only the wake bit is now kept per entry. Those bits also change with the pool, the total and the miss unit's port-waiting level, which move every partition at once, so per-partition events alone cannot keep them. The memory port keeps the margin by 3 ps. The full top, synthesized with its units kept whole and the ingress and miss handling changes of the integration build, keeps the clock by 85 ps but misses the margin by 150 ps. Its worst paths run from a miss unit's selected fill MSHR through the bank's input arbitration to `m_op_ready`, and from there through the write slot of admission into another bank's second pick stage and held rank. `m_op_ready` reaches the pick far later than the 400 ps that the unit constraints allow for it, and the pick uses it in its order, not only in its final select. Meeting the margin needs either an earlier ready from the bank or a pick that is evaluated for both outcomes of the take.
+- Timing: admission keeps the 235 ps margin by 48 ps with 387,573 cells. Its pick reads only registered grant and class terms, and its worst paths now run from the presented entry through the second pick stage into the request table's picked flags. The cell count is not lower than before: the held and granted counts, which only the checkers read before, now feed the registered used count so that the pool proof can close. The synthesis runs before and after that change differ by 2,560 registers and 17,738 cells (369,835 cells and 11 ps of slack before). The window export (`s_window_valid`, `s_window_set`) still reaches the pick in its own cycle, because a registered copy would let the pick choose a set that a fill entered in the cycle before, and so does the miss unit's registered `m_wbb_free` level. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain: only the wake bit is now kept per entry. Those bits also change with the pool, the total and the miss unit's port-waiting level, which move every partition at once, so per-partition events alone cannot keep them. The memory port keeps the margin by 3 ps. The full top, synthesized with its units kept whole and the ingress and miss handling changes of the integration build, keeps the clock by 85 ps but misses the margin by 150 ps. Its worst paths run from a miss unit's selected fill MSHR through the bank's input arbitration to `m_op_ready`, and from there through the write slot of admission into another bank's second pick stage and held rank. `m_op_ready` reaches the pick far later than the 400 ps that the unit constraints allow for it, and the pick uses it in its order, not only in its final select. Meeting the margin needs either an earlier ready from the bank or a pick that is evaluated for both outcomes of the take.
 - `make test` was not run in full after admission's pick was changed to registered grant and class terms. Every admission unit test and 65 top-level tests (the targets, quota, retry, random, share, isolation, reset, mask commit, forced-drain, ordering and miss-stream tests) were run on it, and the figures above come from those runs.
 - The admission checker asserts the urgent order of the Specification, section 7.4, exactly in every admission test, with its three stated departures. It takes the candidates of each pick from the request table's urgent flags, so an entry that the table fails to flag is caught only by the testbench's own eligibility runs, which allow four cycles, skip a bank for four cycles after a departure and judge the presented op's class one cycle late, as the design does.
 - A retried miss of a partition whose younger lookups take every returned grant first (a latency-class partition with a minimum of 1 running hits) waits as long as those lookups keep coming, and a partition below its minimum makes all its lookups urgent, which can hold back latency-class and non-urgent requests of the bank (Design Review DR-44, DR-45). Neither is fixed or covered by a test.
