@@ -18,19 +18,19 @@ module hw_l2_miss_share #(
     // Miss units: MSHRs waiting for the memory port
     input  wire [NUM_BANKS*NUM_PARTITIONS*WAIT_W-1:0] s_wait_count,
     // Admission: ops taken at the bank inputs
-    input  wire [                       NUM_BANKS-1:0] s_take_valid,
-    input  wire [                  NUM_BANKS*OP_W-1:0] s_take_code,
-    input  wire [                NUM_BANKS*PART_W-1:0] s_take_partition,
-    input  wire [                       NUM_BANKS-1:0] s_take_grant,
+    input  wire [                      NUM_BANKS-1:0] s_take_valid,
+    input  wire [                 NUM_BANKS*OP_W-1:0] s_take_code,
+    input  wire [               NUM_BANKS*PART_W-1:0] s_take_partition,
+    input  wire [                      NUM_BANKS-1:0] s_take_grant,
     // Memory port: issued lines and their charged partitions
     input  wire                                       s_charge_rd_valid,
-    input  wire [                          PART_W-1:0] s_charge_rd_partition,
+    input  wire [                         PART_W-1:0] s_charge_rd_partition,
     input  wire                                       s_charge_wr_valid,
-    input  wire [                          PART_W-1:0] s_charge_wr_partition,
+    input  wire [                         PART_W-1:0] s_charge_wr_partition,
     // Minimum shares
-    input  wire [          SHARE_W*NUM_PARTITIONS-1:0] cfg_bw_min,
+    input  wire [         SHARE_W*NUM_PARTITIONS-1:0] cfg_bw_min,
     // Partitions held out of the last free MSHRs of a nearly full bank
-    output reg  [                  NUM_PARTITIONS-1:0] m_share_hold
+    output reg  [                 NUM_PARTITIONS-1:0] m_share_hold
 );
 
   // Owed counts are in 1/256 of a line
@@ -57,8 +57,8 @@ module hw_l2_miss_share #(
   reg  [       NUM_BANKS-1:0] granted_valid_reg;
   reg  [       NUM_BANKS-1:0] refused_valid_reg;
   reg  [NUM_BANKS*PART_W-1:0] take_part_reg;
-  reg  [       NUM_BANKS-1:0] pending_valid_reg[0:PENDING_STAGES-1];
-  reg  [NUM_BANKS*PART_W-1:0] pending_part_reg [0:PENDING_STAGES-1];
+  reg  [       NUM_BANKS-1:0] pending_valid_reg [0:PENDING_STAGES-1];
+  reg  [NUM_BANKS*PART_W-1:0] pending_part_reg  [0:PENDING_STAGES-1];
 
   wire [       NUM_BANKS-1:0] take_lookup;
 
@@ -120,8 +120,8 @@ module hw_l2_miss_share #(
       localparam [PART_W-1:0] PART = index;
 
       wire [SHARE_W-1:0] minimum = cfg_bw_min[index*SHARE_W+:SHARE_W];
-      wire [ OWED_W-1:0] minimum_wide = {{(OWED_W - SHARE_W) {1'b0}}, minimum};
-      reg  [ OWED_W-1:0] owed_reg;
+      wire [OWED_W-1:0] minimum_wide = {{(OWED_W - SHARE_W) {1'b0}}, minimum};
+      reg [OWED_W-1:0] owed_reg;
 
       // Refill by every issued line, then one line per line charged here
       wire [1:0] charged = {1'b0, s_charge_rd_valid && (s_charge_rd_partition == PART)} +

@@ -149,98 +149,98 @@ module hw_l2_top #(
   // ===========================================================================
   // Ingress and admission
   // ===========================================================================
-  wire                                 req_valid;
-  wire [                  ENTRY_W-1:0] req_entry;
-  wire                                 req_write;
-  wire [                   PART_W-1:0] req_partition;
-  wire [                     ID_W-1:0] req_id;
-  wire [                   LINE_W-1:0] req_line;
-  wire [                   BANK_W-1:0] req_bank;
-  wire [                    SET_W-1:0] req_set;
-  wire [                    TAG_W-1:0] req_tag;
-  wire                                 wdata_valid;
-  wire [                  ENTRY_W-1:0] wdata_entry;
-  wire                                 wdb_rd_en;
-  wire [                  ENTRY_W-1:0] wdb_rd_entry;
-  wire [                   DATA_W-1:0] wdb_rd_data;
-  wire [                   STRB_W-1:0] wdb_rd_strb;
-  wire                                 done_valid;
-  wire [                  ENTRY_W-1:0] done_entry;
+  wire                                       req_valid;
+  wire [                        ENTRY_W-1:0] req_entry;
+  wire                                       req_write;
+  wire [                         PART_W-1:0] req_partition;
+  wire [                           ID_W-1:0] req_id;
+  wire [                         LINE_W-1:0] req_line;
+  wire [                         BANK_W-1:0] req_bank;
+  wire [                          SET_W-1:0] req_set;
+  wire [                          TAG_W-1:0] req_tag;
+  wire                                       wdata_valid;
+  wire [                        ENTRY_W-1:0] wdata_entry;
+  wire                                       wdb_rd_en;
+  wire [                        ENTRY_W-1:0] wdb_rd_entry;
+  wire [                         DATA_W-1:0] wdb_rd_data;
+  wire [                         STRB_W-1:0] wdb_rd_strb;
+  wire                                       done_valid;
+  wire [                        ENTRY_W-1:0] done_entry;
 
   // Bank responses
-  wire [                NUM_BANKS-1:0] rsp_valid;
-  wire [                NUM_BANKS-1:0] rsp_ready;
-  wire [        NUM_BANKS*ENTRY_W-1:0] rsp_entry;
-  wire [              NUM_BANKS*2-1:0] rsp_resp;
-  wire [         NUM_BANKS*DATA_W-1:0] rsp_data;
+  wire [                      NUM_BANKS-1:0] rsp_valid;
+  wire [                      NUM_BANKS-1:0] rsp_ready;
+  wire [              NUM_BANKS*ENTRY_W-1:0] rsp_entry;
+  wire [                    NUM_BANKS*2-1:0] rsp_resp;
+  wire [               NUM_BANKS*DATA_W-1:0] rsp_data;
 
   // Dispatch
-  wire [                NUM_BANKS-1:0] op_valid;
-  wire [                NUM_BANKS-1:0] op_ready;
-  wire [        NUM_BANKS*ENTRY_W-1:0] op_entry;
-  wire [           NUM_BANKS*OP_W-1:0] op_code;
-  wire [         NUM_BANKS*PART_W-1:0] op_partition;
-  wire [          NUM_BANKS*SET_W-1:0] op_set;
-  wire [          NUM_BANKS*TAG_W-1:0] op_tag;
-  wire [                NUM_BANKS-1:0] op_grant;
-  wire [                NUM_BANKS-1:0] op_latency;
-  wire [                NUM_BANKS-1:0] op_urgent;
+  wire [                      NUM_BANKS-1:0] op_valid;
+  wire [                      NUM_BANKS-1:0] op_ready;
+  wire [              NUM_BANKS*ENTRY_W-1:0] op_entry;
+  wire [                 NUM_BANKS*OP_W-1:0] op_code;
+  wire [               NUM_BANKS*PART_W-1:0] op_partition;
+  wire [                NUM_BANKS*SET_W-1:0] op_set;
+  wire [                NUM_BANKS*TAG_W-1:0] op_tag;
+  wire [                      NUM_BANKS-1:0] op_grant;
+  wire [                      NUM_BANKS-1:0] op_latency;
+  wire [                      NUM_BANKS-1:0] op_urgent;
 
   // Outcomes and window export
-  wire [                NUM_BANKS-1:0] out_valid;
-  wire [        NUM_BANKS*ENTRY_W-1:0] out_entry;
-  wire [          NUM_BANKS*OUT_W-1:0] out_code;
-  wire [        NUM_BANKS*INDEX_W-1:0] out_index;
-  wire [      NUM_BANKS*WIN_SLOTS-1:0] window_valid;
-  wire [NUM_BANKS*WIN_SLOTS*SET_W-1:0] window_set;
+  wire [                      NUM_BANKS-1:0] out_valid;
+  wire [              NUM_BANKS*ENTRY_W-1:0] out_entry;
+  wire [                NUM_BANKS*OUT_W-1:0] out_code;
+  wire [              NUM_BANKS*INDEX_W-1:0] out_index;
+  wire [            NUM_BANKS*WIN_SLOTS-1:0] window_valid;
+  wire [      NUM_BANKS*WIN_SLOTS*SET_W-1:0] window_set;
 
   // Slot state, wake and releases
-  wire [                NUM_BANKS-1:0] free_valid;
-  wire [         NUM_BANKS*PART_W-1:0] free_partition;
-  wire [        NUM_BANKS*INDEX_W-1:0] free_mshr;
-  wire [ NUM_BANKS*NUM_PARTITIONS-1:0] port_waiting;
+  wire [                      NUM_BANKS-1:0] free_valid;
+  wire [               NUM_BANKS*PART_W-1:0] free_partition;
+  wire [              NUM_BANKS*INDEX_W-1:0] free_mshr;
+  wire [       NUM_BANKS*NUM_PARTITIONS-1:0] port_waiting;
   wire [NUM_BANKS*NUM_PARTITIONS*WAIT_W-1:0] wait_count;
   wire [                 NUM_PARTITIONS-1:0] share_hold;
-  wire [                NUM_BANKS-1:0] wbb_free;
-  wire [                NUM_BANKS-1:0] wake_valid;
-  wire [         NUM_BANKS*PART_W-1:0] wake_partition;
-  wire [                NUM_BANKS-1:0] release_mshr_valid;
-  wire [        NUM_BANKS*INDEX_W-1:0] release_mshr;
-  wire [                NUM_BANKS-1:0] release_wbb_valid;
-  wire [        NUM_BANKS*INDEX_W-1:0] release_wbb;
+  wire [                      NUM_BANKS-1:0] wbb_free;
+  wire [                      NUM_BANKS-1:0] wake_valid;
+  wire [               NUM_BANKS*PART_W-1:0] wake_partition;
+  wire [                      NUM_BANKS-1:0] release_mshr_valid;
+  wire [              NUM_BANKS*INDEX_W-1:0] release_mshr;
+  wire [                      NUM_BANKS-1:0] release_wbb_valid;
+  wire [              NUM_BANKS*INDEX_W-1:0] release_wbb;
 
   // Monitor feed, occupancy, lookup counts and charges to the utility monitors
-  wire                                 mon_valid;
-  wire [                  GROUP_W-1:0] mon_group;
-  wire [                   BANK_W-1:0] mon_bank;
-  wire [                    SET_W-1:0] mon_set;
-  wire [                    TAG_W-1:0] mon_tag;
-  wire [                NUM_BANKS-1:0] occ_valid;
-  wire [                NUM_BANKS-1:0] occ_old_valid;
-  wire [         NUM_BANKS*PART_W-1:0] occ_old_owner;
-  wire [                NUM_BANKS-1:0] occ_new_valid;
-  wire [         NUM_BANKS*PART_W-1:0] occ_new_owner;
-  wire [                NUM_BANKS-1:0] count_valid;
-  wire [         NUM_BANKS*PART_W-1:0] count_partition;
-  wire [                NUM_BANKS-1:0] count_miss;
-  wire                                 charge_rd_valid;
-  wire [                   PART_W-1:0] charge_rd_partition;
-  wire                                 charge_wr_valid;
-  wire [                   PART_W-1:0] charge_wr_partition;
-  wire [               NUM_GROUPS-1:0] group_clear;
-  wire [         9*NUM_PARTITIONS-1:0] cfg_bw_min;
-  wire [         9*NUM_PARTITIONS-1:0] cfg_bw_max;
-  wire [                          7:0] cfg_burst;
+  wire                                       mon_valid;
+  wire [                        GROUP_W-1:0] mon_group;
+  wire [                         BANK_W-1:0] mon_bank;
+  wire [                          SET_W-1:0] mon_set;
+  wire [                          TAG_W-1:0] mon_tag;
+  wire [                      NUM_BANKS-1:0] occ_valid;
+  wire [                      NUM_BANKS-1:0] occ_old_valid;
+  wire [               NUM_BANKS*PART_W-1:0] occ_old_owner;
+  wire [                      NUM_BANKS-1:0] occ_new_valid;
+  wire [               NUM_BANKS*PART_W-1:0] occ_new_owner;
+  wire [                      NUM_BANKS-1:0] count_valid;
+  wire [               NUM_BANKS*PART_W-1:0] count_partition;
+  wire [                      NUM_BANKS-1:0] count_miss;
+  wire                                       charge_rd_valid;
+  wire [                         PART_W-1:0] charge_rd_partition;
+  wire                                       charge_wr_valid;
+  wire [                         PART_W-1:0] charge_wr_partition;
+  wire [                     NUM_GROUPS-1:0] group_clear;
+  wire [               9*NUM_PARTITIONS-1:0] cfg_bw_min;
+  wire [               9*NUM_PARTITIONS-1:0] cfg_bw_max;
+  wire [                                7:0] cfg_burst;
 
   // Activity and settings of the allocator
-  wire                                 act_valid;
-  wire [                   PART_W-1:0] act_partition;
-  wire [   COUNT_W*NUM_PARTITIONS-1:0] cfg_floor;
-  wire [   COUNT_W*NUM_PARTITIONS-1:0] cfg_ceiling;
-  wire                                 cfg_alloc_enable;
-  wire                                 cfg_alloc_mode;
-  wire [                         31:0] cfg_epoch_length;
-  wire                                 epoch_restart;
+  wire                                       act_valid;
+  wire [                         PART_W-1:0] act_partition;
+  wire [         COUNT_W*NUM_PARTITIONS-1:0] cfg_floor;
+  wire [         COUNT_W*NUM_PARTITIONS-1:0] cfg_ceiling;
+  wire                                       cfg_alloc_enable;
+  wire                                       cfg_alloc_mode;
+  wire [                               31:0] cfg_epoch_length;
+  wire                                       epoch_restart;
 
   // ===========================================================================
   // Memory port and miss units
