@@ -1251,20 +1251,21 @@ for a quicker check with
 ``GATE_RESYNTH=0`` reruns the simulations on the last netlist, which must
 have been synthesized at the same ``GATE_BUILD``.
 
-The table below gives the results at this revision. The simulations were
-measured by ``make gate GATE_RESYNTH=0`` on netlists written by the same
-synthesis command run on its own, on two threads, with the machine shared
-with other runs.
+The table below gives the results at this revision, on two synthesis
+threads and a machine shared with other runs. The smallest build was
+measured by ``make gate`` from synthesis on. The layout build's runs were
+measured by ``make gate GATE_RESYNTH=0`` on a netlist written by the same
+synthesis command run on its own.
 
 +-------------------------------+----------------------------------------+---------------------------------+
 | Step                          | Smallest build                         | Layout build                    |
 +===============================+========================================+=================================+
 | synthesis                     | 358,979 cells, 65,994 registers,       | 1,179,475 cells, 202,279        |
-|                               | 51 macros, 477 s                       | registers, 181 macros, 1,665 s  |
+|                               | 51 macros, 282 s                       | registers, 181 macros, 1,665 s  |
 +-------------------------------+----------------------------------------+---------------------------------+
-| ``top_smoke``, seed 1         | pass, 45 checks, 303 s                 | pass, 45 checks, 1,470 s        |
+| ``top_smoke``, seed 1         | pass, 45 checks, 253 s                 | pass, 45 checks, 1,470 s        |
 +-------------------------------+----------------------------------------+---------------------------------+
-| start from X                  | pass, 3 s                              | pass, 13 s                      |
+| start from X                  | pass, 2 s                              | pass, 13 s                      |
 +-------------------------------+----------------------------------------+---------------------------------+
 
 The netlist run of ``top_smoke`` makes 45 checks, one fewer than the RTL
