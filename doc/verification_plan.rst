@@ -860,20 +860,16 @@ Two rows are observed through a nearby event, as the table below gives.
 8.4 Status
 ----------
 
-At this revision ``make coverage`` runs to its end but fails, and it is not
-part of ``make ci``. Every model builds, the top testbench included, and the
-line and branch figures are above the target. The run fails on the selected
-tests that fail in Verilator and on the cover points that no selected test
-reaches.
-
-The run was measured twice on the shared machine, while other work kept
-its load average between 30 and 80 on eight cores, with two runs and two
-builds at a time and three compile jobs in each build. Both runs gave the
-same figures and failures. The second, at this revision, took 1,592 s for
-134 tests on 18 models. Its default top model took 873 s to build, the
-small top model 329 s, and the 61 runs of the top models 703 s together.
-The time on an idle machine, and the time of ``make ci`` with the run
-beside ``make test``, were not measured.
+At this revision ``make coverage`` is part of ``make ci``. It was run once,
+whole, on the shared machine at ``JOBS=3`` while other work kept its load
+average between 25 and 45 on eight cores. It took 1,227 s for 134
+tests on 18 models and used 2,848 s of processor time. The default
+top model took 651 s to build (690 s of processor time) and the
+small top model 264 s. The line and
+branch figures are above the target. The run fails on the cover points
+that no selected test reaches and on ``admit_quota_b4_p64_e128``, which
+failed in Verilator in this run and has since been listed as a known
+failure.
 
 The next table gives the figures by unit, with the exclusions of
 section 8.2. ``hw_l2_top`` holds no procedural code and has no line point.
@@ -881,11 +877,11 @@ section 8.2. ``hw_l2_top`` holds no procedural code and has no line point.
 +----------------------+----------------------+----------------------+
 | Files                | Lines                | Branches             |
 +======================+======================+======================+
-| ``rtl/admit``        | 355 of 355           | 134 of 134           |
+| ``rtl/admit``        | 412 of 412           | 140 of 140           |
 +----------------------+----------------------+----------------------+
 | ``rtl/alloc``        | 255 of 255           | 88 of 88             |
 +----------------------+----------------------+----------------------+
-| ``rtl/bank``         | 663 of 687           | 173 of 178           |
+| ``rtl/bank``         | 682 of 692           | 177 of 180           |
 +----------------------+----------------------+----------------------+
 | ``rtl/common``       | 73 of 73             | 32 of 32             |
 +----------------------+----------------------+----------------------+
@@ -893,64 +889,76 @@ section 8.2. ``hw_l2_top`` holds no procedural code and has no line point.
 +----------------------+----------------------+----------------------+
 | ``rtl/ingress``      | 268 of 268           | 146 of 146           |
 +----------------------+----------------------+----------------------+
-| ``rtl/memport``      | 325 of 325           | 100 of 100           |
+| ``rtl/memport``      | 337 of 337           | 110 of 110           |
 +----------------------+----------------------+----------------------+
-| ``rtl/miss``         | 840 of 855           | 346 of 356           |
+| ``rtl/miss``         | 870 of 876           | 360 of 364           |
 +----------------------+----------------------+----------------------+
 | ``rtl/umon``         | 227 of 227           | 86 of 86             |
 +----------------------+----------------------+----------------------+
-| total                | 3,524 of 3,566       | 1,254 of 1,270       |
-|                      | (98.8%)              | (98.7%)              |
+| total                | 3,642 of 3,661       | 1,288 of 1,296       |
+|                      | (99.5%)              | (99.4%)              |
 +----------------------+----------------------+----------------------+
 
-Nine selected tests failed, as the next table lists. None of them writes
-coverage, so their reach is missing from the figures.
+The nine tests that failed in Verilator alone at the previous revision are
+listed below with their cause and their state now.
 
 +------------------------------------------+-------------------------------------------------+
-| Tests                                    | Cause                                           |
+| Tests                                    | Cause and state                                 |
 +==========================================+=================================================+
-| ``top_wbb_victim_read``,                 | the ingress checker's channel assertion fires   |
-| ``top_write_bounce``,                    | at the first clock edge under reset, for start  |
-| ``top_fetch_error_chain``                | states with an R or B send pending. It is the   |
-|                                          | one property written as an ``and`` of two       |
-|                                          | implications, whose ``disable iff`` Verilator   |
-|                                          | appears not to apply. All three pass in the     |
-|                                          | simulator.                                      |
+| ``top_wbb_victim_read``,                 | Verilator ignores the ``disable iff`` of a      |
+| ``top_write_bounce``,                    | property that joins two implications with       |
+| ``top_fetch_error_chain``                | ``and`` when both antecedents hold, which a     |
+|                                          | random start state gave under reset. A small    |
+|                                          | example fires in Verilator and not in the       |
+|                                          | simulator. The ingress checker now states each  |
+|                                          | channel in a property of its own. All three     |
+|                                          | pass in Verilator.                              |
 +------------------------------------------+-------------------------------------------------+
-| ``alloc_infeasible_w8_p8``,              | the stimulus draws fewer infeasible runs and    |
-| ``alloc_reset_w8_p8``                    | resets in a run than the test's own minimum,    |
-|                                          | because Verilator's random stream differs from  |
-|                                          | the simulator's                                 |
+| ``alloc_infeasible_w8_p8``,              | the stimulus drew fewer infeasible runs and     |
+| ``alloc_reset_w8_p8``                    | in-run resets than the test's minimum in        |
+|                                          | Verilator's random stream. The testbench keeps  |
+|                                          | the owed resets for runs and runs past its      |
+|                                          | epoch count until the counts are met. Both pass |
+|                                          | in Verilator and in the simulator.              |
 +------------------------------------------+-------------------------------------------------+
-| ``admit_random_*``, ``admit_order_*``    | the admission pick under rework presents an     |
-| (both builds)                            | entry while an older or urgent one is eligible  |
+| ``admit_random_*``, ``admit_order_*``    | run before the admission changes landed. Both   |
+| (both builds)                            | random tests and ``admit_order_b1_p8_e8`` pass  |
+|                                          | now. ``admit_order_b4_p64_e128`` fails at seed  |
+|                                          | 51: a younger entry of a partition is presented |
+|                                          | while an older one has waited 10 cycles, and    |
+|                                          | ``admit_quota_b4_p64_e128`` fails at seed 21: a |
+|                                          | non-urgent entry is presented while an urgent   |
+|                                          | one has waited the full slack. Both pass in the |
+|                                          | simulator, are listed as known failures, and    |
+|                                          | their cause is not found.                       |
 +------------------------------------------+-------------------------------------------------+
 
-Of the 42 cover point rows, 32 are hit. The next table gives the rows that
-are not, with the cases missed.
+Of the 42 cover point rows, 34 are hit. The next table gives the rows that
+are not, with the cover properties missed.
 
 +--------------------------------+----------------------------------------------------------+
-| Row                            | Cases missed                                             |
+| Row                            | Cover properties missed                                  |
 +================================+==========================================================+
-| lookup outcomes, write merge,  | every released data movement, a write merged into a      |
-| released data movement         | non-installing MSHR, waits outside the mask. The three   |
-|                                | failing top-level tests above are the ones that drive    |
-|                                | them.                                                    |
+| lookup outcomes                | ``cov_wait_read_out``, ``cov_wait_write_out``            |
 +--------------------------------+----------------------------------------------------------+
-| ECC on a merge, copy and       | single-bit error on a merge, both errors on a victim     |
-| write-back, poison cleared     | copy and on a write-back, a full write over a poisoned   |
-|                                | line. ``top_ecc`` flips bits under reads only.           |
+| write merge                    | ``cov_write_merge_noinstall``                            |
 +--------------------------------+----------------------------------------------------------+
-| forced drain, B in the match   | drains for a walker op and a write-around, a released    |
-| cycle, set op waiting for the  | data movement forcing an entry, an older entry forced    |
-| WBB                            | first, a charge cut at the bottom, a walker op waiting   |
-|                                | for an entry, a B in the cycle of a WBB wait.            |
-|                                | ``top_forced_waits`` is a known failure and writes no    |
-|                                | coverage.                                                |
+| released data movement         | ``cov_released_read_noinstall``, ``_nowhere``,           |
+|                                | ``_victim``, ``_wbb_partial``,                           |
+|                                | ``cov_released_write_noinstall``, ``_victim``            |
 +--------------------------------+----------------------------------------------------------+
-| response buffer full           | every request entry holding a buffered response          |
+| forced drain                   | ``cov_force_data_wait``, ``cov_force_older_first``,      |
+|                                | ``cov_force_withheld_own``                               |
 +--------------------------------+----------------------------------------------------------+
-| commit held                    | an urgent lookup waiting at the start of a hold          |
+| response buffer full           | ``cov_response_buffer_full``                             |
++--------------------------------+----------------------------------------------------------+
+| ECC on a merge, copy and       | ``cov_ecc_merge_single``, ``cov_ecc_copy_single``,       |
+| write-back                     | ``cov_ecc_copy_double``, ``cov_ecc_write_back_single``,  |
+|                                | ``cov_ecc_write_back_double``                            |
++--------------------------------+----------------------------------------------------------+
+| poison cleared                 | ``cov_ecc_poison_full_write``                            |
++--------------------------------+----------------------------------------------------------+
+| commit held                    | ``cov_commit_held_urgent``                               |
 +--------------------------------+----------------------------------------------------------+
 
 The lines missed are the released data movement arms of
@@ -1263,10 +1271,8 @@ measured causes, as are the latency-class tail at two banks and the
 monitor curve under uneven traffic (``top_monitor_curve_uneven``), whose
 error is that of 1-in-128 set sampling.
 
-``make coverage`` builds the top-level testbench in Verilator and runs to
-the end, but stays outside CI: ten of the 42 cover-point rows are not hit,
-nine selected tests failed in Verilator at the revision of section 8.4, and
-the run takes longer than CI's budget allows beside the simulator's tests. The formal
+``make coverage`` is part of ``make ci`` and fails: eight of the 42
+cover-point rows are not hit (section 8.4). The formal
 proofs of section 10 cover ordering, the quotas, the request table limits,
 exact occupancy, the masks, placement and the window. Progress within the
 reserved-minimum bound is checked in simulation only.

@@ -65,10 +65,30 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs the targets below that are marked as CI, in about 40 minutes on
-eight cores (32 minutes up to the planted faults on a clean clone, then
-about 6 minutes of proofs). The tools each target uses, with their versions, are listed in
-`tools/README.rst`.
+It runs the targets below that are marked as CI. The coverage run goes
+beside the other targets and its runs are test runs, so in CI `make test`
+leaves out the tests of the coverage selection. Every target spreads its
+work over `JOBS` processes, which is `nproc` unless set. The tools each
+target uses, with their versions, are listed in `tools/README.rst`.
+
+`make ci` was not run whole. Each target was run on the shared eight-core
+machine while other work kept its load average between 25 and 90, so the
+wall-clock times below are long. The time expected on eight cores is
+projected from the processor time of each target: about 22 minutes
+(10,400 s of processor time over eight cores), and about 90 minutes on
+two cores, within CI's two-hour limit. The longest single steps are the
+Verilator build of the default top (651 s and 690 s of processor time with
+two compile jobs) and planted fault M23, whose 22 tests run one after
+another (578 s).
+
+| Target | What was run | Wall clock here | Processor time |
+|--------|--------------|-----------------|----------------|
+| `make lint` | all 36 builds, 2 jobs | 802 s | 329 s, the default top 81 s |
+| `make elab` | all 36 builds, 1 job | 44 s | 18 s |
+| `make formal` | all 18 tasks, 2 jobs | 1,211 s | 935 s |
+| `make test`, the 127 tests outside the coverage selection | 10 of the longest top-level tests, 2 jobs | 669 s | 1,003 s for the 10 (63 to 151 s each), about 4,500 s for all 127 by estimate |
+| `make mutants`, 36 faults | 35 faults at 2 jobs, then M23 alone | 1,129 s and 571 s | 2,425 s, about 1,800 s with each fault's catching test first |
+| `make coverage`, 134 tests on 18 models | whole, `JOBS=3` | 1,227 s | 2,848 s (18 builds 2,262 s, 134 runs 584 s) |
 
 | Target | What it does | CI |
 |--------|--------------|----|
@@ -103,7 +123,7 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 | Unit and top-level tests | | 256 passed, 0 failed, 5 listed known failures | `make test` |
 | Planted faults (deliberate test bugs), 30 over the eight units and 6 over the walker, maintenance unit and regulator | | 36 in the table: 32 killed, 2 proved equivalent with eqy (M09, M38), 2 waived (M23, M35, see known issues) | `make mutants` |
 | Formal properties of the formal build | | proved by PDR: allocator masks disjoint, miss-slot quotas and reserved grants, request table limits at the flags; bounded: pool count (depth 9), whole-ingress table limits (10), ingress per-ID order with no loss or duplicate (11), bank placement and same-set window (16), exact occupancy (18) | `make formal` |
-| Line and branch coverage of the RTL, cover points of the verification plan (outside CI) | 90%, every point | 98.8% of lines, 98.7% of branches, 32 of 42 cover points (missed, see known issues) | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the verification plan | 90%, every point | 99.5% of lines (3,642 of 3,661), 99.4% of branches (1,288 of 1,296), 34 of 42 cover points (missed, see known issues) | `make coverage` |
 | Message protocol model (two request entries, one set, two ways, three lines, two partitions, two MSHRs, one WBB entry) | | no error, 8,306,157 states | `make model` |
 | Bank pipeline protocol model, cycle by cycle | | no error, 3,561,672 states | `make model` |
 
@@ -182,7 +202,7 @@ and left open.
 - Monitor curves miss 10% under traffic that differs from set to set (`top_monitor_curve_uneven`, 52.5% worst, at 1 way of group 0, and 9.4% to 23.5% at other way counts; 24.9% worst with 64 sampled sets). The curves are exact on the sampled sets, so the error is that of sampling 32 sets, which see sequences of their own. The test is listed in `dv/known_failures.txt`.
 - Timing: admission misses the 235 ps margin by 208 ps (27 ps of real margin) with 384,630 cells, after two restructurings of its pick path. Its worst paths run from the grant returned by a lookup outcome and from the MSHR minima inputs through the grant and urgency counts into the second pick stage's order and the held op's rank. The request table is about half of the cells, and its window check and per-entry partition lookups about 121,000 of them. The tag sent to a bank is now selected from the table by the presented entry, and at the unit's ports that output was 126 ps short of its 400 ps output delay on one build. The memory port keeps the margin by 3 ps. The full top synthesized with its units kept whole misses 425 MHz by 44 ps (-279 ps after the margin), on paths from a miss unit's selected MSHR through admission's grants into the second pick stage's held rank and the request table's picked flags, and ingress's R outputs miss the margin by 35 ps there.
 - Admission presents a newly eligible urgent lookup with one cycle to spare against the admission testbench's four-cycle ordering slack, so rare races (the write slot freeing in the cycle the fallback read is presented) may remain.
-- `make coverage` runs to its end but fails and stays outside CI: 10 of the 42 cover-point rows are not hit (ECC on merges, copies and write-backs, several forced-drain cases, a full response buffer, a commit held by an urgent lookup, the control unit's counter carry), and nine selected tests failed in Verilator only (three on the ingress checker's channel assertion under reset, two allocation tests whose stimulus follows Verilator's random stream, and admission unit tests run before the admission changes landed). The run took 1,592 s on the shared machine, too long beside the simulator's tests for CI's budget.
+- `make coverage`, now part of `make ci`, fails: 8 of the 42 cover-point rows are not hit (waits outside the mask, a write merged into a non-installing MSHR, released data movements, three forced-drain cases, a full response buffer, ECC on merges, copies and write-backs, a full write over a poisoned line, a commit held by an urgent lookup). Of the nine tests that failed in Verilator alone, the three top-level ones now pass (the ingress checker's joined channel properties, whose reset disable Verilator ignored, are split) and so do the two allocation tests and four of the admission tests. `admit_order_b4_p64_e128` and `admit_quota_b4_p64_e128` fail their ordering checks in Verilator's random stream and are listed as known failures, the cause not found.
 - `make formal` does not prove progress within the reserved-minimum bound, which needs admission and the bank together, and the pool count is proved to depth 9 only. Under load the quota and occupancy proofs ran close to their 540 s task limit.
 - `make pnr` fails on hold in the bank: -291.9 ps at WC and -148.5 ps at BC, on 753 and 2,042 endpoints. The failing paths run from input ports (50 ps minimum delay) to the first registers, whose clock arrives 356 ps after the clock port at WC through the tree that spans the 15 macros. Hold repair stopped at its buffer limit after about 35,000 buffers. The RTL is not at fault. A second run of the bank, outside `make pnr`, timed the ports against a virtual clock whose latency follows the built tree, as a neighbouring block with a like tree would launch and capture them. It met hold at WC (+13.2 ps, setup +606.5 ps) and missed it at BC by 72.9 ps (setup +959.7 ps), with every net routed and no DRC violation. That constraint is not adopted, because every block would have to be laid out again with it.
 - Layout (`make pnr`) covers ingress, the memory port, the monitors, the allocation engine, the control unit and one bank, laid out on an earlier revision, before the latest bank, miss and memory port changes. Admission and miss handling (88,490 cells at the layout build) are above the limit of about 60,000 cells set for one layout run on two cores, so they are not laid out, nor is the full top. Their timing is known from `make synth` alone. Ingress is laid out with 64 request-table entries, half of the layout build's 128.
