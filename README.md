@@ -65,10 +65,30 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs the targets below that are marked as CI, in about 40 minutes on
-eight cores (32 minutes up to the planted faults on a clean clone, then
-about 6 minutes of proofs). The tools each target uses, with their versions, are listed in
-`tools/README.rst`.
+It runs the targets below that are marked as CI. The coverage run goes
+beside the other targets and its runs are test runs, so in CI `make test`
+leaves out the tests of the coverage selection. Every target spreads its
+work over `JOBS` processes, which is `nproc` unless set. The tools each
+target uses, with their versions, are listed in `tools/README.rst`.
+
+`make ci` was not run whole. Each target was run on the shared eight-core
+machine while other work kept its load average between 25 and 90, so the
+wall-clock times below are long. The time expected on eight cores is
+projected from the processor time of each target: about 22 minutes
+(10,400 s of processor time over eight cores), and about 90 minutes on
+two cores, within CI's two-hour limit. The longest single steps are the
+Verilator build of the default top (651 s and 690 s of processor time with
+two compile jobs) and planted fault M23, whose 22 tests run one after
+another (578 s).
+
+| Target | What was run | Wall clock here | Processor time |
+|--------|--------------|-----------------|----------------|
+| `make lint` | all 36 builds, 2 jobs | 802 s | 329 s, the default top 81 s |
+| `make elab` | all 36 builds, 1 job | 44 s | 18 s |
+| `make formal` | all 18 tasks, 2 jobs | 1,211 s | 935 s |
+| `make test`, the 127 tests outside the coverage selection | 10 of the longest top-level tests, 2 jobs | 669 s | 1,003 s for the 10 (63 to 151 s each), about 4,500 s for all 127 by estimate |
+| `make mutants`, 36 faults | 35 faults at 2 jobs, then M23 alone | 1,129 s and 571 s | 2,425 s, about 1,800 s with each fault's catching test first |
+| `make coverage`, 134 tests on 18 models | whole, `JOBS=3` | 1,227 s | 2,848 s (18 builds 2,262 s, 134 runs 584 s) |
 
 | Target | What it does | CI |
 |--------|--------------|----|
@@ -103,7 +123,7 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 | Unit and top-level tests | | 256 passed, 0 failed, 5 listed known failures | `make test` |
 | Planted faults (deliberate test bugs), 30 over the eight units | | 30 in the table: 28 killed and 1 proved equivalent with eqy in the last full run, and M23, waived in that run, killed by `top_wbb_forward_copy` when run alone | `make mutants` |
 | Formal properties of the formal build | | proved by PDR: allocator masks disjoint, miss-slot quotas and reserved grants, request table limits at the flags; bounded: pool count (depth 9), whole-ingress table limits (10), ingress per-ID order with no loss or duplicate (11), bank placement and same-set window (16), exact occupancy (18) | `make formal` |
-| Line and branch coverage of the RTL, cover points of the verification plan (outside CI) | 90%, every point | 98.8% of lines, 98.7% of branches, 32 of 42 cover points (missed, see known issues) | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the verification plan | 90%, every point | 99.5% of lines (3,642 of 3,661), 99.4% of branches (1,288 of 1,296), 34 of 42 cover points (missed, see known issues) | `make coverage` |
 | Message protocol model (two request entries, one set, two ways, three lines, two partitions, two MSHRs, one WBB entry) | | no error, 8,306,157 states | `make model` |
 | Bank pipeline protocol model, cycle by cycle | | no error, 3,561,672 states | `make model` |
 
