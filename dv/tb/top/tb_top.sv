@@ -1356,7 +1356,6 @@ module tb_top
   `include "tb_top_tests_maint.svh"
   `include "tb_top_tests_perf.svh"
   `include "tb_top_tests_bound.svh"
-  `include "tb_top_tests_cover.svh"
 
   // ===========================================================================
   // Main
@@ -1459,5 +1458,6 @@ module tb_top
   // random streams of the earlier tests' stimulus as they were.
   `include "tb_top_tests_share.svh"
   `include "tb_top_tests_drain.svh"
+  `include "tb_top_tests_cover.svh"
 
 endmodule
