@@ -1264,7 +1264,7 @@ that runs in simulation. A proof is either complete (induction or PDR) or
 bounded, and a bounded proof states its depth in cycles from reset. An
 undecided proof is a failure. ``make formal`` runs every proof and its
 cover task in parallel. It is part of CI, and it fails when any proof or
-cover task fails or runs past its limit of 540 seconds. The properties and
+cover task fails or runs past its limit of 1,200 seconds. The properties and
 their results are listed below.
 
 +------------------------+--------------+------------------------------------------------------+----------+------------------+

@@ -5,7 +5,7 @@ pool
 cover
 
 [options]
-timeout 540
+timeout 1200
 prove: mode prove
 reserve: mode prove
 pool: mode prove

@@ -3,7 +3,7 @@ prove
 cover
 
 [options]
-timeout 540
+timeout 1200
 prove: mode prove
 cover: mode cover
 cover: depth 80

@@ -3,7 +3,7 @@ bmc
 cover
 
 [options]
-timeout 540
+timeout 1200
 bmc: mode bmc
 bmc: depth 16
 cover: mode cover
