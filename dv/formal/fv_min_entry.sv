@@ -49,6 +49,7 @@ module fv_min_entry #(
     input logic [ NUM_PARTITIONS*COUNT_W-1:0] cfg_mshr_max,
     input logic [NUM_WAYS*NUM_PARTITIONS-1:0] cfg_part_mask,
     input logic [         NUM_PARTITIONS-1:0] cfg_strict,
+    input logic [         NUM_PARTITIONS-1:0] share_hold,
     // Walker and mask commit
     input logic                               walk_valid,
     input logic [                  SET_W-1:0] walk_set,
@@ -571,6 +572,8 @@ module fv_min_entry #(
       .m_free_mshr                (free_mshr),
       .m_port_waiting             (port_waiting),
       .m_wbb_free                 (wbb_free),
+      .m_wait_count               (),
+      .s_share_hold               (share_hold),
       .m_wake_valid               (wake_valid),
       .m_wake_partition           (wake_partition),
       .m_release_mshr_valid       (release_mshr_valid),
