@@ -165,12 +165,25 @@ def figures(points, rules):
     return line_state, branches
 
 
-def check_cover_points(points, path):
+def read_known_unhit(path):
+    known = {}
+    if os.path.exists(path):
+        for _, line in read_words(path):
+            label, _, reason = line.partition(" ")
+            if not reason.strip():
+                sys.exit(f"{path}: {label}: known unhit cover point without a reason")
+            known[label] = reason.strip()
+    return known
+
+
+def check_cover_points(points, path, known_unhit=None):
+    known_unhit = known_unhit or {}
     hits = collections.defaultdict(int)
     for (kind, _, _, label, _), count in points.items():
         if kind == "user":
             hits[label] += count
     failures = []
+    listed = []
     rows = read_words(path)
     for _, line in rows:
         row, _, patterns = line.partition(" ")
@@ -180,8 +193,11 @@ def check_cover_points(points, path):
         elif not labels:
             failures.append(f"{row}: {patterns.strip()} not found in any build")
         else:
-            failures += [f"{row}: {label} never hit" for label in sorted(set(labels)) if not hits[label]]
-    return len(rows), failures
+            failures += [f"{row}: {label} never hit" for label in sorted(set(labels))
+                         if not hits[label] and label not in known_unhit]
+            listed += [f"{row}: {label} never hit; {known_unhit[label]}" for label in sorted(set(labels))
+                       if not hits[label] and label in known_unhit]
+    return len(rows), failures, listed
 
 
 # -----------------------------------------------------------------------------
@@ -294,12 +310,16 @@ def report(args, merged, run_failures):
     branch_hit = sum(branches.values())
     line_pct = 100.0 * lines_hit / max(1, len(line_state))
     branch_pct = 100.0 * branch_hit / max(1, len(branches))
-    rows, cover_failures = check_cover_points(points, args.cover_points)
+    rows, cover_failures, cover_listed = check_cover_points(points, args.cover_points,
+                                                            read_known_unhit(args.known_unhit))
 
     print(SUMMARY_ROW.format(percent(lines_hit, len(line_state)), percent(branch_hit, len(branches)), "rtl/"))
-    print(f"cover points: {rows - len({f.split(':')[0] for f in cover_failures})} of {rows} plan rows hit")
+    unhit_rows = {f.split(':')[0] for f in cover_failures + cover_listed}
+    print(f"cover points: {rows - len(unhit_rows)} of {rows} plan rows hit")
     for failure in cover_failures:
         print(f"  cover point: {failure}")
+    for failure in cover_listed:
+        print(f"  KNOWN UNHIT cover point: {failure}")
     for name in missing:
         print(f"  never elaborated: {name}")
     for name in stale:
@@ -325,6 +345,7 @@ def main():
     parser.add_argument("--cover-points", default="dv/coverage/cover_points.txt")
     parser.add_argument("--coverage-dir", default="dv/coverage")
     parser.add_argument("--known", default="dv/known_failures.txt")
+    parser.add_argument("--known-unhit", default="dv/coverage/known_unhit.txt")
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--builds", type=int, default=2, help="model builds at once")
