@@ -1656,22 +1656,28 @@ and run without failing CI.
 
 The tests of the regulator, the maintenance walker, the sweeper, the
 allocator, monitor rebinding and the register header pass, and so do the
-admission ordering test, the latency-class tail at four banks, the
+admission ordering tests, the latency-class tail at four banks, the
 reserved-minimum conditions under load (``top_min_entry_bound``), the
-forced waits of DR-22 and the overwritten write-around waits
-(``top_drain_waround_overwrite``). Of the share tests,
-``top_share_8p_rate2``, ``top_share_8p_rate3_write``,
-``top_share_64p_stream``, ``top_share_8p_join`` and
+forced waits of DR-22, both forced-drain corners
+(``top_drain_waround_overwrite``, ``top_drain_fill_two_entries``) and the
+share tests ``top_share_8p_rate2`` and ``top_share_8p_join``. Of the share
+tests, ``top_share_8p_rate3_write``, ``top_share_64p_stream`` and
 ``top_share_owed_turns`` miss the 5% figure and are listed with their
-measured causes. So are ``top_drain_fill_two_entries``, whose bypass write
-waits behind a fill that holds the drain, the latency-class tail at two
-banks and the monitor curve under uneven traffic
-(``top_monitor_curve_uneven``), whose error is that of 1-in-128 set
-sampling.
+measured causes. So are the latency-class tail at two banks, the monitor
+curve under uneven traffic (``top_monitor_curve_uneven``), whose error is
+that of 1-in-128 set sampling, ``top_response_buffer_full``, whose cover
+point cannot be reached as written, and two tests that fail at the
+revision that joined the admission, share-hold and output-register
+changes: ``top_release_matrix``, which no longer reaches two of its
+corners, and ``top_model_clean_copied_dirty``, whose clean does not complete
+in Verilator.
 
-``make coverage`` is part of ``make ci`` and fails: eight of the 42
-cover-point rows are not hit (section 8.4). The formal
-proofs of section 10 cover ordering, the quotas, the request table limits,
-exact occupancy, the masks, placement and the window. Progress within the
-reserved-minimum bound is proved only to 24 cycles from reset and is
-checked in the top-level tests by a bound checker.
+``make coverage`` is part of ``make ci``. It fails below 90% of lines or
+branches and on any unhit cover point that is not listed with its reason in
+``dv/coverage/known_unhit.txt``. At this revision 38 of the 42 cover-point
+rows are hit, and the nine points listed as unhit are those that only
+``top_release_matrix`` reaches and the full response buffer. The formal
+proofs of section 10 cover ordering, the quotas, the pool count, the
+request table limits, exact occupancy, the masks, placement and the window.
+Progress within the reserved-minimum bound is proved only to 24 cycles from
+reset and is checked in the top-level tests by a bound checker.

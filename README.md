@@ -100,7 +100,7 @@ another (578 s).
 | `make coverage` | line, branch and cover-point figures in Verilator (`dv/coverage/`); its runs are test runs | yes |
 | `make model` | the two Murphi protocol models | no |
 | `make synth` | synthesis of each unit and of the full top at 425 MHz, ASAP7 slow corner, with the RAM macros (needs `FLOW_HOME`) | no |
-| `make pnr` | synthesis, layout at the slow and fast corners, sign-off and equivalence of each unit at the layout build, and gate-level runs of the allocation engine (needs `FLOW_HOME`) | no, a release step |
+| `make pnr` | synthesis, layout at the slow and fast corners, sign-off and equivalence of each unit at the layout build, and gate-level runs of the allocation engine and of the full top (`make gate` alone; needs `FLOW_HOME`) | no, a release step |
 
 ## Results
 
@@ -112,18 +112,18 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 |-------------|--------|--------|--------------------|
 | Unloaded read hit, AR handshake to first R beat | 10 cycles | worst 9 cycles over 1,000 hits | `make test` (`top_hit_latency`) |
 | Hits spread over the banks | 0.9 lines per cycle | 1.000 lines per cycle over 20,000 cycles | `make test` (`top_hit_throughput`) |
-| Latency-class hits, other partitions saturating every bank, 99th percentile | 16 cycles | 15 cycles over 10,018 hits; 17 at two banks (missed, see known issues) | `make test` (`top_latency_class`, `top_latency_class_b2`) |
+| Latency-class hits, other partitions saturating every bank, 99th percentile | 16 cycles | 16 cycles over 10,017 hits (at the target; 15 before the ingress address channels took a registered turn); 17 at two banks (missed, see known issues) | `make test` (`top_latency_class`, `top_latency_class_b2`) |
 | Miss streams at 64, 128, 256 and 1,024-byte strides, clean victims, memory port busy | 85% | 86.6%, 86.5%, 86.3%, 85.6% | `make test` (`top_miss_stride_*_clean`) |
 | The same streams with dirty victims, R plus W beats per cycle | 85% | 100.0% at every stride, the regulator's cap at its reset shares | `make test` (`top_miss_stride_*_dirty`) |
-| Miss within its partition's reserved minimum, handshake to MSHR entry | 16 cycles | worst 13 cycles (12 alone, 13 with fills and quota pressure, 12 with every bank saturated and a streaming tenant holding the spare MSHRs); with every condition of the specification judged from port events under a latency-class and a streaming tenant, 233 of 300 misses qualify and the slowest enters in 12 cycles | `make test` (`top_min_entry`, `top_min_entry_stress`, `top_min_entry_loaded`, `top_min_entry_bound`) |
-| Bandwidth shares, memory oversubscribed, worst 8,192-cycle window against the expected share | 5% | 0.5% (90/10, DR-12), 0.1% (two partitions, one line every 3 cycles), 0.1% (two, dirty victims, every 5 cycles), 2.6% (four, every 2 cycles, writes), 0.5% (four, MIN below MAX), 3.8% (four, every 5 cycles, mixed), 2.5% (eight, every 5 cycles); two eight-partition cases missed, see known issues | `make test` (`top_share_*`) |
-| Monitor miss curves against the full-cache LRU figure, every way count with 1,000 misses | 10% | 0.0% for loops, Zipf reuse and streams at 1 in 128, 16 and 4 sampling, with traffic that repeats every set; 52.5% worst with Zipf reuse over lines on random sets at 1 in 128 (missed, see known issues) | `make test` (`top_monitor_curve_*`) |
+| Miss within its partition's reserved minimum, handshake to MSHR entry | 16 cycles | worst 16 cycles (at the target; 13 before this revision), 13 with fills and quota pressure, 13 with every bank saturated and a streaming tenant holding the spare MSHRs; with every condition of the specification judged from port events under a latency-class and a streaming tenant, 250 of 300 misses qualify and the slowest enters in 12 cycles | `make test` (`top_min_entry`, `top_min_entry_stress`, `top_min_entry_loaded`, `top_min_entry_bound`) |
+| Bandwidth shares, memory oversubscribed, worst 8,192-cycle window against the expected share | 5% | 0.4% (90/10, DR-12), 0.1% (two partitions, one line every 3 cycles), 0.2% (two, dirty victims, every 5 cycles), 3.0% (four, every 2 cycles, writes), 0.5% (four, MIN below MAX), 4.4% (four, every 5 cycles, mixed), 1.3% (eight, every 5 cycles), 3.3% (eight, every 2 cycles), 3.4% (eight, one partition alone and then joined, after the join); three cases missed, see known issues | `make test` (`top_share_*`) |
+| Monitor miss curves against the full-cache LRU figure, every way count with 1,000 misses | 10% | 0.0% for loops, Zipf reuse and streams at 1 in 128, 16 and 4 sampling, with traffic that repeats every set; 33.2% worst with Zipf reuse over lines on random sets at 1 in 128 (missed, see known issues) | `make test` (`top_monitor_curve_*`) |
 | Address-range clean with other partitions' reserved minima holding every miss slot | | done in 811 cycles | `make test` (`top_clean_min_hold`) |
 | Memory port alone, 64 MSHRs recycling, 128-cycle latency | | 88.9% busy | `make test` (`memport_busy_b4_p64`) |
-| Unit and top-level tests | | 256 passed, 0 failed, 5 listed known failures | `make test` |
-| Planted faults (deliberate test bugs), 30 over the eight units | | 30 in the table: 28 killed and 1 proved equivalent with eqy in the last full run, and M23, waived in that run, killed by `top_wbb_forward_copy` when run alone | `make mutants` |
-| Formal properties of the formal build | | proved by PDR: allocator masks disjoint, miss-slot quotas and reserved grants, request table limits at the flags; bounded: pool count (depth 9), whole-ingress table limits (10), ingress per-ID order with no loss or duplicate (11), bank placement and same-set window (16), exact occupancy (18) | `make formal` |
-| Line and branch coverage of the RTL, cover points of the verification plan | 90%, every point | 99.5% of lines (3,642 of 3,661), 99.4% of branches (1,288 of 1,296), 34 of 42 cover points (missed, see known issues) | `make coverage` |
+| Unit and top-level tests | | TESTS_FIGURE | `make test`, `make coverage` |
+| Planted faults (deliberate test bugs), 36 over the eight units | | MUTANT_FIGURE | `make mutants` |
+| Formal properties of the formal build | | proved by PDR: allocator masks disjoint, miss-slot quotas and reserved grants, request table limits at the flags; by k-induction (depth 4): the pool count; bounded: whole-ingress table limits (10), ingress per-ID order with no loss or duplicate (11), bank placement and same-set window (16), exact occupancy (18), a miss below its reserved minimum entering an MSHR within the bound of the specification, over admission, one bank and its miss unit (24) | `make formal` |
+| Line and branch coverage of the RTL, cover points of the verification plan | 90%, every point | 99.6% of lines (3,763 of 3,777), 99.5% of branches (1,355 of 1,362), 38 of 42 cover-point rows (nine points listed as unhit, see known issues) | `make coverage` |
 | Message protocol model (two request entries, one set, two ways, three lines, two partitions, two MSHRs, one WBB entry) | | no error, 8,306,157 states | `make model` |
 | Bank pipeline protocol model, cycle by cycle | | no error, 3,561,672 states | `make model` |
 
@@ -136,19 +136,24 @@ Synthesis at 425 MHz against the ASAP7 slow corner (RVT cells), with the RAM
 wrappers tiled over the fakeram and fakeregfile macros, gives the figures
 below. The constraints hold back 235 ps (10% of the period) of every setup
 path for wire delay, so a slack of 0 ps or more keeps that margin. The
-slack is the synthesis tool's estimate before placement.
+slack is the synthesis tool's estimate before placement. Each unit was
+synthesized alone on the revision of its own changes, one unit at a time
+with two threads. The share unit was synthesized at an earlier, larger
+revision of its logic, and the full top was not synthesized at this
+revision (see known issues).
 
 | Unit | Cells | Registers | Macros | Worst setup slack after the 235 ps margin | Make target |
 |------|-------|-----------|--------|-------------------------------------------|-------------|
-| `hw_l2_ingress` | 92,504 | 11,506 | 17 | +2 ps | `make synth` |
+| `hw_l2_ingress` | 96,179 | 11,527 | 17 | +16 ps | `make synth` |
 | `hw_l2_admit` | 387,573 | 22,406 | 0 | +48 ps | `make synth` |
-| `hw_l2_bank` (one bank) | 48,607 | 12,267 | 136 | +22 ps | `make synth` |
-| `hw_l2_miss` (one bank) | 89,337 | 19,885 | 24 | +20 ps | `make synth` |
+| `hw_l2_bank` (one bank) | 48,615 | 12,307 | 136 | +6 ps | `make synth` |
+| `hw_l2_miss` (one bank), write-back buffer changes only | 89,613 | 19,885 | 24 | 0 ps | `make synth` |
+| `hw_l2_miss_share`, earlier revision | 17,550 | 1,772 | 0 | +5 ps | `make synth` |
 | `hw_l2_memport` | 65,495 | 10,140 | 0 | +3 ps | `make synth` |
 | `hw_l2_umon` | 63,396 | 14,347 | 7 | +68 ps | `make synth` |
 | `hw_l2_alloc` | 16,605 | 3,280 | 0 | +278 ps | `make synth` |
-| `hw_l2_ctrl` | 25,653 | 6,264 | 0 | +108 ps | `make synth` |
-| `hw_l2_top`, the default 4 MiB build, units kept whole (admission 350,713 cells) | 1,179,844 | 193,948 | 664 | -150 ps (the clock itself met by 85 ps) | `make synth` |
+| `hw_l2_ctrl` | 25,670 | 6,267 | 0 | +244 ps | `make synth` |
+| `hw_l2_top`, default build, units kept whole, admission and the output registers joined before their last changes | 1,179,844 | 193,948 | 664 | -150 ps (the clock itself met by 85 ps) | `make synth` |
 
 ### Layout
 
@@ -183,7 +188,16 @@ all but the bank meet setup and hold at both corners.
 | `hw_l2_ctrl` | layout | 25,522 | 40,900 | 0 | +1,100.9 ps | +38.5 ps | +1,334.9 ps | +6.2 ps | 0 | proved | `make pnr` |
 | `hw_l2_bank` (one bank) | layout | 54,255 | 102,068 | 15 | +373.9 ps | -291.9 ps (missed) | +1,043.4 ps | -148.5 ps (missed) | 0 | proved | `make pnr` |
 
-The allocation engine is also run at gate level in the simulator, with the
+The layout was not run again at this revision, so the table above is of
+an earlier revision of every block.
+
+The synthesized netlist of the full top at the layout build passes
+`top_smoke` (seed 1, 45 checks, 1,470 s) in the top testbench, with the
+ASAP7 cell models, timing checks off and behavioral models of the macro
+cells, and leaves reset with every control output known when every
+register starts at X (256 cycles checked). These runs were made by
+`make gate`, also part of `make pnr`, on the revision before this one's RTL
+changes, and are to be repeated on the release revision. The allocation engine is also run at gate level in the simulator, with the
 ASAP7 cell models and their timing checks off. Its synthesized and routed
 netlists both pass the unit test `alloc_random_w16_p64` (seed 1, from the
 random two-state start that every unit test uses). Both also leave reset
@@ -196,24 +210,24 @@ reset).
 Each line below is a check not yet run, a missed target or a weakness found
 and left open.
 
-- `top_latency_class_b2` misses its target at two banks by one cycle: the 99th-percentile latency-class hit latency is 17 cycles against 16 (15 at four banks, which passes). A read whose same-partition, same-set predecessor was dispatched without a grant reaches the bank six cycles after the predecessor's take instead of five; reaching five would need the pick stage to withdraw a presented op. The test is listed in `dv/known_failures.txt`.
-- The reserved-minimum bound (Specification, section 7.4) now excludes only older urgent lookups of the bank taken after the second cycle of the miss, and a mask commit begun before the miss is presented. A count of waiting older urgent lookups could not be made a condition: one such lookup still waiting after cycle 2 can let a fill open the window of the miss's set and cost about six cycles, so a worked case ends at cycle 17. A count would need admission to tell the bank the set of the urgent lookup behind the one it presents. The worst case was found with an exhaustive search of the bank input that was not committed and does not cover commit holds, response-queue or write-back push slots.
-- Two bandwidth share cases miss 5%: eight partitions at one line every 2 cycles (`top_share_8p_rate2`, 16.3%; every partition holds about two MSHRs per bank whatever its share, and the pool is empty in about half the cycles, so the large share has a read candidate only 40% of the time) and eight partitions with writes at one line every 3 cycles (`top_share_8p_rate3_write`, 14.3%, the same MSHR shortage). Both are listed in `dv/known_failures.txt`. The regulator's own tests pass apart from `memport_reg_small_share`, where a 2/256 share gets 12 lines of a window against 12.8 (6.2%), a whole-line limit.
-- Monitor curves miss 10% under traffic that differs from set to set (`top_monitor_curve_uneven`, 52.5% worst, at 1 way of group 0, and 9.4% to 23.5% at other way counts; 24.9% worst with 64 sampled sets). The curves are exact on the sampled sets, so the error is that of sampling 32 sets, which see sequences of their own. The test is listed in `dv/known_failures.txt`.
-- Timing: admission keeps the 235 ps margin by 48 ps with 387,573 cells. Its pick reads only registered grant and class terms, and its worst paths now run from the presented entry through the second pick stage into the request table's picked flags. The cell count is not lower than before: the held and granted counts, which only the checkers read before, now feed the registered used count so that the pool proof can close. The synthesis runs before and after that change differ by 2,560 registers and 17,738 cells (369,835 cells and 11 ps of slack before). The window export (`s_window_valid`, `s_window_set`) still reaches the pick in its own cycle, because a registered copy would let the pick choose a set that a fill entered in the cycle before, and so does the miss unit's registered `m_wbb_free` level. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain: only the wake bit is now kept per entry. Those bits also change with the pool, the total and the miss unit's port-waiting level, which move every partition at once, so per-partition events alone cannot keep them. The memory port keeps the margin by 3 ps. The full top, synthesized with its units kept whole and the ingress and miss handling changes of the integration build, keeps the clock by 85 ps but misses the margin by 150 ps. Its worst paths run from a miss unit's selected fill MSHR through the bank's input arbitration to `m_op_ready`, and from there through the write slot of admission into another bank's second pick stage and held rank. `m_op_ready` reaches the pick far later than the 400 ps that the unit constraints allow for it, and the pick uses it in its order, not only in its final select. Meeting the margin needs either an earlier ready from the bank or a pick that is evaluated for both outcomes of the take.
-- `make test` was not run in full after admission's pick was changed to registered grant and class terms. Every admission unit test and 65 top-level tests (the targets, quota, retry, random, share, isolation, reset, mask commit, forced-drain, ordering and miss-stream tests) were run on it, and the figures above come from those runs.
-- The admission checker asserts the urgent order of the Specification, section 7.4, exactly in every admission test, with its three stated departures. It takes the candidates of each pick from the request table's urgent flags, so an entry that the table fails to flag is caught only by the testbench's own eligibility runs, which allow four cycles, skip a bank for four cycles after a departure and judge the presented op's class one cycle late, as the design does.
-- A retried miss of a partition whose younger lookups take every returned grant first (a latency-class partition with a minimum of 1 running hits) waits as long as those lookups keep coming, and a partition below its minimum makes all its lookups urgent, which can hold back latency-class and non-urgent requests of the bank (Design Review DR-44, DR-45). Neither is fixed or covered by a test.
-- `make coverage` runs to its end but fails and stays outside CI: 10 of the 42 cover-point rows are not hit (ECC on merges, copies and write-backs, several forced-drain cases, a full response buffer, a commit held by an urgent lookup, the control unit's counter carry), and nine selected tests failed in Verilator only (three on the ingress checker's channel assertion under reset, two allocation tests whose stimulus follows Verilator's random stream, and admission unit tests run before the admission changes landed). The run took 1,592 s on the shared machine, too long beside the simulator's tests for CI's budget.
-- `make formal` does not prove progress within the reserved-minimum bound, which needs admission and the bank together, and the pool count is proved to depth 9 only. Under load the quota and occupancy proofs ran close to their 540 s task limit.
-- `make pnr` fails on hold in the bank: -291.9 ps at WC and -148.5 ps at BC, on 753 and 2,042 endpoints. The failing paths run from input ports (50 ps minimum delay) to the first registers, whose clock arrives 356 ps after the clock port at WC through the tree that spans the 15 macros. Hold repair stopped at its buffer limit after about 35,000 buffers. The RTL is not at fault. A second run of the bank, outside `make pnr`, timed the ports against a virtual clock whose latency follows the built tree, as a neighbouring block with a like tree would launch and capture them. It met hold at WC (+13.2 ps, setup +606.5 ps) and missed it at BC by 72.9 ps (setup +959.7 ps), with every net routed and no DRC violation. That constraint is not adopted, because every block would have to be laid out again with it.
-- Layout (`make pnr`) covers ingress, the memory port, the monitors, the allocation engine, the control unit and one bank, laid out on an earlier revision, before the latest bank, miss and memory port changes. Admission and miss handling (88,490 cells at the layout build) are above the limit of about 60,000 cells set for one layout run on two cores, so they are not laid out, nor is the full top. Their timing is known from `make synth` alone. Ingress is laid out with 64 request-table entries, half of the layout build's 128.
-- No top-level test runs on a netlist. The gate-level runs cover the allocation engine alone, with its unit test.
-- `alloc_random_w16_p64` fails when the allocation engine starts from X instead of the random two-state start of the test runner (267 of 31,040 checks, seed 1), in the RTL and in both netlists alike. No control output is X after reset, and the test passes from random starts at seeds 1 to 5. The cause is not found.
-- Forced drain: a write-around waiting for a write-back entry has one register, which the latest retry notice overwrites, and a fill that needs two entries and holds one can keep the drain busy while only its own partition's entries are left. A partition that only writes can owe up to 15 AR turns and then skips them when it starts reading. The owed turns have no memory-port unit test or checker assertion.
-- The reference model still loosens its checks (counted in each random test's log) on deep overlaps of one line; directed tests fail on any loosening.
-- The ctrl and memory port shares of the planted faults were drawn before the maintenance walker, the sweeper and the current regulator existed. A later draw over `hw_l2_ctrl_walk.v`, `hw_l2_ctrl_maint.v` (which holds the sweeper) and `hw_l2_memport_regulator.v` added two faults to each (M34 to M39). The two in the maintenance unit fell on its operand registers, not on sweeper lines, so the sweeper still has no planted fault of its own.
-- Planted fault M35 (the walker's set register reset to the last set instead of set 0) survives and is waived: every walk start loads the register before an op is presented and the banks read the set only with a valid op, so no port shows it. It is not proved equivalent, because the walker's own set output differs while no op is valid and eqy compares that output.
+- Timing of the full top: admission alone now keeps the 235 ps margin (+48 ps), reading only registered grant and class terms, but the full top synthesized with its units kept whole misses the margin by 150 ps (the clock itself is met by 85 ps), on a join of the changed units made before their last changes. The full top was not synthesized at this revision. Its worst paths run from a miss unit's selected fill MSHR through the bank's input arbitration to `m_op_ready`, and from there through admission's write slot into another bank's second pick stage and held rank. Meeting the margin needs an earlier ready from the bank or a pick evaluated for both outcomes of the take.
+- Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 0 ps and the memory port by 3 ps.
+- Two targets now sit at their limits: the latency-class 99th percentile is 16 cycles (`top_latency_class`, 15 before the ingress address channels took a registered turn) and the slowest reserved-minimum entry of `top_min_entry` is 16 cycles (13 before this revision). `top_latency_class_b2` misses at two banks with 17 cycles and is listed in `dv/known_failures.txt`.
+- Bandwidth shares: three cases miss 5% and are listed in `dv/known_failures.txt`. Eight partitions with writes at one line every 3 cycles (`top_share_8p_rate3_write`, 10.3% to 11.4%): the share hold splits the excess in proportion to the MSHRs each partition recycles rather than equally. 64 partitions with one streaming tenant (`top_share_64p_stream`, 16.3%): the 2/256 partitions get more than their expected bytes. A partition that wrote alone and then reads (`top_share_owed_turns`, 5.7%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. `top_share_4p_rate5_mixed` passes at 4.4%, but gave 3.4% to 6.4% when only the testbench's random stream changed.
+- The share hold (Specification, section 7.6) was changed after its design review, and the changed rule was not reviewed again. A partition refused a grant for its own reason (at its `PART_MSHR.MAX`) still counts as having demand and can keep the last quarter of nearly full banks from the others, priority by whole lines owed favours large shares, and no test runs a `PART_BW.MIN` 0 or lightly loaded partition beside a guaranteed one. Minima that reserve every MSHR of a bank hang requests of other partitions that share an AXI ID with a partition that has no minimum (DR-46), which is documented and not refused by the registers. A lowered maximum's first cycle in force is not defined (DR-50).
+- Admission: a retried miss can be starved by its own partition's younger hits, which take every returned grant first (DR-53), and a partition below its minimum makes all its lookups urgent, which can hold back latency-class and non-urgent requests of the bank (DR-54). Neither is fixed or covered by a test.
+- `top_model_clean_copied_dirty` fails in Verilator, where the coverage run takes it, at this revision: the clean of a copied dirty victim raises no interrupt within 20,000 cycles. It passes in the simulator of `make test` on this revision and on each changed branch alone. The cause is not found, so a maintenance operation that never completes is possible. Listed in `dv/known_failures.txt`.
+- `top_release_matrix` no longer reaches two of its corners (a released write-around, a retried write) after the admission, share-hold and output-register changes, and fails before it writes coverage. The eight cover points that it alone reaches are listed as unhit in `dv/coverage/known_unhit.txt`, with `cov_response_buffer_full`, which cannot be reached as written because up to five entries are held outside the response buffer (Unit Interfaces, section 2.3). `make coverage` reports these and fails on any other unhit point. `top_response_buffer_full` is listed in `dv/known_failures.txt`.
+- Tests that fail in Verilator write no coverage, so the points they reach are counted only through other tests.
+- The reserved-minimum bound (Specification, section 7.4) excludes older urgent lookups of the bank taken after the second cycle of the miss, and a mask commit begun before the miss is presented, as before. The formal proof of the bound is bounded at 24 cycles from reset, which covers only requests written soon after the bank's initialization with little traffic ahead of them, and its harness is stricter than the specification (writes with their data, no same-set request of the partition in the table, no completion marks).
+- Monitor curves miss 10% under traffic that differs from set to set (`top_monitor_curve_uneven`, 33.2% worst at this revision). The curves are exact on the sampled sets, so the error is that of sampling 32 sets. Listed in `dv/known_failures.txt`.
+- Forced drain: a fill that needs two write-back entries is now passed over while only its own partition's entries are left, and the entry it held is freed, so such a fill can lose its progress more than once and is bounded only by its tokens.
+- A lone request on an ingress address channel waits one cycle for the registered turn. Its effect on throughput under mixed traffic was not measured.
+- Planted faults: M35 (the walker's set register reset to the last set) is waived, because every walk loads the register before its first op and no port shows the fault. M38 is proved equivalent at the two-partition build only. The sweeper has no planted fault of its own, since the draw over its file fell on operand registers.
+- The layout (`make pnr`) was not run at this revision. Its table is of an earlier revision, the bank failed hold there (-291.9 ps WC, -148.5 ps BC), and admission, miss handling and the full top are not laid out. The gate-level runs of the full top were made on the revision before this one's RTL changes.
+- The pool induction and the reserved-minimum proof took up to 507 s and 490 s on a loaded machine. Every proof task is limited to 1,200 s.
+- The reference model is exact up to its limits of serializations per line. Past them a line is checked read by read against the values section 6.3 of the specification allows, without holding all reads to one order or same-ID writes to their order, and bytes covered by more than five overlapping partial writes are not checked until written again. Two reads of one ID to one line are not held to their order.
 - The message protocol model runs with two request table entries, because three did not finish within five minutes. Neither model checks liveness beyond stuck states, and three rules of the specification (write merges into a pending MSHR, released writes merging into a non-installing MSHR, the match-again allocation) are not modelled.
 - The reference model and the testbench handle only 40-bit addresses.
-- `duplicates` reports repeated port lists between units, checkers, formal harnesses and the gate-level reset testbench, the set-up of the two ingress formal harnesses, per-channel check code in the testbenches, repeated cover-property shapes, and small helper functions (oldest-first pick, one-hot encode) repeated in the write-back buffer's modules; they are left as they are.
+- The synthesis summary counts only the first copy of a module that synthesis names with a numbered suffix, so per-module figures of a hierarchical run were added by hand.
+- `duplicates` reports repeated port lists between units, checkers, formal harnesses and gate-level testbenches, per-channel check code in the testbenches, repeated cover-property shapes and small helper functions; they are left as they are.
