@@ -71,24 +71,13 @@ leaves out the tests of the coverage selection. Every target spreads its
 work over `JOBS` processes, which is `nproc` unless set. The tools each
 target uses, with their versions, are listed in `tools/README.rst`.
 
-`make ci` was not run whole. Each target was run on the shared eight-core
-machine while other work kept its load average between 25 and 90, so the
-wall-clock times below are long. The time expected on eight cores is
-projected from the processor time of each target: about 22 minutes
-(10,400 s of processor time over eight cores), and about 90 minutes on
-two cores, within CI's two-hour limit. The longest single steps are the
-Verilator build of the default top (651 s and 690 s of processor time with
-two compile jobs) and planted fault M23, whose 22 tests run one after
-another (578 s).
-
-| Target | What was run | Wall clock here | Processor time |
-|--------|--------------|-----------------|----------------|
-| `make lint` | all 36 builds, 2 jobs | 802 s | 329 s, the default top 81 s |
-| `make elab` | all 36 builds, 1 job | 44 s | 18 s |
-| `make formal` | all 18 tasks, 2 jobs | 1,211 s | 935 s |
-| `make test`, the 127 tests outside the coverage selection | 10 of the longest top-level tests, 2 jobs | 669 s | 1,003 s for the 10 (63 to 151 s each), about 4,500 s for all 127 by estimate |
-| `make mutants`, 36 faults | 35 faults at 2 jobs, then M23 alone | 1,129 s and 571 s | 2,425 s, about 1,800 s with each fault's catching test first |
-| `make coverage`, 134 tests on 18 models | whole, `JOBS=3` | 1,227 s | 2,848 s (18 builds 2,262 s, 134 runs 584 s) |
+A clean clone of this revision ran `.ci/run`, which calls `make ci`, in
+30 minutes 32 seconds on this eight-core machine with no other load. The
+longest steps are the Verilator build of the default top and the
+planted-fault runs. From the processor time of each target, a machine with
+two cores is expected to take about 90 minutes, within CI's two-hour limit;
+that was not run. Each test and coverage build log ends
+with its wall-clock and processor seconds.
 
 | Target | What it does | CI |
 |--------|--------------|----|
@@ -120,8 +109,8 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 | Monitor miss curves against the full-cache LRU figure, every way count with 1,000 misses | 10% | 0.0% for loops, Zipf reuse and streams at 1 in 128, 16 and 4 sampling, with traffic that repeats every set; 33.2% worst with Zipf reuse over lines on random sets at 1 in 128 (missed, see known issues) | `make test` (`top_monitor_curve_*`) |
 | Address-range clean with other partitions' reserved minima holding every miss slot | | done in 811 cycles | `make test` (`top_clean_min_hold`) |
 | Memory port alone, 64 MSHRs recycling, 128-cycle latency | | 88.9% busy | `make test` (`memport_busy_b4_p64`) |
-| Unit and top-level tests | | TESTS_FIGURE | `make test`, `make coverage` |
-| Planted faults (deliberate test bugs), 36 over the eight units | | MUTANT_FIGURE | `make mutants` |
+| Unit and top-level tests | | 279 tests: 270 passed, 0 failed, 9 listed known failures (129 in the simulator and 141 in the Verilator coverage runs passed) | `make test`, `make coverage` |
+| Planted faults (deliberate test bugs), 36 over the eight units | | 36 in the table: 33 killed, 2 proved equivalent with eqy (M09, M38), 1 waived (M35, see known issues) | `make mutants` |
 | Formal properties of the formal build | | proved by PDR: allocator masks disjoint, miss-slot quotas and reserved grants, request table limits at the flags; by k-induction (depth 4): the pool count; bounded: whole-ingress table limits (10), ingress per-ID order with no loss or duplicate (11), bank placement and same-set window (16), exact occupancy (18), a miss below its reserved minimum entering an MSHR within the bound of the specification, over admission, one bank and its miss unit (24) | `make formal` |
 | Line and branch coverage of the RTL, cover points of the verification plan | 90%, every point | 99.6% of lines (3,763 of 3,777), 99.5% of branches (1,355 of 1,362), 38 of 42 cover-point rows (nine points listed as unhit, see known issues) | `make coverage` |
 | Message protocol model (two request entries, one set, two ways, three lines, two partitions, two MSHRs, one WBB entry) | | no error, 8,306,157 states | `make model` |
