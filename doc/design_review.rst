@@ -566,8 +566,8 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 
 The rows below have their covering tests in the test lists, and ``make
 test`` runs them on every landing. DR-11 and DR-24 are measured by the
-target tests named in the table, and ``top_latency_class``, which belongs to
-no row, is a listed known failure.
+target tests named in the table. The latency-class tests belong to no row,
+and of them only ``top_latency_class_b2`` is a listed known failure.
 
 +--------------------------------------------+------------------------------------------------+
 | Rows                                       | Status                                         |

@@ -315,7 +315,8 @@ cycle, on the partition of the request or on the state of the caches.
 An accepted request holds its request table entry until its response has
 left: the B handshake for a write, the handshake of the last R beat for a
 read. Every accepted request takes an entry, including those answered with
-a protocol error.
+a protocol error. An entry freed by a response handshake can take a request
+in the next cycle.
 
 A W beat is never taken before the AW of its write has been accepted, so
 the coherence unit must not make AWVALID wait for WREADY. W beats are taken
@@ -657,15 +658,17 @@ that are in flight.
 | partition with ``STRICT`` set         | keeps its lines in removed ways until they are evicted, and  |
 |                                       | they still hit.                                              |
 +---------------------------------------+--------------------------------------------------------------+
-| ``ALLOC_APPLY`` while the allocator   | PSLVERR, because ``RESULT_READY`` is clear during a run      |
-| runs                                  |                                                              |
+| ``ALLOC_APPLY`` with ``APPLY`` 1      | PSLVERR, because ``RESULT_READY`` is clear during a run      |
+| while the allocator runs              |                                                              |
 +---------------------------------------+--------------------------------------------------------------+
 | ``MON_CTRL(g)`` changed in mid-epoch  | the live counters of g are cleared by the write and then     |
 |                                       | count only requests accepted after the write. The shadow     |
 |                                       | tags are kept.                                               |
 +---------------------------------------+--------------------------------------------------------------+
 | epoch end while monitor accesses are  | each access is counted in the epoch in which its request was |
-| in flight                             | accepted                                                     |
+| in flight                             | accepted, except that a request accepted in an epoch's last  |
+|                                       | cycle is counted in the next epoch. The allocator's activity |
+|                                       | record follows the same rule.                                |
 +---------------------------------------+--------------------------------------------------------------+
 | epoch end in the cycle a ``MON_CTRL`` | the snapshot takes the values before the clear               |
 | write clears the live counters        |                                                              |
@@ -1125,15 +1128,16 @@ the epoch timer.
 |                  |             |      |        |                  | 255. A depth below 4 acts as 4.                     |
 +------------------+-------------+------+--------+------------------+-----------------------------------------------------+
 | ``EPOCH_LENGTH`` | ``CYCLES``  | 31:0 | RW     | ``EPOCH_CYCLES`` | epoch length in cycles, 256 or more. A write        |
-|                  |             |      |        |                  | restarts the epoch timer, so the current epoch ends |
-|                  |             |      |        |                  | ``CYCLES`` cycles after the write.                  |
+|                  |             |      |        |                  | restarts the epoch timer, and the epoch's last      |
+|                  |             |      |        |                  | cycle is then the ``CYCLES``-th cycle after the one |
+|                  |             |      |        |                  | in which the write's access phase completes.        |
 +------------------+-------------+------+--------+------------------+-----------------------------------------------------+
 | ``EPOCH_COUNT``  | ``COUNT``   | 31:0 | RO     | 0                | epochs ended since reset, wrapping                  |
 +------------------+-------------+------+--------+------------------+-----------------------------------------------------+
 
-The first epoch ends ``EPOCH_LENGTH`` cycles after reset, and
-``EPOCH_COUNT`` counts each epoch from the second cycle after its last
-cycle. A lower
+The last cycle of the first epoch is the ``EPOCH_LENGTH``-th cycle with
+``rst_n`` high, and ``EPOCH_COUNT`` counts each epoch from the second cycle
+after its last cycle. A lower
 ``REG_BURST`` clips every bucket to the new depth within two cycles.
 
 9.8 Allocator and Mask Commit
@@ -1165,7 +1169,8 @@ below.
 | ``ALLOC_APPLY``     | ``APPLY``        | 0            | WO     | 0     | 1 copies every ``ALLOC_RESULT`` row into             |
 |                     |                  |              |        |       | ``PART_SHADOW`` and commits. PSLVERR when            |
 |                     |                  |              |        |       | ``RESULT_READY`` is 0 or ``MASK_COMMIT.PENDING`` is  |
-|                     |                  |              |        |       | 1.                                                   |
+|                     |                  |              |        |       | 1. A write with ``APPLY`` 0 changes nothing and gets |
+|                     |                  |              |        |       | OKAY.                                                |
 +---------------------+------------------+--------------+--------+-------+------------------------------------------------------+
 | ``MASK_COMMIT``     | ``COMMIT``       | 0            | WO     | 0     | 1 commits the shadow masks. PSLVERR when ``PENDING`` |
 |                     |                  |              |        |       | is 1.                                                |

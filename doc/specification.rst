@@ -1017,6 +1017,12 @@ is a condition. The worst case is listed below.
 | 16    | L's way is written pending and its MSHR allocated                 |
 +-------+-------------------------------------------------------------------+
 
+The allocation itself is not seen at the ports. When L needs its line from
+memory, no write-back of that line is outstanding, p has the tokens of a
+read and no other read candidate waits at the memory port, the MSHR's read
+is presented on AR four cycles after the allocation, in cycle 20 of the
+worst case above.
+
 Without the first urgent lookup's pass at the walker's priority slot
 (section 5.3), L can be taken only in cycle 13: a fill of L's set with no
 way taken in cycle 2, a walker op and a fill of other sets taken in cycles
@@ -1701,12 +1707,16 @@ before ``STATUS.INIT_DONE`` is set.
 9.2 Epochs
 ----------
 
-The first epoch ends ``EPOCH_LENGTH`` cycles after reset. A request belongs
-to the epoch in which it was accepted. At each epoch end every group's live
-counters are copied to its snapshot registers and cleared, whether the
-group is enabled or not, and the counts include every request accepted in
-the epoch. A write to ``EPOCH_LENGTH`` restarts the timer, so the current
-epoch ends the new length after the write.
+The last cycle of the first epoch is the ``EPOCH_LENGTH``-th cycle with
+``rst_n`` high. A write to ``EPOCH_LENGTH`` restarts the timer, and the last
+cycle of the current epoch is then the ``CYCLES``-th cycle after the one in
+which the write's access phase completes. A request belongs to the epoch in
+which it was accepted, except that one accepted in an epoch's last cycle
+belongs to the next epoch. This holds for the monitor counters and for the
+activity record of the allocator alike. At each epoch end every group's
+live counters are copied to its snapshot registers and cleared, whether the
+group is enabled or not, and the counts include every request that belongs
+to the epoch.
 
 A partition is active in an epoch when a request of it was accepted in that
 epoch (protocol errors excluded) or its floor (``PART_ALLOC.FLOOR``) is

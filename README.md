@@ -51,6 +51,12 @@ and are listed under the known issues below.
 | Top level with the final ports | `hw_l2_top` | built, top-level testbench |
 | Shared RTL: one-port and 1R1W RAM wrappers tiled over the ASAP7 macros in synthesis, SECDED (72,64), FIFO, round-robin and age arbiters, address map with the XOR-folded bank index | `rtl/common` | built, unit tests |
 
+The age arbiter of the shared RTL (`hw_arb_age`), which no unit instantiates
+at this revision, grants in the same cycle and one-hot the requester
+allocated longest ago, where an allocation makes its entry the youngest
+from the next cycle and reset orders the entries by index with entry 0 the
+oldest.
+
 ## Documents
 
 The specification, the port and register interface, the buses between the
