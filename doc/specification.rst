@@ -1718,7 +1718,7 @@ live counters are copied to its snapshot registers and cleared, whether the
 group is enabled or not, and the counts include every request that belongs
 to the epoch.
 
-A partition is active in an epoch when a request of it was accepted in that
+A partition is active in an epoch when a request of it belongs to that
 epoch (protocol errors excluded) or its floor (``PART_ALLOC.FLOOR``) is
 nonzero. A partition is bound when an enabled group is bound to it, and it
 is sized from the lowest-numbered such group.
