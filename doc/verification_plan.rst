@@ -318,6 +318,8 @@ array from its write ports.
 |                        |                | after its bytes are visible                                          |
 +------------------------+----------------+----------------------------------------------------------------------+
 | request table          | ingress        | ``s_axi_part_full`` follows its rule, entry counts per partition     |
+|                        |                | within the limit and acceptances outside the reserve under a sender  |
+|                        |                | that keeps the flag rule                                             |
 +------------------------+----------------+----------------------------------------------------------------------+
 | allocator              | alloc          | new masks disjoint, a run ends within 256 cycles                     |
 +------------------------+----------------+----------------------------------------------------------------------+
@@ -327,6 +329,24 @@ array from its write ports.
 | FIFOs, arbiters,       | shared RTL     | no overflow or underflow, one grant, at most one corrected bit       |
 | SECDED                 |                |                                                                      |
 +------------------------+----------------+----------------------------------------------------------------------+
+
+The limit and reserve checks of the ingress checker are armed from the
+settings and counts of the current cycle, because ``PART_REQ_LIMIT``,
+``REQ_RESERVE`` and ``PART_CTRL.LATENCY`` may be rewritten under traffic.
+The limit of a partition is checked while its held entries plus its
+requests waiting on AR and AW are within the limit, and the limit equals
+its value of the previous cycle. The check stays armed until the limit
+changes or a new request of the partition is presented while its flag is
+set. The reserve is checked at the acceptance of every request that was
+presented with its flag clear, when neither the reserve nor a latency bit
+has changed from the cycle before its presentation to its acceptance.
+
+The admission checker sets no bound on the wait before dispatch. The
+specification bounds only the misses of its section 7.4, which the
+reserved-minimum checker watches. Other requests can legally wait much
+longer, for example a partition with ``PART_BW.MAX`` 1 fetches one line
+per 512 cycles. A request that is never served is caught by the
+testbench's watchdog or drain check.
 
 The handshake checkers take reset from its sampled value rather than from
 ``disable iff``, so the first cycle after a reset is checked like any

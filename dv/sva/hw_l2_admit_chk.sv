@@ -10,8 +10,7 @@ module hw_l2_admit_chk #(
     parameter int BANK_W         = 2,
     parameter int SET_W          = 10,
     parameter int TAG_W          = 22,
-    parameter int WIN_SLOTS      = 8,
-    parameter int LIVENESS_BOUND = 20000
+    parameter int WIN_SLOTS      = 8
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -129,8 +128,6 @@ module hw_l2_admit_chk #(
     logic [SET_W-1:0]  set;
     logic [TAG_W-1:0]  tag;
     bit                effect;
-    bit                dispatched;
-    longint            since;
   } entry_t;
 
   typedef struct {
@@ -141,7 +138,6 @@ module hw_l2_admit_chk #(
   entry_t entries[REQ_ENTRIES];
   flight_t flight[NUM_BANKS][$];
   longint order_count;
-  longint cycle;
 
   // ---------------------------------------------------------------------------
   // Urgent order at the bank input
@@ -353,10 +349,7 @@ module hw_l2_admit_chk #(
       for (int e = 0; e < REQ_ENTRIES; e++) entries[e].valid = 1'b0;
       for (int b = 0; b < NUM_BANKS; b++) flight[b].delete();
       order_count = 0;
-      cycle = 0;
     end else begin
-      cycle = cycle + 1;
-
       // Takes: chain order and pairing record
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (taken[b]) begin
@@ -382,7 +375,6 @@ module hw_l2_admit_chk #(
               end
             end
           end
-          entries[e].dispatched = 1'b1;
           flight[b].push_back('{entry: m_op_entry[b*ENTRY_W+:ENTRY_W], code: code});
         end
       end
@@ -428,22 +420,9 @@ module hw_l2_admit_chk #(
             bank: s_req_bank,
             set: s_req_set,
             tag: s_req_tag,
-            effect: 1'b0,
-            dispatched: 1'b0,
-            since: cycle
+            effect: 1'b0
         };
         order_count = order_count + 1;
-      end
-
-      // Bounded liveness: every request is dispatched at least once
-      if (cfg_init_done) begin
-        for (int e = 0; e < REQ_ENTRIES; e++) begin
-          if (entries[e].valid && !entries[e].dispatched &&
-              (cycle - entries[e].since > longint'(LIVENESS_BOUND))) begin
-            $error("admit: entry %0d not dispatched within %0d cycles", e, LIVENESS_BOUND);
-            entries[e].since = cycle;
-          end
-        end
       end
     end
   end

@@ -466,16 +466,14 @@ module hw_l2_ingress_chk #(
   // ---------------------------------------------------------------------------
   // Request table limits under a sender that keeps the flag rule
   // ---------------------------------------------------------------------------
-  // The limits hold only while every new request has waited for its flag and
-  // the configuration has not changed since reset, so the checks stop after a
-  // break of either.
   logic       ar_presented;
   logic       aw_presented;
-  logic       rule_kept;
   logic [5:0] ar_part;
   logic [5:0] aw_part;
   logic       ar_breaks;
   logic       aw_breaks;
+  logic       ar_waits;
+  logic       aw_waits;
 
   assign ar_part = s_axi_ar_part;
   assign aw_part = s_axi_aw_part;
@@ -483,6 +481,8 @@ module hw_l2_ingress_chk #(
       s_axi_part_full[ar_part];
   assign aw_breaks = s_axi_awvalid && !aw_presented && int'(aw_part) < NUM_PARTITIONS &&
       s_axi_part_full[aw_part];
+  assign ar_waits = s_axi_arvalid && ar_presented;
+  assign aw_waits = s_axi_awvalid && aw_presented;
 
   logic [  NUM_PARTITIONS-1:0] latency_q;
   logic [8*NUM_PARTITIONS-1:0] limit_q;
@@ -494,24 +494,58 @@ module hw_l2_ingress_chk #(
     reserve_q <= cfg_req_reserve;
   end
 
+  // A partition's entries plus its requests waiting on AR and AW stay within
+  // an unchanged limit while its new requests wait for a clear flag. The check
+  // is armed while that sum is within the limit, until the limit changes or a
+  // new request ignores its flag. Each setting is compared with its copy of
+  // the previous cycle, because the flags follow the settings a cycle late.
+  logic [NUM_PARTITIONS-1:0] limit_armed;
+  logic [NUM_PARTITIONS-1:0] limit_kept;
+  logic [NUM_PARTITIONS-1:0] limit_broken;
+  int                        part_waiting [NUM_PARTITIONS];
+
+  always_comb begin
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      part_waiting[p] = int'(ar_waits && int'(ar_part) == p) + int'(aw_waits && int'(aw_part) == p);
+      limit_armed[p] = (cfg_req_limit[p*8+:8] == limit_q[p*8+:8]) &&
+          (limit_kept[p] || (part_count[p] + part_waiting[p] <= int'(cfg_req_limit[p*8+:8])));
+      limit_broken[p] = (ar_breaks && int'(ar_part) == p) || (aw_breaks && int'(aw_part) == p);
+    end
+  end
+
+  // The reserve is checked on each request that was presented with its flag
+  // clear, with the reserve and the latency classes unchanged from the cycle
+  // before it was presented until its acceptance.
+  logic ar_clean;
+  logic aw_clean;
+  logic ar_clean_reg;
+  logic aw_clean_reg;
+  logic reserve_steady;
+
+  assign reserve_steady = cfg_req_reserve == reserve_q && cfg_latency_class == latency_q;
+  assign ar_clean = reserve_steady && (ar_presented ? ar_clean_reg : !ar_breaks);
+  assign aw_clean = reserve_steady && (aw_presented ? aw_clean_reg : !aw_breaks);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ar_presented <= 1'b0;
       aw_presented <= 1'b0;
-      rule_kept    <= 1'b1;
+      ar_clean_reg <= 1'b0;
+      aw_clean_reg <= 1'b0;
+      limit_kept   <= '0;
     end else begin
       ar_presented <= s_axi_arvalid && !s_axi_arready;
       aw_presented <= s_axi_awvalid && !s_axi_awready;
-      if (ar_breaks || aw_breaks || cfg_latency_class != latency_q || cfg_req_limit != limit_q ||
-          cfg_req_reserve != reserve_q)
-        rule_kept <= 1'b0;
+      ar_clean_reg <= ar_clean;
+      aw_clean_reg <= aw_clean;
+      limit_kept   <= limit_armed & ~limit_broken;
     end
   end
 
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_limit
     a_part_limit :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
-        rule_kept |-> part_count[p] <= int'(cfg_req_limit[p*8+:8]))
+        limit_armed[p] |-> part_count[p] <= int'(cfg_req_limit[p*8+:8]))
     else
       $error(
           "ingress: partition %0d holds %0d entries, limit %0d",
@@ -523,12 +557,16 @@ module hw_l2_ingress_chk #(
 
   a_reserve_kept :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
-      rule_kept && accept && acc_counted && !cfg_latency_class[acc_partition] |->
+      accept && acc_counted && !cfg_latency_class[acc_partition] && (aw_handshake ? aw_clean : ar_clean) |->
       REQ_ENTRIES - used_next >= int'(cfg_req_reserve))
   else $error("ingress: partition %0d took a reserved entry", acc_partition);
 
-  c_rule_kept_full :
-  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) rule_kept && s_axi_part_full != '0);
+  c_limit_armed_full :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) (limit_armed & s_axi_part_full) != '0);
+  c_reserve_armed_edge :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      accept && acc_counted && !cfg_latency_class[acc_partition] && (aw_handshake ? aw_clean : ar_clean) &&
+      cfg_req_reserve != 0 && REQ_ENTRIES - used_next == int'(cfg_req_reserve) + 1);
 
   // ---------------------------------------------------------------------------
   // Coverage
