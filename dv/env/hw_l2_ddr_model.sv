@@ -225,6 +225,11 @@ module hw_l2_ddr_model #(
     read_jitter = jitter;
   endfunction
 
+  function automatic void set_write_latency(input int unsigned low, input int unsigned high);
+    write_latency_min = low;
+    write_latency_max = high;
+  endfunction
+
   function automatic void set_ready_percent(input int unsigned ar, input int unsigned aw,
                                             input int unsigned w);
     arready_percent = ar;

@@ -1459,5 +1459,6 @@ module tb_top
   `include "tb_top_tests_share.svh"
   `include "tb_top_tests_drain.svh"
   `include "tb_top_tests_cover.svh"
+  `include "tb_top_tests_checks.svh"
 
 endmodule

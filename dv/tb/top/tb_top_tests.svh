@@ -2120,6 +2120,6 @@ task automatic run_test(input string name);
     "top_min_entry":                   test_min_entry();
     "top_min_entry_stress":            test_min_entry();
     "top_wbb_stress":                  test_wbb_stress();
-    default:                           $fatal(1, "tb_top: unknown test %s", name);
+    default:                           run_checks_test(name);
   endcase
 endtask
