@@ -634,6 +634,31 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | released onto a way, a live MSHR, a victim record, a          |
 |                                      |         | non-installing MSHR, a partial WBB entry and nowhere          |
 +--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_maint_clean_b_walk_end``       |         | eight full-line writes to sets 0 to 7 of the smallest build's |
+|                                      |         | bank, then a range clean of the whole address space with      |
+|                                      |         | write responses 62 cycles after the last W beat. Eight OKAY   |
+|                                      |         | write-backs, memory current at the interrupt, and completion  |
+|                                      |         | within 8 cycles per set, 16 per dirty line and 64 more after  |
+|                                      |         | the later of the start and the last B                         |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_maint_clean_b_sweep*``         |         | the same clean over write response delays of 40 to 80 cycles  |
+|                                      |         | (smallest build) and 2 to 40 cycles (default build), with the |
+|                                      |         | dirty lines in the first or last eight sets of the bank       |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_chk_limit_lowered*``           |         | 40 reads of one partition held by a low RREADY, its           |
+|                                      |         | ``PART_REQ_LIMIT`` lowered to 13 once it holds 32 entries.    |
+|                                      |         | ``s_axi_part_full`` is compared with the rule of interface    |
+|                                      |         | section 4.6 in every cycle                                    |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_chk_reserve_raised*``          |         | reads of one partition without the latency class held until   |
+|                                      |         | 20 entries are free, then ``REQ_RESERVE`` raised to 64, with  |
+|                                      |         | the same flag comparison                                      |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_chk_slow_partition``           |         | 56 reads of one set by a partition at ``PART_BW.MAX`` 1. The  |
+|                                      |         | memory reads must keep one line per 512 cycles, ahead by no   |
+|                                      |         | more than the bucket depth and three lines, and               |
+|                                      |         | ``CNT_MEM_BYTES`` must rise by 64 per line                    |
++--------------------------------------+---------+---------------------------------------------------------------+
 
 The forced-drain tests and ``top_share_owed_turns`` print a ``CORNER``
 line with the number of times their case was reached, counted at the ports
@@ -1671,6 +1696,11 @@ revision that joined the admission, share-hold and output-register
 changes: ``top_release_matrix``, which no longer reaches two of its
 corners, and ``top_model_clean_copied_dirty``, whose clean does not complete
 in Verilator.
+
+The clean whose last write-back response meets the walk end does not
+complete at either build, and the tests of a lowered request limit, a
+raised reserve and a partition at 1/256 of the port fail on the ingress and
+admission checkers alone. All eight are listed as known failures.
 
 ``make coverage`` is part of ``make ci``. It fails below 90% of lines or
 branches and on any unhit cover point that is not listed with its reason in

@@ -325,6 +325,7 @@ task automatic test_chk_reserve_raised();
   int unsigned fill;
   int unsigned new_reserve;
   int unsigned free_at_write;
+  int unsigned held_at_write;
   int          part;
   int          count;
 
@@ -333,7 +334,7 @@ task automatic test_chk_reserve_raised();
   part = 3 % NUM_PARTITIONS;
   fill = entries - 20;
   new_reserve = entries - 3 < 64 ? entries - 3 : 64;
-  count = int'(fill) + 6;
+  count = int'(fill) + 12;
   flow_partition = part;
   flow_limit = entries;
   flow_reserve = REQ_RESERVE_RESET;
@@ -349,17 +350,18 @@ task automatic test_chk_reserve_raised();
   check(s_axi_arvalid === 1'b1, "reserve raised: no read presented when the reserve was raised");
 
   // Reserve raised above the free entries
-  free_at_write = entries - flow_total;
   flow_reserve = new_reserve;
   flow_write(REG_REQ_RESERVE, 32'(new_reserve));
+  free_at_write = entries - flow_total;
+  held_at_write = flow_held[part];
   apb_expect(REG_REQ_RESERVE, 32'(new_reserve), 32'hFF, "REQ_RESERVE");
   check(s_axi_part_full[part] === 1'b1, $sformatf(
         "s_axi_part_full[%0d] clear with %0d entries free under a reserve of %0d",
         part, entries - flow_total, new_reserve));
   wait_cycles(200);
-  check(flow_held[part] < count, $sformatf(
-        "every read of partition %0d was taken although the reserve was raised to %0d",
-        part, new_reserve));
+  check(flow_peak <= held_at_write + 2 && flow_held[part] < count, $sformatf(
+        "partition %0d took entries up to %0d of %0d after the reserve rose to %0d (held %0d)",
+        part, flow_peak, count, new_reserve, held_at_write));
 
   // Drain
   u_cu.rready_pct = 100;
@@ -420,7 +422,7 @@ task automatic test_chk_slow_partition();
     break;
   end
   if (rate_issue.size() == lines) begin
-    first = int'(depth) + 4;
+    first = int'(lines) - 33;
     period = (rate_issue[lines-1] - rate_issue[first]) / longint'(lines - 1 - first);
     check(period >= LINE_RATE_CYCLES - 16 && period <= LINE_RATE_CYCLES + 16, $sformatf(
           "backlogged reads issued every %0d cycles at PART_BW.MAX 1, expected %0d",
