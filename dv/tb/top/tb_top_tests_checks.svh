@@ -392,6 +392,7 @@ task automatic test_chk_slow_partition();
   logic [31:0] data;
   longint      period;
   int          first;
+  bit          ahead;
 
   wait_init_done();
   part = 5 % NUM_PARTITIONS;
@@ -414,12 +415,13 @@ task automatic test_chk_slow_partition();
   // Memory reads against the refill
   check(rate_issue.size() == lines, $sformatf(
         "%0d memory reads of the partition's %0d lines", rate_issue.size(), lines));
-  for (int k = 1; k < rate_issue.size(); k++)
-  for (int j = 0; j < k; j++)
+  ahead = 0;
+  for (int k = 1; k < rate_issue.size() && !ahead; k++)
+  for (int j = 0; j < k && !ahead; j++)
   if (longint'(k - j) > (rate_issue[k] - rate_issue[j]) / LINE_RATE_CYCLES + depth + 3) begin
     fail($sformatf("memory reads %0d to %0d of the partition issued within %0d cycles",
                    j, k, rate_issue[k] - rate_issue[j]));
-    break;
+    ahead = 1;
   end
   if (rate_issue.size() == lines) begin
     first = int'(lines) - 33;
