@@ -2,13 +2,14 @@
 // tb_top_tests_checks.svh : maintenance end, flow-control and rate tests
 // =============================================================================
 
-localparam logic [15:0] REG_PARAM_PORT = 16'h0010;
-localparam logic [15:0] REG_REQ_RESERVE = 16'h00C0;
-localparam logic [15:0] REG_CNT_BASE = 16'h2000;
-localparam logic [15:0] REG_CNT_STRIDE = 16'h0010;
-localparam logic [15:0] CNT_MEM_BYTES = 16'h000C;
-localparam int LINE_RATE_CYCLES = 512;  // one line at PART_BW.MAX 1
-localparam int WALK_SLOT_CYCLES = 8;
+// Register offsets and rates
+localparam logic [15:0] REG_PARAM_PORT   = 16'h0010;
+localparam logic [15:0] REG_REQ_RESERVE  = 16'h00C0;
+localparam logic [15:0] REG_CNT_BASE     = 16'h2000;
+localparam logic [15:0] REG_CNT_STRIDE   = 16'h0010;
+localparam logic [15:0] CNT_MEM_BYTES    = 16'h000C;
+localparam int          LINE_RATE_CYCLES = 512;  // one line at PART_BW.MAX 1
+localparam int          WALK_SLOT_CYCLES = 8;
 
 // =============================================================================
 // Port-side counts
