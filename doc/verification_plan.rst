@@ -1718,9 +1718,7 @@ corners, and ``top_model_clean_copied_dirty``, whose clean does not complete
 in Verilator.
 
 The clean whose last write-back response meets the walk end does not
-complete at either build, and the tests of a lowered request limit, a
-raised reserve and a partition at 1/256 of the port fail on the ingress and
-admission checkers alone. All eight are listed as known failures.
+complete at either build, and its three tests are listed as known failures.
 
 ``make coverage`` is part of ``make ci``. It fails below 90% of lines or
 branches and on any unhit cover point that is not listed with its reason in
