@@ -332,6 +332,17 @@ module hw_l2_miss_mshr #(
   assign copy_cancels_super = alloc_copy && (alloc_copy_mshr == super_index);
   assign super_hands_victim = (|super_select) && vic_valid_reg[super_index] && !copy_cancels_super;
 
+  // A record that moves in the marking cycle takes the new mark along
+  wire copy_mark;
+  wire copy_clean;
+  wire super_mark;
+  wire super_clean;
+
+  assign copy_mark   = vic_mark_reg[alloc_copy_mshr] || mark_valid;
+  assign copy_clean  = vic_clean_reg[alloc_copy_mshr] || (mark_valid && mark_clean);
+  assign super_mark  = vic_mark_reg[super_index] || mark_valid;
+  assign super_clean = vic_clean_reg[super_index] || (mark_valid && mark_clean);
+
   // ===========================================================================
   // Resolver, one MSHR per cycle
   // ===========================================================================
@@ -553,7 +564,9 @@ module hw_l2_miss_mshr #(
   assign fill_op_way = way_reg[select_mshr_reg];
   assign fill_op_error = err_reg[select_mshr_reg];
   assign fill_op_dirty = dirty_reg[select_mshr_reg];
-  assign fill_op_clean = mark_reg[select_mshr_reg] && clean_reg[select_mshr_reg];
+  // A fill op taken in the marking cycle is cleaned as well
+  assign fill_op_clean = (mark_reg[select_mshr_reg] && clean_reg[select_mshr_reg]) ||
+      (mark_valid && mark_clean);
   assign fill_op_victim_valid = vic_valid_reg[select_mshr_reg];
   assign fill_op_victim_tag = vic_tag_reg[select_mshr_reg];
   assign fill_op_victim_dirty = vic_valid_reg[select_mshr_reg] && vic_dirty_reg[select_mshr_reg];
@@ -561,8 +574,9 @@ module hw_l2_miss_mshr #(
   // ===========================================================================
   // Pushes
   // ===========================================================================
-  assign push_mark      = (push_kind == `HW_L2_PUSH_VICTIM) ? vic_mark_reg[push_mshr] :
-      (push_kind == `HW_L2_PUSH_LINE) ? mark_reg[push_mshr] : 1'b0;
+  // Records that leave in the marking cycle carry the new mark with them
+  assign push_mark = (push_kind == `HW_L2_PUSH_VICTIM) ? (vic_mark_reg[push_mshr] || mark_valid) :
+      (push_kind == `HW_L2_PUSH_LINE) ? (mark_reg[push_mshr] || mark_valid) : 1'b0;
   assign push_source_ok = src_done[push_mshr] && !err_reg[push_mshr];
 
   // ===========================================================================
@@ -745,8 +759,8 @@ module hw_l2_miss_mshr #(
           err_reg[i]        <= 1'b0;
           newer_reg[i]      <= {MSHRS{1'b0}};
           dirty_reg[i]      <= alloc_write || (alloc_copy && vic_dirty_reg[alloc_copy_mshr]);
-          mark_reg[i]       <= alloc_copy && vic_mark_reg[alloc_copy_mshr];
-          clean_reg[i]      <= alloc_copy && vic_clean_reg[alloc_copy_mshr];
+          mark_reg[i]       <= alloc_copy && copy_mark;
+          clean_reg[i]      <= alloc_copy && copy_clean;
           no_source_reg[i]  <= alloc_write && (alloc_bypass || (&alloc_wstrb));
           if (alloc_source == `HW_L2_SRC_VICTIM_COPY) begin
             src_reg[i]       <= SRC_DATA;
@@ -761,8 +775,8 @@ module hw_l2_miss_mshr #(
           if (super_hands_victim) begin
             vic_valid_reg[i] <= 1'b1;
             vic_dirty_reg[i] <= vic_dirty_reg[super_index];
-            vic_mark_reg[i]  <= vic_mark_reg[super_index];
-            vic_clean_reg[i] <= vic_clean_reg[super_index];
+            vic_mark_reg[i]  <= super_mark;
+            vic_clean_reg[i] <= super_clean;
           end else begin
             vic_valid_reg[i] <= alloc_victim_valid;
             vic_dirty_reg[i] <= alloc_victim_dirty;

@@ -706,7 +706,8 @@ module hw_l2_miss_wbb #(
             older_reg[i][j] <= 1'b0;
           end
         end
-        if (mark_valid && live_vec[i]) begin
+        // An entry whose B arrives in the marking cycle owes nothing
+        if (mark_valid && live_vec[i] && !done_select[i]) begin
           mark_reg[i] <= 1'b1;
         end
       end
@@ -785,7 +786,7 @@ module hw_l2_miss_wbb #(
     end
   endgenerate
 
-  assign mark_busy = |mark_reg;
+  assign mark_busy = |(mark_reg & live_vec);
 
   always @(posedge clk) begin
     if (!rst_n) begin
