@@ -65,6 +65,15 @@ module hw_l2_miss_chk #(
     input logic                             m_fill_op_valid,
     input logic                             m_fill_op_ready,
     input logic [               MSHR_W-1:0] m_fill_op_mshr,
+    input logic                             m_fill_op_dirty,
+    input logic                             m_fill_op_clean,
+    input logic [         `HW_L2_SRC_W-1:0] s_alloc_source,
+    input logic [               MSHR_W-1:0] s_alloc_copy_mshr,
+    input logic [        `HW_L2_PUSH_W-1:0] s_wbb_push_kind,
+    input logic [               MSHR_W-1:0] s_wbb_push_mshr,
+    input logic                             s_mark_valid,
+    input logic                             s_mark_clean,
+    input logic                             m_mark_busy,
     // Internal state
     input logic [       MSHRS_PER_BANK-1:0] mshr_valid,
     input logic [       MSHRS_PER_BANK-1:0] mshr_way_valid,
@@ -81,7 +90,16 @@ module hw_l2_miss_chk #(
     input logic [                      1:0] drain_kind,
     input logic [           ENTRY_BITS-1:0] drain_entry,
     input logic [               PART_W-1:0] drain_part,
-    input logic                             queue_overflow
+    input logic                             queue_overflow,
+    input logic [       MSHRS_PER_BANK-1:0] mshr_active,
+    input logic [       MSHRS_PER_BANK-1:0] mshr_dirty,
+    input logic [       MSHRS_PER_BANK-1:0] mshr_mark,
+    input logic [       MSHRS_PER_BANK-1:0] mshr_clean,
+    input logic [       MSHRS_PER_BANK-1:0] victim_valid,
+    input logic [       MSHRS_PER_BANK-1:0] victim_mark,
+    input logic                             super_hands_victim,
+    input logic [            MSHR_BITS-1:0] super_index,
+    input logic [          WBB_ENTRIES-1:0] wbb_mark
 );
 
   localparam int MSHRS = MSHRS_PER_BANK;
@@ -351,6 +369,105 @@ module hw_l2_miss_chk #(
       (m_wr_partition[drain_entry*PART_W+:PART_W] != drain_part))
   else $error("miss: drain forces an entry of the waiting operation's own partition");
 
+  // ===========================================================================
+  // Completion marks
+  // ===========================================================================
+  logic [MSHR_BITS-1:0] push_owner;
+  logic [MSHR_BITS-1:0] copy_owner;
+  logic [MSHR_BITS-1:0] alloc_owner;
+  logic [MSHR_BITS-1:0] fill_owner;
+  logic                 push_marked;
+  logic                 super_marked;
+  logic                 copy_marked;
+
+  always_comb begin
+    push_owner = s_wbb_push_mshr[MSHR_BITS-1:0];
+    copy_owner = s_alloc_copy_mshr[MSHR_BITS-1:0];
+    alloc_owner = s_alloc_mshr[MSHR_BITS-1:0];
+    fill_owner = m_fill_op_mshr[MSHR_BITS-1:0];
+    push_marked  = ((s_wbb_push_kind == `HW_L2_PUSH_VICTIM) && victim_valid[push_owner] &&
+                    (victim_mark[push_owner] || s_mark_valid)) ||
+        ((s_wbb_push_kind == `HW_L2_PUSH_LINE) && (mshr_mark[push_owner] ||
+         (s_mark_valid && mshr_active[push_owner] && mshr_dirty[push_owner])));
+    super_marked = super_hands_victim && (victim_mark[super_index] || s_mark_valid);
+    copy_marked  = s_alloc_valid && (s_alloc_source == `HW_L2_SRC_VICTIM_COPY) &&
+        victim_valid[copy_owner] && (victim_mark[copy_owner] || s_mark_valid);
+  end
+
+  // What each mark must reach in the next cycle
+  logic                   marked_now;
+  logic [WBB_ENTRIES-1:0] entries_due;
+  logic [      MSHRS-1:0] records_due;
+  logic [      MSHRS-1:0] mshrs_due;
+  logic                   push_due;
+  logic [ ENTRY_BITS-1:0] push_slot;
+  logic                   record_due;
+  logic                   mshr_due;
+  logic [  MSHR_BITS-1:0] alloc_slot;
+
+  always_ff @(posedge clk) begin
+    marked_now  <= rst_n && s_mark_valid;
+    entries_due <= entry_live & ~(s_wr_done_valid ? (WBB_ENTRIES'(1) << s_wr_done_entry) : '0);
+    records_due <= victim_valid;
+    mshrs_due   <= mshr_active & mshr_dirty;
+    push_due    <= rst_n && s_wbb_push_valid && push_marked;
+    push_slot   <= push_entry;
+    record_due  <= rst_n && super_marked;
+    mshr_due    <= rst_n && copy_marked;
+    alloc_slot  <= alloc_owner;
+  end
+
+  // Marking at the end of the walk, from the state before the edge
+  a_mark_entries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      marked_now |-> ((entries_due & ~wbb_mark) == '0))
+  else
+    $error(
+        "miss: WBB entries %b waiting for their B at the end of the walk left unmarked",
+        entries_due & ~wbb_mark
+    );
+
+  a_mark_records :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      marked_now |-> ((records_due & victim_valid & ~victim_mark) == '0))
+  else $error("miss: victim records outstanding at the end of the walk left unmarked");
+
+  a_mark_mshrs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      marked_now |-> ((mshrs_due & mshr_active & ~mshr_mark) == '0))
+  else $error("miss: MSHRs holding dirty data at the end of the walk left unmarked");
+
+  // A mark belongs to an entry that waits for its B
+  a_mark_entry_live :
+  assert property (@(posedge clk) disable iff (!rst_n) (wbb_mark & ~entry_live) == '0)
+  else $error("miss: WBB mark held by entries %b that wait for no B", wbb_mark & ~entry_live);
+
+  // Marks move with their records
+  a_mark_push :
+  assert property (@(posedge clk) disable iff (!rst_n) push_due |-> wbb_mark[push_slot])
+  else $error("miss: WBB entry %0d pushed from marked data left unmarked", push_slot);
+
+  a_mark_supersede :
+  assert property (@(posedge clk) disable iff (!rst_n) record_due |-> victim_mark[alloc_slot])
+  else $error("miss: marked victim record handed to MSHR %0d lost its mark", alloc_slot);
+
+  a_mark_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_due |-> mshr_mark[alloc_slot])
+  else $error("miss: marked victim record copied into MSHR %0d lost its mark", alloc_slot);
+
+  a_mark_fill_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_fill_op_valid && m_fill_op_ready && m_fill_op_dirty &&
+      ((mshr_mark[fill_owner] && mshr_clean[fill_owner]) || (s_mark_valid && s_mark_clean)) |->
+      m_fill_op_clean)
+  else $error("miss: fill op of MSHR %0d marked by a clean taken unclean", fill_owner);
+
+  a_mark_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mark_busy == ((|(victim_mark & victim_valid & mshr_valid)) ||
+                      (|(mshr_mark & mshr_dirty & mshr_active)) || (|(wbb_mark & entry_live))))
+  else $error("miss: mark busy disagrees with the marked items left");
+
 endmodule
 
 bind hw_l2_miss hw_l2_miss_chk #(
@@ -363,20 +480,29 @@ bind hw_l2_miss hw_l2_miss_chk #(
     .ENTRY_W       (ENTRY_W)
 ) u_miss_chk (
     .*,
-    .mshr_valid     (u_mshr.valid_reg),
-    .mshr_way_valid (u_mshr.way_valid_reg),
-    .target_free    (target_free),
-    .entry_live     (entry_live),
-    .push_entry     (u_wbb.push_entry),
-    .cam_grant      (u_wbb.cam_grant),
-    .cam_grant_entry(u_wbb.cam_grant_entry),
-    .fill_grant     (u_wbb.fill_grant),
-    .fill_grant_vec (u_wbb.fill_grant_vec),
-    .fill_want      (u_wbb.fill_want),
-    .fill_grant_mshr(u_wbb.fill_grant_mshr),
-    .drain_state    (u_wbb.drain_state_reg),
-    .drain_kind     (u_wbb.drain_kind_reg),
-    .drain_entry    (u_wbb.drain_entry_reg),
-    .drain_part     (u_wbb.drain_part_reg),
-    .queue_overflow (queue_overflow)
+    .mshr_valid        (u_mshr.valid_reg),
+    .mshr_way_valid    (u_mshr.way_valid_reg),
+    .target_free       (target_free),
+    .entry_live        (entry_live),
+    .push_entry        (u_wbb.push_entry),
+    .cam_grant         (u_wbb.cam_grant),
+    .cam_grant_entry   (u_wbb.cam_grant_entry),
+    .fill_grant        (u_wbb.fill_grant),
+    .fill_grant_vec    (u_wbb.fill_grant_vec),
+    .fill_want         (u_wbb.fill_want),
+    .fill_grant_mshr   (u_wbb.fill_grant_mshr),
+    .drain_state       (u_wbb.drain_state_reg),
+    .drain_kind        (u_wbb.drain_kind_reg),
+    .drain_entry       (u_wbb.drain_entry_reg),
+    .drain_part        (u_wbb.drain_part_reg),
+    .queue_overflow    (queue_overflow),
+    .mshr_active       (u_mshr.active_vec),
+    .mshr_dirty        (u_mshr.dirty_reg),
+    .mshr_mark         (u_mshr.mark_reg),
+    .mshr_clean        (u_mshr.clean_reg),
+    .victim_valid      (u_mshr.vic_valid_reg),
+    .victim_mark       (u_mshr.vic_mark_reg),
+    .super_hands_victim(u_mshr.super_hands_victim),
+    .super_index       (u_mshr.super_index),
+    .wbb_mark          (u_wbb.mark_reg)
 );
