@@ -2040,6 +2040,12 @@ whether marked MSHRs holding dirty data must push their line at install.
 Marks move with a record on a supersede or a victim copy, and WBB entries
 pushed from marked data are marked (section 6.7).
 
+The marks are taken from the state in the cycle of ``m_mark_valid``. A WBB
+entry whose B arrives in that cycle is not marked. A victim record that is
+pushed, handed on or copied in that cycle, and the line of an MSHR pushed in
+it, carry the new mark. A fill op taken in that cycle cleans when
+``m_mark_clean`` is set.
+
 A miss unit holds ``m_mark_busy`` high while any marked victim record has
 not left its way, any marked MSHR holding dirty data has not finished its
 fill, or any marked WBB entry has not received its B. The operation
