@@ -1697,10 +1697,10 @@ changes: ``top_release_matrix``, which no longer reaches two of its
 corners, and ``top_model_clean_copied_dirty``, whose clean does not complete
 in Verilator.
 
-The clean whose last write-back response meets the walk end does not
-complete at either build, and the tests of a lowered request limit, a
-raised reserve and a partition at 1/256 of the port fail on the ingress and
-admission checkers alone. All eight are listed as known failures.
+The clean whose last write-back response meets the walk end completes at
+both builds. The tests of a lowered request limit, a raised reserve and a
+partition at 1/256 of the port fail on the ingress and admission checkers
+alone, and all five are listed as known failures.
 
 ``make coverage`` is part of ``make ci``. It fails below 90% of lines or
 branches and on any unhit cover point that is not listed with its reason in
