@@ -1691,11 +1691,9 @@ tests, ``top_share_8p_rate3_write``, ``top_share_64p_stream`` and
 measured causes. So are the latency-class tail at two banks, the monitor
 curve under uneven traffic (``top_monitor_curve_uneven``), whose error is
 that of 1-in-128 set sampling, ``top_response_buffer_full``, whose cover
-point cannot be reached as written, and two tests that fail at the
-revision that joined the admission, share-hold and output-register
-changes: ``top_release_matrix``, which no longer reaches two of its
-corners, and ``top_model_clean_copied_dirty``, whose clean does not complete
-in Verilator.
+point cannot be reached as written, and ``top_release_matrix``, which no
+longer reaches two of its corners since the revision that joined the
+admission, share-hold and output-register changes.
 
 The clean whose last write-back response meets the walk end completes at
 both builds. The tests of a lowered request limit, a raised reserve and a
