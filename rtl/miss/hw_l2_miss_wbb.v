@@ -674,7 +674,10 @@ module hw_l2_miss_wbb #(
           mark_reg[i] <= 1'b0;
           wait_force_reg[i] <= 1'b0;
         end
+        // The mark is cleared again at release, so a free entry never
+        // holds up completion
         if (release_select[i]) begin
+          mark_reg[i] <= 1'b0;
           if ((drain_state_reg == DRAIN_FORCE) && (drain_entry_reg == i[ENTRY_BITS-1:0]) && drain_wait_active) begin
             state_reg[i] <= ST_RES_DRAIN;
           end else begin
@@ -786,7 +789,7 @@ module hw_l2_miss_wbb #(
     end
   endgenerate
 
-  assign mark_busy = |(mark_reg & live_vec);
+  assign mark_busy = |mark_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
