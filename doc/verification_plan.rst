@@ -313,6 +313,10 @@ array from its write ports.
 | WBB                    | miss           | no two writes of one line in flight, no memory read of a line with a |
 |                        |                | valid WBB entry                                                      |
 +------------------------+----------------+----------------------------------------------------------------------+
+| completion marks       | miss           | every WBB entry, victim record and dirty MSHR at the end of the walk |
+|                        |                | is marked, a mark moves with its record, a WBB mark sits on an entry |
+|                        |                | that waits for its B, ``m_mark_busy`` equals the marks left          |
++------------------------+----------------+----------------------------------------------------------------------+
 | MSHR                   | miss           | one live MSHR per pending line, no memory read while a               |
 |                        |                | non-installing MSHR with dirty data holds the line, a write's B only |
 |                        |                | after its bytes are visible                                          |
