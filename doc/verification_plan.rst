@@ -313,6 +313,10 @@ array from its write ports.
 | WBB                    | miss           | no two writes of one line in flight, no memory read of a line with a |
 |                        |                | valid WBB entry                                                      |
 +------------------------+----------------+----------------------------------------------------------------------+
+| completion marks       | miss           | every WBB entry, victim record and dirty MSHR at the end of the walk |
+|                        |                | is marked, a mark moves with its record, a WBB mark sits on an entry |
+|                        |                | that waits for its B, ``m_mark_busy`` equals the marks left          |
++------------------------+----------------+----------------------------------------------------------------------+
 | MSHR                   | miss           | one live MSHR per pending line, no memory read while a               |
 |                        |                | non-installing MSHR with dirty data holds the line, a write's B only |
 |                        |                | after its bytes are visible                                          |
@@ -1711,14 +1715,9 @@ tests, ``top_share_8p_rate3_write``, ``top_share_64p_stream`` and
 measured causes. So are the latency-class tail at two banks, the monitor
 curve under uneven traffic (``top_monitor_curve_uneven``), whose error is
 that of 1-in-128 set sampling, ``top_response_buffer_full``, whose cover
-point cannot be reached as written, and two tests that fail at the
-revision that joined the admission, share-hold and output-register
-changes: ``top_release_matrix``, which no longer reaches two of its
-corners, and ``top_model_clean_copied_dirty``, whose clean does not complete
-in Verilator.
-
-The clean whose last write-back response meets the walk end does not
-complete at either build, and its three tests are listed as known failures.
+point cannot be reached as written, and ``top_release_matrix``, which no
+longer reaches two of its corners since the revision that joined the
+admission, share-hold and output-register changes.
 
 ``make coverage`` is part of ``make ci``. It fails below 90% of lines or
 branches and on any unhit cover point that is not listed with its reason in
