@@ -578,6 +578,13 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | seven. Every window after the switch is judged by the         |
 |                                      |         | expected-share rule (specification sections 8.3 and 8.6)      |
 +--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_share_2p_write_backs``         |         | A (MIN 192) and B (MIN 64) at MAX 256 on a memory taking a    |
+|                                      |         | line every 3 cycles, every request a partial write of a new   |
+|                                      |         | line that reads it and evicts a dirty line of its partition,  |
+|                                      |         | every window within 5% of 75% and 25% of the port bytes,      |
+|                                      |         | ``CNT_MEM_BYTES`` against the lines seen at the port and the  |
+|                                      |         | written lines read back                                       |
++--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_monitor_curve_*``              |         | loops, Zipf reuse and streams, each group bound to its own    |
 |                                      |         | partition, at the default build and at both ends of           |
 |                                      |         | ``SAMPLED_SETS``                                              |

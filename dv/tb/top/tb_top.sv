@@ -1382,6 +1382,7 @@ module tb_top
     else if (is_share_test(test_name)) run_share_test(test_name);
     else if (is_drain_test(test_name)) run_drain_test(test_name);
     else if (is_cover_test(test_name)) run_cover_test(test_name);
+    else if (is_write_back_share_test(test_name)) run_write_back_share_test(test_name);
     else run_test(test_name);
     finish_test();
   end
@@ -1459,5 +1460,6 @@ module tb_top
   `include "tb_top_tests_share.svh"
   `include "tb_top_tests_drain.svh"
   `include "tb_top_tests_cover.svh"
+  `include "tb_top_tests_share_wb.svh"
 
 endmodule
