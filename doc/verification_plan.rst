@@ -580,10 +580,12 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_share_2p_write_backs``         |         | A (MIN 192) and B (MIN 64) at MAX 256 on a memory taking a    |
 |                                      |         | line every 3 cycles, every request a partial write of a new   |
-|                                      |         | line that reads it and evicts a dirty line of its partition,  |
-|                                      |         | every window within 5% of 75% and 25% of the port bytes,      |
-|                                      |         | ``CNT_MEM_BYTES`` against the lines seen at the port and the  |
-|                                      |         | written lines read back                                       |
+|                                      |         | line that reads it and evicts a dirty line of its partition.  |
+|                                      |         | Every window must hold A and B within 5% of 75% and 25% of    |
+|                                      |         | the port bytes, both by ``CNT_MEM_BYTES`` and by the lines    |
+|                                      |         | seen at the port, and the written lines are read back. The    |
+|                                      |         | ``_wbb4`` run has four WBB entries a bank, so that fills wait |
+|                                      |         | for forced drains                                             |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_monitor_curve_*``              |         | loops, Zipf reuse and streams, each group bound to its own    |
 |                                      |         | partition, at the default build and at both ends of           |

@@ -65,10 +65,9 @@ function automatic longint unsigned lines_seen(input int partition);
 endfunction
 
 // CNT_MEM_BYTES, checked against the lines of the partition's addresses
-// seen just before and after the read when every victim is the requester's
-// own line. The counter may follow an issue by a cycle or two, so two lines
-// of slack are allowed on either side.
-task automatic read_mem_bytes(input int partition, input bit own_victims, input string label,
+// seen just before and after the read. The counter may follow an issue by a
+// cycle or two, so two lines of slack are allowed on either side.
+task automatic read_mem_bytes(input int partition, input string label,
                               output longint unsigned bytes);
   /*verilator no_inline_task*/
   logic            [31:0] data;
@@ -78,27 +77,24 @@ task automatic read_mem_bytes(input int partition, input bit own_victims, input 
   apb_read(counter_reg(partition, COUNTER_MEM_BYTES), data);
   seen_after = lines_seen(partition);
   bytes      = longint'(data);
-  if (own_victims)
-    check(bytes + 2 * 64 >= 64 * seen_before && bytes <= 64 * (seen_after + 2), $sformatf(
-          "%s: CNT_MEM_BYTES of partition %0d is %0d, memory port saw %0d to %0d lines",
-          label,
-          partition,
-          bytes,
-          seen_before,
-          seen_after
-          ));
+  check(bytes + 2 * 64 >= 64 * seen_before && bytes <= 64 * (seen_after + 2), $sformatf(
+        "%s: CNT_MEM_BYTES of partition %0d is %0d, memory port saw %0d to %0d lines",
+        label,
+        partition,
+        bytes,
+        seen_before,
+        seen_after
+        ));
 endtask
 
 // =============================================================================
 // Two partitions whose misses all write back
 // =============================================================================
 // A (MIN 192) and B (MIN 64), both with MAX 256, write partial lines to new
-// addresses. Each write misses, reads its line and evicts a dirty line, so
-// half the port's lines are write-backs. By default the partitions use
-// their own sets and ways, pre-filled with their own dirty lines, so every
-// victim is charged to the partition its address names. With +shared_ways
-// and +set_offset=0 both use every way of the same sets, and the victims of
-// one partition's fills are often the other's lines.
+// addresses. Each partition has its own half of the ways and its own eight
+// sets of every bank, pre-filled with its own dirty lines, so every write
+// misses, reads its line and evicts a dirty line that its address charges
+// to the writer. Half the port's lines are therefore write-backs.
 task automatic test_share_2p_write_backs();
   /*verilator no_inline_task*/
   int              partitions      [$];
@@ -107,10 +103,6 @@ task automatic test_share_2p_write_backs();
   int unsigned     interval;
   int unsigned     latency;
   int unsigned     burst;
-  int              set_offset;
-  bit              shared_ways;
-  bit              prefill;
-  bit              own_victims;
   int unsigned     fill_lines;
   longint unsigned reads_before    [2];
   longint unsigned writes_before   [2];
@@ -126,23 +118,18 @@ task automatic test_share_2p_write_backs();
   wait_init_done();
   partitions.push_back(2 % NUM_PARTITIONS);
   partitions.push_back(5 % NUM_PARTITIONS);
-  minimum     = '{192, 64};
-  windows     = plusarg_int("windows", 3);
-  interval    = plusarg_int("interval", 3);
-  latency     = plusarg_int("latency", 60);
-  burst       = plusarg_int("burst", 8);
-  set_offset  = plusarg_int("set_offset", 4);
-  shared_ways = plusarg_int("shared_ways", 0) != 0;
-  prefill     = plusarg_int("prefill", 1) != 0;
-  own_victims = !shared_ways || set_offset % (SETS_PER_BANK / WRITE_BACK_SETS) != 0;
-  fill_lines  = NUM_BANKS * WRITE_BACK_SETS * (shared_ways ? NUM_WAYS : NUM_WAYS / 2);
+  minimum    = '{192, 64};
+  windows    = plusarg_int("windows", 3);
+  interval   = plusarg_int("interval", 3);
+  latency    = plusarg_int("latency", 60);
+  burst      = plusarg_int("burst", 8);
+  fill_lines = NUM_BANKS * WRITE_BACK_SETS * (NUM_WAYS / 2);
 
   // Settings: halves of the ways, shares and request limits
   foreach (partitions[i]) begin
     int p;
     p = partitions[i];
-    if (!shared_ways)
-      set_shadow(p, i == 0 ? ALL_WAYS >> (NUM_WAYS / 2) : ALL_WAYS << (NUM_WAYS / 2));
+    set_shadow(p, i == 0 ? ALL_WAYS >> (NUM_WAYS / 2) : ALL_WAYS << (NUM_WAYS / 2));
     apb_write(part_reg(p, PART_BW), (32'd256 << 16) | 32'(minimum[i]));
     apb_write(part_reg(p, PART_REQ_LIMIT), 32'd56);
     cores[i].max_outstanding = 64;
@@ -150,31 +137,26 @@ task automatic test_share_2p_write_backs();
   commit_masks();
   apb_write(REG_BURST, 32'(burst));
 
-  // Pre-fill of every usable way of the sets with dirty lines
+  // Pre-fill of every way of the sets with dirty lines
   quiet_ddr();
-  if (prefill) begin
-    foreach (partitions[i]) begin
-      for (int k = 0; k < int'(fill_lines); k++)
-      write_req(i, i * WRITE_BACK_IDS + k % WRITE_BACK_IDS, write_back_line(
-                partitions[i], set_offset * i, k), partitions[i], WRITE_BACK_STROBES);
-      drain(200000);
-    end
-  end
   foreach (partitions[i]) begin
     int p;
+    logic [31:0] data;
     p = partitions[i];
-    if (prefill && own_victims) begin
-      logic [31:0] data;
-      apb_read(counter_reg(p, COUNTER_OCCUPANCY), data);
-      check(data == 32'(fill_lines), $sformatf(
-            "partition %0d holds %0d lines after the pre-fill, expected %0d", p, data, fill_lines));
-      check(pool_mem_reads[p] == longint'(fill_lines) && pool_mem_writes[p] == 0, $sformatf(
-            "pre-fill of partition %0d took %0d memory reads and %0d writes",
-            p,
-            pool_mem_reads[p],
-            pool_mem_writes[p]
-            ));
+    for (int k = 0; k < int'(fill_lines); k++) begin
+      write_req(i, i * WRITE_BACK_IDS + k % WRITE_BACK_IDS, write_back_line(
+                p, i * SETS_PER_BANK / (2 * WRITE_BACK_SETS), k), p, WRITE_BACK_STROBES);
     end
+    drain(200000);
+    apb_read(counter_reg(p, COUNTER_OCCUPANCY), data);
+    check(data == 32'(fill_lines), $sformatf(
+          "partition %0d holds %0d lines after the pre-fill, expected %0d", p, data, fill_lines));
+    check(pool_mem_reads[p] == longint'(fill_lines) && pool_mem_writes[p] == 0, $sformatf(
+          "pre-fill of partition %0d took %0d memory reads and %0d writes",
+          p,
+          pool_mem_reads[p],
+          pool_mem_writes[p]
+          ));
     reads_before[i]  = pool_mem_reads[p];
     writes_before[i] = pool_mem_writes[p];
   end
@@ -189,8 +171,8 @@ task automatic test_share_2p_write_backs();
   foreach (partitions[i]) begin
     fork
       automatic int core = i;
-      feed_write_backs(core, partitions[core], set_offset * core, core * WRITE_BACK_IDS,
-                       64'(prefill ? fill_lines : 0));
+      feed_write_backs(core, partitions[core], core * SETS_PER_BANK / (2 * WRITE_BACK_SETS),
+                       core * WRITE_BACK_IDS, 64'(fill_lines));
     join_none
   end
 
@@ -210,7 +192,7 @@ task automatic test_share_2p_write_backs();
     port_lines.push_back(lines_seen(partitions[0]) + lines_seen(partitions[1]));
     foreach (partitions[i]) begin
       longint unsigned bytes;
-      read_mem_bytes(partitions[i], own_victims, $sformatf("window %0d boundary", w), bytes);
+      read_mem_bytes(partitions[i], $sformatf("window %0d boundary", w), bytes);
       counter[i].push_back(bytes);
     end
   end
@@ -236,7 +218,7 @@ task automatic test_share_2p_write_backs();
       end
     end
     $display(
-        "tb_top: window %0d: %0d lines at the port, %0d written; charged A %0d bytes (%0.2f%%, %0.1f%%), B %0d bytes (%0.2f%%, %0.1f%%); by address A %0.2f%% B %0.2f%%",
+        "tb_top: window %0d: %0d lines at the port, %0d written; charged A %0d bytes (%0.2f%%, %0.1f%% from expected), B %0d bytes (%0.2f%%, %0.1f%% from expected); by address A %0.2f%% B %0.2f%%",
         w, port_lines[w+1] - port_lines[w], written[w+1] - written[w], charged[0],
         100.0 * real'(charged[0]) / total, 100.0 * error[0], charged[1],
         100.0 * real'(charged[1]) / total, 100.0 * error[1],
@@ -252,16 +234,11 @@ task automatic test_share_2p_write_backs();
           100.0 * counter_worst[i]
           ));
 
-  // The same by address at the port, where the address names the charge
-  if (own_victims) begin
-    judge_windows(partitions, 0, burst, "write-backs", worst, worst_partition, worst_window);
-    $display(
-        "tb_top: TARGET share worst window with write-backs: %0.1f%% (partition %0d, window %0d)",
-        100.0 * worst, worst_partition, worst_window);
-  end else begin
-    worst = counter_worst[0] > counter_worst[1] ? counter_worst[0] : counter_worst[1];
-    $display("tb_top: TARGET share worst window with write-backs, charged: %0.1f%%", 100.0 * worst);
-  end
+  // The same from the lines seen at the port, whose addresses name the charge
+  judge_windows(partitions, 0, burst, "write-backs", worst, worst_partition, worst_window);
+  $display(
+      "tb_top: TARGET share worst window with write-backs: %0.1f%% (partition %0d, window %0d)",
+      100.0 * worst, worst_partition, worst_window);
   foreach (partitions[i])
     check(share_fewest[partitions[i]] >= 8, $sformatf(
           "partition %0d had only %0d requests inside the block at one point",
@@ -269,7 +246,7 @@ task automatic test_share_2p_write_backs();
           share_fewest[partitions[i]]
           ));
 
-  // Quiet memory, then every write has read its line
+  // Quiet memory, then every write has one read and one write-back
   write_back_feeding = 0;
   wait_cycles(2);
   foreach (partitions[i]) write_back_pushed[partitions[i]] -= cores[i].directed.size();
@@ -279,55 +256,36 @@ task automatic test_share_2p_write_backs();
   drain(400000);
   drain_memory();
   share_model = null;
-  begin
+  foreach (partitions[i]) begin
     logic            [31:0] data;
-    longint unsigned        charged;
-    charged = 0;
-    foreach (partitions[i]) begin
-      int              p;
-      longint unsigned writes;
-      p      = partitions[i];
-      writes = write_back_pushed[p];
-      apb_read(counter_reg(p, COUNTER_MEM_BYTES), data);
-      charged += longint'(data);
-      check(pool_mem_reads[p] - reads_before[i] == writes, $sformatf(
-            "partition %0d: %0d writes took %0d memory reads",
-            p,
-            writes,
-            pool_mem_reads[p] - reads_before[i]
-            ));
-      if (own_victims) begin
-        check(longint'(data) == 64 * lines_seen(p), $sformatf(
-              "partition %0d: CNT_MEM_BYTES %0d, memory port saw %0d lines (%0d bytes)",
-              p,
-              data,
-              lines_seen(
-                  p
-              ),
-              64 * lines_seen(
-                  p
-              )
-              ));
-        if (prefill)
-          check(pool_mem_writes[p] - writes_before[i] == writes, $sformatf(
-                "partition %0d: %0d writes over dirty lines took %0d write-backs",
-                p,
-                writes,
-                pool_mem_writes[p] - writes_before[i]
-                ));
-      end
-      $display("tb_top: partition %0d: %0d partial writes, %0d memory reads and %0d writes", p,
-               writes, pool_mem_reads[p] - reads_before[i], pool_mem_writes[p] - writes_before[i]);
-    end
-    check(charged == 64 * (lines_seen(partitions[0]) + lines_seen(partitions[1])), $sformatf(
-          "CNT_MEM_BYTES of the two partitions add up to %0d, memory port saw %0d lines",
-          charged,
+    int                     p;
+    longint unsigned        writes;
+    p      = partitions[i];
+    writes = write_back_pushed[p];
+    apb_read(counter_reg(p, COUNTER_MEM_BYTES), data);
+    check(longint'(data) == 64 * lines_seen(p), $sformatf(
+          "partition %0d: CNT_MEM_BYTES %0d, memory port saw %0d lines (%0d bytes)",
+          p,
+          data,
           lines_seen(
-              partitions[0]
-          ) + lines_seen(
-              partitions[1]
+              p
+          ),
+          64 * lines_seen(
+              p
           )
           ));
+    check(
+        pool_mem_reads[p] - reads_before[i] == writes &&
+              pool_mem_writes[p] - writes_before[i] == writes,
+        $sformatf(
+        "partition %0d: %0d writes took %0d memory reads and %0d write-backs",
+        p,
+        writes,
+        pool_mem_reads[p] - reads_before[i],
+        pool_mem_writes[p] - writes_before[i]
+        ));
+    $display("tb_top: partition %0d: %0d partial writes, %0d memory reads and %0d write-backs", p,
+             writes, pool_mem_reads[p] - reads_before[i], pool_mem_writes[p] - writes_before[i]);
   end
 
   // Every written line read again through the scoreboard
