@@ -260,32 +260,26 @@ task automatic test_share_2p_write_backs();
     logic            [31:0] data;
     int                     p;
     longint unsigned        writes;
-    p      = partitions[i];
-    writes = write_back_pushed[p];
+    longint unsigned        reads;
+    longint unsigned        write_backs;
+    longint unsigned        seen;
+    p           = partitions[i];
+    writes      = write_back_pushed[p];
+    reads       = pool_mem_reads[p] - reads_before[i];
+    write_backs = pool_mem_writes[p] - writes_before[i];
+    seen        = lines_seen(p);
     apb_read(counter_reg(p, COUNTER_MEM_BYTES), data);
-    check(longint'(data) == 64 * lines_seen(p), $sformatf(
-          "partition %0d: CNT_MEM_BYTES %0d, memory port saw %0d lines (%0d bytes)",
+    check(longint'(data) == 64 * seen, $sformatf(
+          "partition %0d: CNT_MEM_BYTES %0d, memory port saw %0d lines", p, data, seen));
+    check(reads == writes && write_backs == writes, $sformatf(
+          "partition %0d: %0d writes took %0d memory reads and %0d write-backs",
           p,
-          data,
-          lines_seen(
-              p
-          ),
-          64 * lines_seen(
-              p
-          )
+          writes,
+          reads,
+          write_backs
           ));
-    check(
-        pool_mem_reads[p] - reads_before[i] == writes &&
-              pool_mem_writes[p] - writes_before[i] == writes,
-        $sformatf(
-        "partition %0d: %0d writes took %0d memory reads and %0d write-backs",
-        p,
-        writes,
-        pool_mem_reads[p] - reads_before[i],
-        pool_mem_writes[p] - writes_before[i]
-        ));
     $display("tb_top: partition %0d: %0d partial writes, %0d memory reads and %0d write-backs", p,
-             writes, pool_mem_reads[p] - reads_before[i], pool_mem_writes[p] - writes_before[i]);
+             writes, reads, write_backs);
   end
 
   // Every written line read again through the scoreboard
