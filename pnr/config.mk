@@ -41,3 +41,14 @@ export PLACE_DENSITY     ?= 0.60
 
 # The units' wide buses need a pin on every track of the die edge.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# The margins keep slack in hand for the step from global-route estimates
+# to extracted wires. The setup margin also limits the hold buffers on paths
+# that are short at the fast corner and long at the slow one, such as the
+# bandwidth limits into memport's adders.
+export HOLD_SLACK_MARGIN     = 10
+export SETUP_SLACK_MARGIN    = 40
+export POST_GLOBAL_ROUTE_TCL = $(PNR_HOME)/hold.tcl
