@@ -2,7 +2,7 @@
 # hold.tcl : hold repair after global routing, without the buffer cap
 # =============================================================================
 # Ports are timed from the clock's source edge while their registers sit
-# 140 to 250 ps down the tree, so most input bits take a chain of hold
+# 140 to 400 ps down the tree, so most input bits take a chain of hold
 # buffers. The flow's own repair stops at a buffer count of a fifth of the
 # cells, so it runs again here without that cap.
 
