@@ -225,6 +225,8 @@ module hw_l2_admit #(
   wire [NUM_GROUPS*NUM_BANKS*CAND_W-1:0] group_normal_cand;
   wire [       NUM_GROUPS*NUM_BANKS-1:0] group_later_valid;
   wire [NUM_GROUPS*NUM_BANKS*CAND_W-1:0] group_later_cand;
+  wire [       NUM_GROUPS*NUM_BANKS-1:0] group_normal_woken;
+  wire [       NUM_GROUPS*NUM_BANKS-1:0] group_later_woken;
 
   wire [                  NUM_BANKS-1:0] m_op_valid_int;
   wire [                  NUM_BANKS-1:0] op_is_write;
@@ -295,6 +297,8 @@ module hw_l2_admit #(
   // ---------------------------------------------------------------------------
   wire [        REQ_ENTRIES-1:0] req_urgent;
   wire [        REQ_ENTRIES-1:0] req_normal;
+  wire [        REQ_ENTRIES-1:0] entry_woken;
+  wire [          NUM_BANKS-1:0] present_wbb;
   wire [        REQ_ENTRIES-1:0] entry_retry;
   wire [REQ_ENTRIES*ENTRY_W-1:0] entry_rank;
   wire [ REQ_ENTRIES*PART_W-1:0] entry_rel;
@@ -366,6 +370,7 @@ module hw_l2_admit #(
       .rr_base           (rr_base),
       .req_urgent        (req_urgent),
       .req_normal        (req_normal),
+      .entry_woken       (entry_woken),
       .entry_retry       (entry_retry),
       .entry_rank        (entry_rank),
       .entry_rel         (entry_rel),
@@ -373,7 +378,8 @@ module hw_l2_admit #(
       .entry_part        (entry_part),
       .entry_set         (entry_set),
       .entry_op          (entry_op),
-      .present_tag       (m_op_tag)
+      .present_tag       (m_op_tag),
+      .present_wbb       (present_wbb)
   );
 
   // Completion of the previous cycle, which ages the ranks of group winners
@@ -416,6 +422,7 @@ module hw_l2_admit #(
           .rst_n       (rst_n),
           .req_urgent  (req_urgent[FIRST+:GROUP_SIZE]),
           .req_normal  (req_normal[FIRST+:GROUP_SIZE]),
+          .entry_woken (entry_woken[FIRST+:GROUP_SIZE]),
           .entry_retry (entry_retry[FIRST+:GROUP_SIZE]),
           .entry_rank  (entry_rank[FIRST*ENTRY_W+:GROUP_SIZE*ENTRY_W]),
           .entry_rel   (entry_rel[FIRST*PART_W+:GROUP_SIZE*PART_W]),
@@ -432,7 +439,9 @@ module hw_l2_admit #(
           .normal_valid(group_normal_valid[group*NUM_BANKS+:NUM_BANKS]),
           .normal_cand (group_normal_cand[group*NUM_BANKS*CAND_W+:NUM_BANKS*CAND_W]),
           .later_valid (group_later_valid[group*NUM_BANKS+:NUM_BANKS]),
-          .later_cand  (group_later_cand[group*NUM_BANKS*CAND_W+:NUM_BANKS*CAND_W])
+          .later_cand  (group_later_cand[group*NUM_BANKS*CAND_W+:NUM_BANKS*CAND_W]),
+          .normal_woken(group_normal_woken[group*NUM_BANKS+:NUM_BANKS]),
+          .later_woken (group_later_woken[group*NUM_BANKS+:NUM_BANKS])
       );
     end
   endgenerate
@@ -512,6 +521,7 @@ module hw_l2_admit #(
       wire [NUM_CANDS-1:0] urgent_more;
       wire [NUM_CANDS-1:0] normal_valid;
       wire [NUM_CANDS*CAND_W-1:0] normal_cand;
+      wire [NUM_CANDS-1:0] normal_woken;
       wire newest_here = newest_valid_reg && (newest_bank_reg == BANK);
 
       // A group whose urgent or normal winner is in the dispatch register
@@ -533,12 +543,15 @@ module hw_l2_admit #(
             group_normal_valid[index*NUM_BANKS+bank];
         assign normal_cand[index*CAND_W+:CAND_W] = normal_loaded ?
             group_later_cand[(index*NUM_BANKS+bank)*CAND_W+:CAND_W] : normal_first;
+        assign normal_woken[index] = normal_loaded ? group_later_woken[index*NUM_BANKS+bank] :
+            group_normal_woken[index*NUM_BANKS+bank];
       end
       assign urgent_valid[NUM_GROUPS] = newest_here && newest_urgent_reg;
       assign urgent_more[NUM_GROUPS] = 1'b0;
       assign normal_valid[NUM_GROUPS] = newest_here && !newest_urgent_reg;
       assign urgent_cand[NUM_GROUPS*CAND_W+:CAND_W] = newest_cand_reg;
       assign normal_cand[NUM_GROUPS*CAND_W+:CAND_W] = newest_cand_reg;
+      assign normal_woken[NUM_GROUPS] = 1'b0;
 
       // Second pick stage and dispatch register
       hw_l2_admit_pick #(
@@ -561,6 +574,7 @@ module hw_l2_admit #(
           .urgent_more      (urgent_more),
           .normal_valid     (normal_valid),
           .normal_cand      (normal_cand),
+          .normal_woken     (normal_woken),
           .done_valid       (done_valid_reg),
           .done_rank        (done_rank_reg),
           .window_valid     (s_window_valid[bank*WIN_SLOTS+:WIN_SLOTS]),
@@ -571,6 +585,7 @@ module hw_l2_admit #(
           .write_allow      (write_allow[bank]),
           .write_blocked    (|urgent_write_others),
           .wbb_free         (s_wbb_free[bank]),
+          .held_wbb         (present_wbb[bank]),
           .write_want       (write_want[bank]),
           .write_urgent     (write_urgent[bank]),
           .write_hold       (write_hold[bank]),

@@ -23,6 +23,7 @@ module hw_l2_admit_group #(
     // Entries of the group
     input  wire [        GROUP_SIZE-1:0] req_urgent,
     input  wire [        GROUP_SIZE-1:0] req_normal,
+    input  wire [        GROUP_SIZE-1:0] entry_woken,
     input  wire [        GROUP_SIZE-1:0] entry_retry,
     input  wire [GROUP_SIZE*ENTRY_W-1:0] entry_rank,
     input  wire [ GROUP_SIZE*PART_W-1:0] entry_rel,
@@ -40,7 +41,9 @@ module hw_l2_admit_group #(
     output reg  [         NUM_BANKS-1:0] normal_valid,
     output reg  [  NUM_BANKS*CAND_W-1:0] normal_cand,
     output reg  [         NUM_BANKS-1:0] later_valid,
-    output reg  [  NUM_BANKS*CAND_W-1:0] later_cand
+    output reg  [  NUM_BANKS*CAND_W-1:0] later_cand,
+    output reg  [         NUM_BANKS-1:0] normal_woken,
+    output reg  [         NUM_BANKS-1:0] later_woken
 );
 
   localparam integer KEY_W = PART_W + ENTRY_W;
@@ -91,6 +94,12 @@ module hw_l2_admit_group #(
     end
   endgenerate
 
+  // A woken retried entry without a grant stands for its group only while no
+  // other normal entry of its bank is ready there, so that it never hides
+  // an entry that can be dispatched.
+  wire [GROUP_SIZE-1:0] ready_normal = req_normal & ~entry_woken;
+  wire [GROUP_SIZE-1:0] normal_req;
+
   wire [GROUP_SIZE-1:0] urgent_win;
   wire [GROUP_SIZE-1:0] urgent_behind;
   wire [GROUP_SIZE-1:0] second_win;
@@ -108,15 +117,17 @@ module hw_l2_admit_group #(
       wire [GROUP_SIZE-1:0] older_rivals = rivals & older[entry*GROUP_SIZE+:GROUP_SIZE];
       wire urgent_lose = |(req_urgent & older_rivals);
       wire second_lose = |(req_urgent & ~urgent_win & older_rivals);
-      wire normal_lose = |(req_normal & rivals & nearer[entry*GROUP_SIZE+:GROUP_SIZE]);
-      wire later_lose = |(req_normal & ~normal_win & rivals & nearer[entry*GROUP_SIZE+:GROUP_SIZE]);
+      wire normal_lose = |(normal_req & rivals & nearer[entry*GROUP_SIZE+:GROUP_SIZE]);
+      wire later_lose = |(normal_req & ~normal_win & rivals & nearer[entry*GROUP_SIZE+:GROUP_SIZE]);
+
+      assign normal_req[entry] = req_normal[entry] && !(entry_woken[entry] && |(ready_normal & rivals));
 
       assign urgent_win[entry] = req_urgent[entry] && !urgent_lose;
       assign urgent_behind[entry] = req_urgent[entry] && urgent_lose;
       assign second_win[entry] = req_urgent[entry] && urgent_lose && !second_lose;
       assign second_behind[entry] = req_urgent[entry] && second_lose;
-      assign normal_win[entry] = req_normal[entry] && !normal_lose;
-      assign later_win[entry] = req_normal[entry] && normal_lose && !later_lose;
+      assign normal_win[entry] = normal_req[entry] && !normal_lose;
+      assign later_win[entry] = normal_req[entry] && normal_lose && !later_lose;
       assign cand[entry] = {
         INDEX,
         entry_rank[entry*ENTRY_W+:ENTRY_W],
@@ -142,6 +153,8 @@ module hw_l2_admit_group #(
   reg [NUM_BANKS*CAND_W-1:0] normal_cand_next;
   reg [NUM_BANKS-1:0] later_valid_next;
   reg [NUM_BANKS*CAND_W-1:0] later_cand_next;
+  reg [NUM_BANKS-1:0] normal_woken_next;
+  reg [NUM_BANKS-1:0] later_woken_next;
 
   integer bank;
   integer member;
@@ -156,6 +169,8 @@ module hw_l2_admit_group #(
     normal_cand_next  = {(NUM_BANKS * CAND_W) {1'b0}};
     later_valid_next  = {NUM_BANKS{1'b0}};
     later_cand_next   = {(NUM_BANKS * CAND_W) {1'b0}};
+    normal_woken_next = {NUM_BANKS{1'b0}};
+    later_woken_next  = {NUM_BANKS{1'b0}};
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
       for (member = 0; member < GROUP_SIZE; member = member + 1) begin
         if (entry_bank[member*BANK_W+:BANK_W] == bank[BANK_W-1:0]) begin
@@ -177,11 +192,13 @@ module hw_l2_admit_group #(
           end
           if (normal_win[member]) begin
             normal_valid_next[bank] = 1'b1;
+            normal_woken_next[bank] = entry_woken[member];
             normal_cand_next[bank*CAND_W+:CAND_W] = normal_cand_next[bank*CAND_W+:CAND_W] |
                 cand[member];
           end
           if (later_win[member]) begin
             later_valid_next[bank] = 1'b1;
+            later_woken_next[bank] = entry_woken[member];
             later_cand_next[bank*CAND_W+:CAND_W] = later_cand_next[bank*CAND_W+:CAND_W] |
                 cand[member];
           end
@@ -210,10 +227,12 @@ module hw_l2_admit_group #(
 
   // Fields are qualified by the valid bits
   always @(posedge clk) begin
-    urgent_cand <= urgent_cand_next;
-    second_cand <= second_cand_next;
-    normal_cand <= normal_cand_next;
-    later_cand  <= later_cand_next;
+    normal_woken <= normal_woken_next;
+    later_woken  <= later_woken_next;
+    urgent_cand  <= urgent_cand_next;
+    second_cand  <= second_cand_next;
+    normal_cand  <= normal_cand_next;
+    later_cand   <= later_cand_next;
   end
 
 endmodule

@@ -26,6 +26,7 @@ module hw_l2_admit_pick #(
     input  wire [              NUM_CANDS-1:0] urgent_more,
     input  wire [              NUM_CANDS-1:0] normal_valid,
     input  wire [       NUM_CANDS*CAND_W-1:0] normal_cand,
+    input  wire [              NUM_CANDS-1:0] normal_woken,
     // Completion of the previous cycle, to age the rank of the held op
     input  wire                               done_valid,
     input  wire [                ENTRY_W-1:0] done_rank,
@@ -40,6 +41,7 @@ module hw_l2_admit_pick #(
     input  wire                               write_allow,
     input  wire                               write_blocked,
     input  wire                               wbb_free,
+    input  wire                               held_wbb,
     output wire                               write_want,
     output wire                               write_urgent,
     output wire                               write_hold,
@@ -131,10 +133,60 @@ module hw_l2_admit_pick #(
   assign rr_base = rr_stay ? rr_part_next : rr_part_next + PART_ONE;
 
   // The first stage sorted this cycle's candidates against the base of the
-  // previous cycle. When the take of this cycle moves the base, only a
-  // candidate of the new base partition is known to be first, so the
-  // weighted class waits one cycle for the other partitions.
-  wire base_moved = (rr_base != base_used_reg);
+  // previous cycle. When the base moves past partitions that still show a
+  // group winner, those winners may hide older entries of any partition, so
+  // the weighted class waits one cycle. Both outcomes of the take are
+  // judged from registers and the take only selects.
+  wire [WEIGHT_W-1:0] weight_idle = weight_all[rr_part_reg*WEIGHT_W+:WEIGHT_W];
+  wire [WEIGHT_W-1:0] weight_taken = weight_all[m_op_partition*WEIGHT_W+:WEIGHT_W];
+  wire [WEIGHT_W-1:0] count_taken = !same_part ? WEIGHT_ONE :
+      (rr_count_reg == {WEIGHT_W{1'b1}}) ? rr_count_reg : rr_count_reg + WEIGHT_ONE;
+  wire [WEIGHT_W-1:0] limit_idle = (weight_idle == {WEIGHT_W{1'b0}}) ? WEIGHT_ONE : weight_idle;
+  wire [WEIGHT_W-1:0] limit_taken = (weight_taken == {WEIGHT_W{1'b0}}) ? WEIGHT_ONE : weight_taken;
+  wire stay_idle = (rr_count_reg < limit_idle);
+  wire stay_taken = (count_taken < limit_taken);
+  wire [PART_W-1:0] base_idle = stay_idle ? rr_part_reg : rr_part_reg + PART_ONE;
+  wire [PART_W-1:0] base_taken = m_op_urgent ? base_idle :
+      stay_taken ? m_op_partition : m_op_partition + PART_ONE;
+  wire [PART_W-1:0] passed_idle = base_idle - base_used_reg;
+  wire [PART_W-1:0] passed_taken = base_taken - base_used_reg;
+
+  reg hide_idle;
+  reg hide_taken;
+  integer group_cand;
+  always @* begin
+    hide_idle  = 1'b0;
+    hide_taken = 1'b0;
+    for (group_cand = 0; group_cand < NEWEST; group_cand = group_cand + 1) begin
+      if (normal_valid[group_cand] &&
+          (normal_cand[group_cand*CAND_W+REL_LSB+:PART_W] < passed_idle)) begin
+        hide_idle = 1'b1;
+      end
+      if (normal_valid[group_cand] &&
+          (normal_cand[group_cand*CAND_W+REL_LSB+:PART_W] < passed_taken)) begin
+        hide_taken = 1'b1;
+      end
+    end
+  end
+
+  wire base_hides = taken ? hide_taken : hide_idle;
+
+  // A group winner that was granted in the request table and has lost its
+  // grant since may hide the rest of its group in the same way. A woken
+  // winner without a grant stands alone in its group and hides nothing.
+  reg  grant_stale;
+  always @* begin
+    grant_stale = 1'b0;
+    for (group_cand = 0; group_cand < NEWEST; group_cand = group_cand + 1) begin
+      if (normal_valid[group_cand] && !normal_woken[group_cand] &&
+          normal_cand[group_cand*CAND_W+RETRY_LSB] &&
+          !part_bit(
+              grant_hold, normal_cand[group_cand*CAND_W+PART_LSB+:PART_W]
+          )) begin
+        grant_stale = 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -158,14 +210,15 @@ module hw_l2_admit_pick #(
 
   reg recall_valid_reg;
   reg recall_urgent_reg;
+  reg recall_wbb_reg;
   reg [CAND_W-1:0] recall_cand_reg;
 
   wire [ALL_CANDS-1:0] urgent_valid_all = {recall_valid_reg && recall_urgent_reg, urgent_valid};
   wire [ALL_CANDS-1:0] urgent_more_all = {1'b0, urgent_more};
-  // A recalled write-back move waits for m_wbb_free like its first pick
-  wire recall_move_write = (recall_cand_reg[OP_LSB+:OP_W] == `HW_L2_OP_MOVE_WRITE);
+  // A recalled move retried for a full WBB waits for m_wbb_free like its
+  // first pick. A released move needs no free entry.
   wire [ALL_CANDS-1:0] normal_valid_all = {
-    recall_valid_reg && !recall_urgent_reg && (!recall_move_write || wbb_free), normal_valid
+    recall_valid_reg && !recall_urgent_reg && (!recall_wbb_reg || wbb_free), normal_valid
   };
   wire [ALL_CANDS*CAND_W-1:0] urgent_cand_all = {recall_cand_reg, urgent_cand};
   wire [ALL_CANDS*CAND_W-1:0] normal_cand_all = {recall_cand_reg, normal_cand};
@@ -226,7 +279,7 @@ module hw_l2_admit_pick #(
       assign read_ok[cand] = urgent_ok[cand] && !u_write;
       assign read_block[cand] = urgent_block[cand] || (urgent_ok[cand] && u_write && urgent_more_all[cand]);
       assign normal_ok[cand] = normal_valid_all[cand] && !n_in_register && !n_blocked && n_granted &&
-          (!base_moved || (n_rel == {PART_W{1'b0}}));
+          !base_hides && !grant_stale;
     end
   endgenerate
 
@@ -442,6 +495,7 @@ module hw_l2_admit_pick #(
 
   always @(posedge clk) begin
     recall_urgent_reg <= held_urgent;
+    recall_wbb_reg <= held_wbb;
     recall_cand_reg <= {
       m_op_entry,
       held_rank_reg - (held_ages ? RANK_ONE : {ENTRY_W{1'b0}}),

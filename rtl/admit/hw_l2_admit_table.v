@@ -75,6 +75,7 @@ module hw_l2_admit_table #(
     // Per-entry candidates
     output wire [              REQ_ENTRIES-1:0] req_urgent,
     output wire [              REQ_ENTRIES-1:0] req_normal,
+    output wire [              REQ_ENTRIES-1:0] entry_woken,
     output wire [              REQ_ENTRIES-1:0] entry_retry,
     output wire [      REQ_ENTRIES*ENTRY_W-1:0] entry_rank,
     output wire [       REQ_ENTRIES*PART_W-1:0] entry_rel,
@@ -82,8 +83,9 @@ module hw_l2_admit_table #(
     output wire [       REQ_ENTRIES*PART_W-1:0] entry_part,
     output wire [        REQ_ENTRIES*SET_W-1:0] entry_set,
     output wire [  REQ_ENTRIES*`HW_L2_OP_W-1:0] entry_op,
-    // Tag of the op in each bank's dispatch register
-    output reg  [          NUM_BANKS*TAG_W-1:0] present_tag
+    // Tag and WBB retry of the op in each bank's dispatch register
+    output reg  [          NUM_BANKS*TAG_W-1:0] present_tag,
+    output reg  [                NUM_BANKS-1:0] present_wbb
 );
 
 
@@ -614,6 +616,7 @@ module hw_l2_admit_table #(
       assign req_urgent[entry] = selectable && ready && urgent && !move_reg[entry];
       assign req_normal[entry] = selectable && !window_hit &&
           ((ready && (!urgent || move_reg[entry])) || woken_only);
+      assign entry_woken[entry] = woken_only;
       assign entry_retry[entry] = (state_reg[entry] == ST_RETRY);
       assign entry_rank[entry*ENTRY_W+:ENTRY_W] = rank_reg[entry];
       assign entry_rel[entry*PART_W+:PART_W] = my_part - bank_base;
@@ -628,18 +631,21 @@ module hw_l2_admit_table #(
   // Presented tags
   // ---------------------------------------------------------------------------
   // The picked flags mark exactly the entries in the dispatch registers, so
-  // the tag is gathered by them instead of by a mux on the presented entry,
-  // whose bits fan out to every entry.
+  // the tag and the WBB retry state are gathered by them instead of by a mux
+  // on the presented entry, whose bits fan out to every entry.
   integer present_bank;
   integer present_entry;
   always @* begin
     present_tag = {(NUM_BANKS * TAG_W) {1'b0}};
+    present_wbb = {NUM_BANKS{1'b0}};
     for (present_bank = 0; present_bank < NUM_BANKS; present_bank = present_bank + 1) begin
       for (present_entry = 0; present_entry < REQ_ENTRIES; present_entry = present_entry + 1) begin
         if (picked_reg[present_entry] &&
             ((NUM_BANKS == 1) || (bank_reg[present_entry] == present_bank[BANK_W-1:0]))) begin
           present_tag[present_bank*TAG_W+:TAG_W] = present_tag[present_bank*TAG_W+:TAG_W] |
               tag_reg[present_entry];
+          present_wbb[present_bank] = present_wbb[present_bank] ||
+              (state_reg[present_entry] == ST_RETRY_WBB);
         end
       end
     end
