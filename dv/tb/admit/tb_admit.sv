@@ -306,6 +306,13 @@ module tb_admit #(
   int e_pres[NE];
   bit urg_lookup_n[NE];
 
+  // The order of a bank is judged one cycle late where a departure can
+  // excuse it, once the departure flag of its own cycle is visible in the
+  // checker's history
+  bit order_pending[NB];
+  string order_message[NB];
+  bit write_elsewhere_prev[NB];
+
   // Configuration, current and previous cycle
   int c_lat[NP];
   int c_w[NP];
@@ -560,6 +567,8 @@ module tb_admit #(
       end
       gtot[b] = 0;
       nfree[b] = NM;
+      order_pending[b] = 0;
+      write_elsewhere_prev[b] = 0;
       pipe[b].delete();
       win_set[b].delete();
       win_take[b].delete();
@@ -649,6 +658,10 @@ module tb_admit #(
     int nwrites;
     nwrites = 0;
     for (int b = 0; b < NB; b++) begin
+      if (order_pending[b] && !dut.u_hw_l2_admit_chk.departure_history[b][0]) fail(order_message[b]);
+      order_pending[b] = 0;
+    end
+    for (int b = 0; b < NB; b++) begin
       int x;
       int code;
       int set;
@@ -657,6 +670,7 @@ module tb_admit #(
       bit x_urg_any;
       bit x_urg_all;
       bit x_urg_late;
+      bit x_stays;
       if (!m_op_valid[b]) begin
         if (trace_serial != 0)
           for (int u = 0; u < NE; u++)
@@ -667,8 +681,9 @@ module tb_admit #(
         for (int u = 0; u < NE; u++)
           if (order_check && e_valid[u] && e_bank[u] == b && e_run_u[u] >= pick_slack && !recent_departure(b) &&
               !(e_write[u] && write_elsewhere(b))) begin
-            fail($sformatf("bank %0d idle in cycle %0d while urgent entry %0d (serial %0d) eligible for %0d cycles",
-                           b, cyc, u, e_serial[u], e_run_u[u]));
+            order_pending[b] = 1;
+            order_message[b] = $sformatf("bank %0d idle in cycle %0d while urgent entry %0d (serial %0d) eligible for %0d cycles",
+                                          b, cyc, u, e_serial[u], e_run_u[u]);
             break;
           end
         continue;
@@ -723,7 +738,7 @@ module tb_admit #(
       // Same-set window at the pick
       // An op that stays presented from the previous cycle waits at the
       // input, so only a new pick is checked against the export
-      if (!x_urg && !(prev_pres_valid[b] && prev_pres_entry[b] == x)) begin
+      if (!x_urg_late && !(prev_pres_valid[b] && prev_pres_entry[b] == x)) begin
         bit blocked;
         blocked = in_list(exp_prev[b], set) || (adm_take_cyc[b] == cyc - 1 && adm_take_set[b] == set);
         if (blocked)
@@ -734,22 +749,36 @@ module tb_admit #(
                           b, cyc, x, set))
       end else if (in_list(exp_prev[b], set)) stat_urgent_waits++;
 
-      // Urgent first, oldest first, oldest within a partition
+      // Urgent first, oldest first, oldest within a partition. An urgent
+      // lookup goes ahead of older ops of its partition in the weighted
+      // class. An op at the input stays while the write that would replace
+      // it has no write slot, which the checker marks for urgent writes.
+      x_stays = prev_pres_valid[b] && prev_pres_entry[b] == x;
       for (int u = 0; u < NE; u++) begin
         if (u == x || !e_valid[u] || e_bank[u] != b) continue;
         if (e_write[u] && write_elsewhere(b)) continue;
         if (e_run_u[u] >= pick_slack && (!x_urg_late || !e_valid[x] || e_serial[u] < e_serial[x]) &&
-            !recent_departure(b))
-          fail($sformatf("bank %0d cycle %0d: entry %0d (serial %0d, partition %0d, urgent %0d) presented while urgent entry %0d (serial %0d, partition %0d) eligible for %0d cycles",
-                         b, cyc, x, e_serial[x], e_part[x], x_urg, u, e_serial[u], e_part[u], e_run_u[u]));
-        else if (order_check && !x_urg && e_valid[x] && e_part[u] == e_part[x] && e_run_n[u] >= pick_slack &&
-                 e_serial[u] < e_serial[x])
-          fail($sformatf("bank %0d cycle %0d: entry %0d (serial %0d) of partition %0d presented while older entry %0d (serial %0d) eligible for %0d cycles",
-                         b, cyc, x, e_serial[x], e_part[x], u, e_serial[u], e_run_n[u]));
-        else checks_passed++;
+            !recent_departure(b)) begin
+          if (!order_pending[b])
+            order_message[b] = $sformatf("bank %0d cycle %0d: entry %0d (serial %0d, partition %0d, urgent %0d) presented while urgent entry %0d (serial %0d, partition %0d) eligible for %0d cycles",
+                                          b, cyc, x, e_serial[x], e_part[x], x_urg, u, e_serial[u], e_part[u], e_run_u[u]);
+          order_pending[b] = 1;
+        end else if (order_check && !x_urg_late && !(x_stays && (write_elsewhere(b) || write_elsewhere_prev[b])) &&
+                     e_valid[x] &&
+                     e_part[u] == e_part[x] && e_run_n[u] >= pick_slack && e_serial[u] < e_serial[x]) begin
+          string message;
+          message = $sformatf("bank %0d cycle %0d: entry %0d (serial %0d) of partition %0d presented while older entry %0d (serial %0d) eligible for %0d cycles",
+                              b, cyc, x, e_serial[x], e_part[x], u, e_serial[u], e_run_n[u]);
+          if (!x_stays) fail(message);
+          else begin
+            if (!order_pending[b]) order_message[b] = message;
+            order_pending[b] = 1;
+          end
+        end else checks_passed++;
       end
     end
     `CHECK(nwrites <= 1, ("cycle %0d: %0d write ops presented", cyc, nwrites))
+    for (int b = 0; b < NB; b++) write_elsewhere_prev[b] = write_elsewhere(b);
     for (int b = 0; b < NB; b++) begin
       cont_pres[b] = m_op_valid[b] && prev_pres_valid[b] && prev_pres_entry[b] == int'(m_op_entry[b*ENTRY_W+:ENTRY_W]);
       prev_pres_valid[b] = m_op_valid[b] && !m_op_ready[b];
@@ -1850,7 +1879,6 @@ module tb_admit #(
     stall_pct = 50;
     walk_pct = 0;
     bank_only = 0;
-    order_check = 0;
     force_hit = 1;
     wbb_wait_pct = 0;
     part_cap = NE / 4;
