@@ -897,6 +897,35 @@ the partition's other lookups urgent for the pick of cycle t. A lookup
 loaded by that pick is presented in cycle t + 1 with ``m_op_urgent`` set,
 and the mark is cleared from cycle t + 2 if the lookup is still waiting.
 
+Only lookups are urgent (section 7.4), so an urgent lookup goes ahead of the
+older data movements of its own partition, which are served in the
+weighted class. Within that class the order is kept as follows:
+
+* The first pick stage sorts each group of 16 entries against the pointer
+  of the previous cycle. When a take moves the pointer past a partition
+  that still shows the winner of a group, that winner can hide older
+  requests of the group, so the weighted class presents nothing for one
+  cycle.
+* When a group winner that the request table found granted has lost its
+  grant by the pick (section 7.5), the weighted class also presents
+  nothing for one cycle.
+* A woken retried request whose grant is not yet possible (section 7.3)
+  stands for its group only while no other request of the weighted class
+  in that group is dispatchable to its bank.
+* A withdrawn op is offered again in the next cycle. A data movement
+  waits for ``m_wbb_free`` there only when it was retried for a full WBB.
+
+Two cases depart from this order:
+
+* An op of the weighted class that waits at the bank input stays there
+  while the candidate that would replace it is a write that cannot have the
+  write slot, even when an older request of its own partition has become a
+  candidate.
+* A group winner whose set has entered the window, or is the set of the op
+  just loaded, since the request table judged it is skipped at the pick and
+  hides the rest of its group for that cycle, so a younger request of a
+  partition can be loaded then.
+
 7.2 Grants
 ----------
 
@@ -955,7 +984,10 @@ selects the request early. Its grant is still checked against the counts
 when it is dispatched, so a partition at its maximum never gets a grant
 before its MSHR has freed. A request woken for an MSHR freed in cycle F is
 picked in cycle F + 1, taken at the bank input in cycle F + 2 at the
-earliest and allocates in cycle F + 6.
+earliest and allocates in cycle F + 6. When another request of the weighted
+class in its group of 16 entries is dispatchable to the bank, the woken
+request stands back for it (section 7.1) and is picked in cycle F + 2 at
+the earliest.
 
 7.4 Reserved-Minimum Bound
 --------------------------
@@ -1157,8 +1189,8 @@ first, from the cycle its output changes. The request table sees the
 counts one cycle ahead of the pick. Its grant and class flags of cycle t
 include the events of cycle t - 1, so a retried request that a release in
 cycle t makes dispatchable reaches the second stage through the table for
-the pick of cycle t + 2. A woken request already stands at the second
-stage and can be picked in cycle t + 1 (section 7.4).
+the pick of cycle t + 2. A woken request that stands at the second stage
+can be picked in cycle t + 1 (sections 7.1 and 7.3).
 
 The pick judges every candidate with the counts at the start of its cycle,
 because the take of that cycle is known too late to order the candidates.

@@ -50,8 +50,24 @@ where each unit is tested.
 |                                | per group and set, and models of the     |                                    |
 |                                | bank, memory port and control unit sides |                                    |
 +--------------------------------+------------------------------------------+------------------------------------+
-| admit, bank, miss, ctrl        | top level only                           | ``top_*``, each with its unit      |
+| admission                      | own testbench with models of ingress,    | ``admit_*``, built with admission  |
+|                                | the banks and the miss units, and the    |                                    |
+|                                | admission checker                        |                                    |
 +--------------------------------+------------------------------------------+------------------------------------+
+| bank, miss, ctrl               | top level only                           | ``top_*``, each with its unit      |
++--------------------------------+------------------------------------------+------------------------------------+
+
+Every admission test checks the pick order of Specification section 7.1.
+The admission checker asserts the exact urgent order with its stated
+departures. The testbench adds three checks of its own: no bank input is
+idle and no other op is presented while an urgent lookup has been eligible
+for 4 cycles, an op of the weighted class is never presented while an older
+request of its partition has been eligible for 4 cycles, and ``m_op_urgent``
+is set only on lookups of urgent partitions and always on a lookup whose
+partition has been urgent for four cycles. The 4 cycles cover the class and
+grant flags, which admission reads one cycle behind the events. A report is
+excused in the cycles of a departure that the checker marks, and an op at
+the input may stay while a write of another bank holds the write slot.
 
 The ingress tests are listed below.
 
@@ -1092,14 +1108,23 @@ listed below with their cause and their state now.
 +------------------------------------------+-------------------------------------------------+
 | ``admit_random_*``, ``admit_order_*``    | run before the admission changes landed. Both   |
 | (both builds)                            | random tests and ``admit_order_b1_p8_e8`` pass  |
-|                                          | now. ``admit_order_b4_p64_e128`` fails at seed  |
-|                                          | 51: a younger entry of a partition is presented |
-|                                          | while an older one has waited 10 cycles, and    |
-|                                          | ``admit_quota_b4_p64_e128`` fails at seed 21: a |
-|                                          | non-urgent entry is presented while an urgent   |
-|                                          | one has waited the full slack. Both pass in the |
-|                                          | simulator, are listed as known failures, and    |
-|                                          | their cause is not found.                       |
+|                                          | now. ``admit_order_b4_p64_e128`` failed at seed |
+|                                          | 51 because a younger entry of a partition was   |
+|                                          | presented while an older one had waited 10      |
+|                                          | cycles, and ``admit_quota_b4_p64_e128`` failed  |
+|                                          | at seed 21 because a non-urgent entry was       |
+|                                          | presented while an urgent one had waited the    |
+|                                          | full slack. Reports of both kinds came from the |
+|                                          | simulator once the order checks ran in every    |
+|                                          | admission test. The first kind came from the    |
+|                                          | weighted-class pick, which let a group winner   |
+|                                          | hide older entries of its group (section 7.1 of |
+|                                          | the specification), and is fixed. The second    |
+|                                          | kind came from the testbench, which read the    |
+|                                          | checker's departure flag one cycle late, and is |
+|                                          | corrected. Neither test was rerun in Verilator, |
+|                                          | so the Verilator failures are not shown to have |
+|                                          | these causes.                                   |
 +------------------------------------------+-------------------------------------------------+
 
 Of the 42 cover point rows, 34 are hit. The next table gives the rows that
