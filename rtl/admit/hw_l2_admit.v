@@ -298,6 +298,7 @@ module hw_l2_admit #(
   wire [        REQ_ENTRIES-1:0] req_urgent;
   wire [        REQ_ENTRIES-1:0] req_normal;
   wire [        REQ_ENTRIES-1:0] entry_woken;
+  wire [        REQ_ENTRIES-1:0] entry_ready;
   wire [          NUM_BANKS-1:0] present_wbb;
   wire [        REQ_ENTRIES-1:0] entry_retry;
   wire [REQ_ENTRIES*ENTRY_W-1:0] entry_rank;
@@ -371,6 +372,7 @@ module hw_l2_admit #(
       .req_urgent        (req_urgent),
       .req_normal        (req_normal),
       .entry_woken       (entry_woken),
+      .entry_ready       (entry_ready),
       .entry_retry       (entry_retry),
       .entry_rank        (entry_rank),
       .entry_rel         (entry_rel),
@@ -423,6 +425,7 @@ module hw_l2_admit #(
           .req_urgent  (req_urgent[FIRST+:GROUP_SIZE]),
           .req_normal  (req_normal[FIRST+:GROUP_SIZE]),
           .entry_woken (entry_woken[FIRST+:GROUP_SIZE]),
+          .entry_ready (entry_ready[FIRST+:GROUP_SIZE]),
           .entry_retry (entry_retry[FIRST+:GROUP_SIZE]),
           .entry_rank  (entry_rank[FIRST*ENTRY_W+:GROUP_SIZE*ENTRY_W]),
           .entry_rel   (entry_rel[FIRST*PART_W+:GROUP_SIZE*PART_W]),

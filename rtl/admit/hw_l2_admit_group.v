@@ -24,6 +24,7 @@ module hw_l2_admit_group #(
     input  wire [        GROUP_SIZE-1:0] req_urgent,
     input  wire [        GROUP_SIZE-1:0] req_normal,
     input  wire [        GROUP_SIZE-1:0] entry_woken,
+    input  wire [        GROUP_SIZE-1:0] entry_ready,
     input  wire [        GROUP_SIZE-1:0] entry_retry,
     input  wire [GROUP_SIZE*ENTRY_W-1:0] entry_rank,
     input  wire [ GROUP_SIZE*PART_W-1:0] entry_rel,
@@ -96,8 +97,8 @@ module hw_l2_admit_group #(
 
   // A woken retried entry without a grant stands for its group only while no
   // other normal entry of its bank is ready there, so that it never hides
-  // an entry that can be dispatched.
-  wire [GROUP_SIZE-1:0] ready_normal = req_normal & ~entry_woken;
+  // an entry that can be dispatched. Readiness is taken before the window
+  // check, which arrives late from the bank.
   wire [GROUP_SIZE-1:0] normal_req;
 
   wire [GROUP_SIZE-1:0] urgent_win;
@@ -120,7 +121,7 @@ module hw_l2_admit_group #(
       wire normal_lose = |(normal_req & rivals & nearer[entry*GROUP_SIZE+:GROUP_SIZE]);
       wire later_lose = |(normal_req & ~normal_win & rivals & nearer[entry*GROUP_SIZE+:GROUP_SIZE]);
 
-      assign normal_req[entry] = req_normal[entry] && !(entry_woken[entry] && |(ready_normal & rivals));
+      assign normal_req[entry] = req_normal[entry] && !(entry_woken[entry] && |(entry_ready & rivals));
 
       assign urgent_win[entry] = req_urgent[entry] && !urgent_lose;
       assign urgent_behind[entry] = req_urgent[entry] && urgent_lose;

@@ -121,26 +121,15 @@ module hw_l2_admit_pick #(
 
   wire count_take = taken && !m_op_urgent;
   wire same_part = (m_op_partition == rr_part_reg);
-  wire [PART_W-1:0] rr_part_next = count_take ? m_op_partition : rr_part_reg;
-  wire [WEIGHT_W-1:0] rr_count_next = !count_take ? rr_count_reg :
-      !same_part ? WEIGHT_ONE :
-      (rr_count_reg == {WEIGHT_W{1'b1}}) ? rr_count_reg : rr_count_reg + WEIGHT_ONE;
-
-  wire [WEIGHT_W-1:0] weight = weight_all[rr_part_next*WEIGHT_W+:WEIGHT_W];
-  wire [WEIGHT_W-1:0] weight_min = (weight == {WEIGHT_W{1'b0}}) ? WEIGHT_ONE : weight;
-  wire rr_stay = (rr_count_next < weight_min);
-
-  assign rr_base = rr_stay ? rr_part_next : rr_part_next + PART_ONE;
-
-  // The first stage sorted this cycle's candidates against the base of the
-  // previous cycle. When the base moves past partitions that still show a
-  // group winner, those winners may hide older entries of any partition, so
-  // the weighted class waits one cycle. Both outcomes of the take are
-  // judged from registers and the take only selects.
-  wire [WEIGHT_W-1:0] weight_idle = weight_all[rr_part_reg*WEIGHT_W+:WEIGHT_W];
-  wire [WEIGHT_W-1:0] weight_taken = weight_all[m_op_partition*WEIGHT_W+:WEIGHT_W];
   wire [WEIGHT_W-1:0] count_taken = !same_part ? WEIGHT_ONE :
       (rr_count_reg == {WEIGHT_W{1'b1}}) ? rr_count_reg : rr_count_reg + WEIGHT_ONE;
+  wire [PART_W-1:0] rr_part_next = count_take ? m_op_partition : rr_part_reg;
+  wire [WEIGHT_W-1:0] rr_count_next = count_take ? count_taken : rr_count_reg;
+
+  // Base for both outcomes of the take, from registers, so that the take
+  // only selects
+  wire [WEIGHT_W-1:0] weight_idle = weight_all[rr_part_reg*WEIGHT_W+:WEIGHT_W];
+  wire [WEIGHT_W-1:0] weight_taken = weight_all[m_op_partition*WEIGHT_W+:WEIGHT_W];
   wire [WEIGHT_W-1:0] limit_idle = (weight_idle == {WEIGHT_W{1'b0}}) ? WEIGHT_ONE : weight_idle;
   wire [WEIGHT_W-1:0] limit_taken = (weight_taken == {WEIGHT_W{1'b0}}) ? WEIGHT_ONE : weight_taken;
   wire stay_idle = (rr_count_reg < limit_idle);
@@ -148,33 +137,20 @@ module hw_l2_admit_pick #(
   wire [PART_W-1:0] base_idle = stay_idle ? rr_part_reg : rr_part_reg + PART_ONE;
   wire [PART_W-1:0] base_taken = m_op_urgent ? base_idle :
       stay_taken ? m_op_partition : m_op_partition + PART_ONE;
-  wire [PART_W-1:0] passed_idle = base_idle - base_used_reg;
-  wire [PART_W-1:0] passed_taken = base_taken - base_used_reg;
 
-  reg hide_idle;
-  reg hide_taken;
-  integer group_cand;
-  always @* begin
-    hide_idle  = 1'b0;
-    hide_taken = 1'b0;
-    for (group_cand = 0; group_cand < NEWEST; group_cand = group_cand + 1) begin
-      if (normal_valid[group_cand] &&
-          (normal_cand[group_cand*CAND_W+REL_LSB+:PART_W] < passed_idle)) begin
-        hide_idle = 1'b1;
-      end
-      if (normal_valid[group_cand] &&
-          (normal_cand[group_cand*CAND_W+REL_LSB+:PART_W] < passed_taken)) begin
-        hide_taken = 1'b1;
-      end
-    end
-  end
+  assign rr_base = taken ? base_taken : base_idle;
 
-  wire base_hides = taken ? hide_taken : hide_idle;
+  // The first stage sorted this cycle's candidates against the base of the
+  // previous cycle. When the base moves, a group winner of a partition that
+  // it passed may hide older entries of any partition, so the weighted class
+  // waits one cycle.
+  wire    base_hides = taken ? (base_taken != base_used_reg) : (base_idle != base_used_reg);
 
   // A group winner that was granted in the request table and has lost its
   // grant since may hide the rest of its group in the same way. A woken
   // winner without a grant stands alone in its group and hides nothing.
-  reg  grant_stale;
+  reg     grant_stale;
+  integer group_cand;
   always @* begin
     grant_stale = 1'b0;
     for (group_cand = 0; group_cand < NEWEST; group_cand = group_cand + 1) begin
@@ -254,7 +230,10 @@ module hw_l2_admit_pick #(
       wire u_granted = !u_fields[RETRY_LSB] || part_bit(grant_hold, u_fields[PART_LSB+:PART_W]);
       wire n_granted = !n_fields[RETRY_LSB] || part_bit(grant_hold, n_fields[PART_LSB+:PART_W]);
       wire u_still = part_bit(urgent_now, u_fields[PART_LSB+:PART_W]);
-      wire [PART_W-1:0] n_rel = n_fields[PART_LSB+:PART_W] - rr_base;
+      // Candidates carry their distance from the base of the previous
+      // cycle, which is the base of any cycle in which the weighted class
+      // may load
+      wire [PART_W-1:0] n_rel = n_fields[REL_LSB+:PART_W];
 
       reg n_blocked;
       integer slot;
@@ -376,7 +355,7 @@ module hw_l2_admit_pick #(
   wire held_needs_grant = (m_op_code != `HW_L2_OP_MOVE_WRITE);
   wire held_grant = held_needs_grant && part_bit(grant_hold, m_op_partition);
   wire held_ok = waiting && (!retry_reg || held_grant);
-  wire [PART_W-1:0] held_rel = m_op_partition - rr_base;
+  wire [PART_W-1:0] held_rel = m_op_partition - base_used_reg;
 
   wire urgent_first = !urgent_newest && (urgent_pick[RANK_LSB+:ENTRY_W] < held_rank_reg);
   wire read_first = !read_newest && (read_pick[RANK_LSB+:ENTRY_W] < held_rank_reg);

@@ -76,6 +76,7 @@ module hw_l2_admit_table #(
     output wire [              REQ_ENTRIES-1:0] req_urgent,
     output wire [              REQ_ENTRIES-1:0] req_normal,
     output wire [              REQ_ENTRIES-1:0] entry_woken,
+    output wire [              REQ_ENTRIES-1:0] entry_ready,
     output wire [              REQ_ENTRIES-1:0] entry_retry,
     output wire [      REQ_ENTRIES*ENTRY_W-1:0] entry_rank,
     output wire [       REQ_ENTRIES*PART_W-1:0] entry_rel,
@@ -617,6 +618,7 @@ module hw_l2_admit_table #(
       assign req_normal[entry] = selectable && !window_hit &&
           ((ready && (!urgent || move_reg[entry])) || woken_only);
       assign entry_woken[entry] = woken_only;
+      assign entry_ready[entry] = selectable && ready && (!urgent || move_reg[entry]);
       assign entry_retry[entry] = (state_reg[entry] == ST_RETRY);
       assign entry_rank[entry*ENTRY_W+:ENTRY_W] = rank_reg[entry];
       assign entry_rel[entry*PART_W+:PART_W] = my_part - bank_base;
