@@ -313,6 +313,14 @@ module tb_admit #(
   string order_message[NB];
   bit write_elsewhere_prev[NB];
 
+  // Cycle in which a ready entry of the weighted class was last blocked by
+  // the window or the op at the input, and the group of 16 it stands in
+  int e_block_cyc[NE];
+  localparam int PICK_GROUP = (NE > 16) ? 16 : NE;
+
+  // Last cycle in which each partition was urgent in each bank
+  int last_urgent_cyc[NB][NP];
+
   // Configuration, current and previous cycle
   int c_lat[NP];
   int c_w[NP];
@@ -554,6 +562,7 @@ module tb_admit #(
       e_st[e] = ST_FREE;
       e_reuse[e] = 0;
       e_run_u[e] = 0;
+      e_block_cyc[e] = -10;
       e_run_n[e] = 0;
       e_force_n[e] = 0;
       urg_lookup[e] <= 1'b0;
@@ -562,6 +571,7 @@ module tb_admit #(
       for (int p = 0; p < NP; p++) begin
         held[b][p] = 0;
         gout[b][p] = 0;
+        last_urgent_cyc[b][p] = -10;
         pw_cur[b][p] = 0;
         pw_prev[b][p] = 0;
       end
@@ -651,6 +661,16 @@ module tb_admit #(
     logic [7:0] history;
     history = dut.u_hw_l2_admit_chk.departure_history[b];
     for (int age = 0; age <= pick_slack && age < 8; age++) if (history[age]) return 1;
+    return 0;
+  endfunction
+
+  // A group winner blocked at the pick by a window the request table had not
+  // seen hides the rest of its group for that cycle
+  function automatic bit group_blocked(input int b, input int u);
+    int first;
+    first = (u / PICK_GROUP) * PICK_GROUP;
+    for (int g = first; g < first + PICK_GROUP; g++)
+      if (g != u && e_valid[g] && e_bank[g] == b && e_block_cyc[g] >= cyc - 2) return 1;
     return 0;
   endfunction
 
@@ -751,8 +771,10 @@ module tb_admit #(
 
       // Urgent first, oldest first, oldest within a partition. An urgent
       // lookup goes ahead of older ops of its partition in the weighted
-      // class. An op at the input stays while the write that would replace
-      // it has no write slot, which the checker marks for urgent writes.
+      // class, and a lookup whose partition has just left the urgent class
+      // joins the weighted class a cycle later. An op at the input stays
+      // while the write that would replace it has no write slot, which the
+      // checker marks for urgent writes.
       x_stays = prev_pres_valid[b] && prev_pres_entry[b] == x;
       for (int u = 0; u < NE; u++) begin
         if (u == x || !e_valid[u] || e_bank[u] != b) continue;
@@ -764,7 +786,8 @@ module tb_admit #(
                                           b, cyc, x, e_serial[x], e_part[x], x_urg, u, e_serial[u], e_part[u], e_run_u[u]);
           order_pending[b] = 1;
         end else if (order_check && !x_urg_late && !(x_stays && (write_elsewhere(b) || write_elsewhere_prev[b])) &&
-                     e_valid[x] &&
+                     !(!x_stays && group_blocked(b, u)) &&
+                     !(last_urgent_cyc[b][e_part[u]] >= cyc - 3 && is_lookup_state(u)) && e_valid[x] &&
                      e_part[u] == e_part[x] && e_run_n[u] >= pick_slack && e_serial[u] < e_serial[x]) begin
           string message;
           message = $sformatf("bank %0d cycle %0d: entry %0d (serial %0d) of partition %0d presented while older entry %0d (serial %0d) eligible for %0d cycles",
@@ -1055,6 +1078,7 @@ module tb_admit #(
       // blocks the others of the set like the window does
       blocked = in_list(exp_cur[b], e_set[e]) || (last_take_cyc[b] == cyc && last_take_set[b] == e_set[e]) ||
           (m_op_valid[b] && int'(m_op_set[b*SET_W+:SET_W]) == e_set[e] && int'(m_op_entry[b*ENTRY_W+:ENTRY_W]) != e);
+      if (disp[e] && !urg[e] && blocked && e_run_n[e] > 0) e_block_cyc[e] = cyc;
       if (disp[e] && urg[e] && (e == oldest_urg_lookup[b] || !blocked)) e_run_u[e]++;
       else e_run_u[e] = 0;
       if (disp[e] && !blocked) e_run_n[e]++;
@@ -1071,6 +1095,7 @@ module tb_admit #(
       for (int p = 0; p < NP; p++) begin
         urg_post_prev2[b][p] = urg_post_prev[b][p];
         urg_post_prev[b][p] = urgent_bp(b, p);
+        if (urg_post_prev[b][p]) last_urgent_cyc[b][p] = cyc;
       end
   endtask
 
