@@ -902,20 +902,19 @@ older data movements of its own partition, which are served in the
 weighted class. Within that class the order is kept as follows:
 
 * The first pick stage sorts each group of 16 entries against the pointer
-  of the previous cycle. When a take moves the pointer past a partition
-  that still shows the winner of a group, that winner can hide older
-  requests of the group, so the weighted class presents nothing for one
-  cycle.
+  of the previous cycle. When a take moves the pointer, a group winner of
+  a partition that the pointer passed can hide older requests of its
+  group, so the weighted class presents nothing for one cycle.
 * When a group winner that the request table found granted has lost its
   grant by the pick (section 7.5), the weighted class also presents
   nothing for one cycle.
 * A woken retried request whose grant is not yet possible (section 7.3)
   stands for its group only while no other request of the weighted class
-  in that group is dispatchable to its bank.
+  in that group is ready for its bank, whatever the window.
 * A withdrawn op is offered again in the next cycle. A data movement
   waits for ``m_wbb_free`` there only when it was retried for a full WBB.
 
-Two cases depart from this order:
+Three cases depart from this order:
 
 * An op of the weighted class that waits at the bank input stays there
   while the candidate that would replace it is a write that cannot have the
@@ -925,6 +924,10 @@ Two cases depart from this order:
   just loaded, since the request table judged it is skipped at the pick and
   hides the rest of its group for that cycle, so a younger request of a
   partition can be loaded then.
+* The request table sees a class change one cycle after the pick (section
+  7.5), so for one pick the lookups of a partition that has just left the
+  urgent class are in neither class, and a younger data movement of that
+  partition can be loaded ahead of them.
 
 7.2 Grants
 ----------
@@ -985,9 +988,9 @@ when it is dispatched, so a partition at its maximum never gets a grant
 before its MSHR has freed. A request woken for an MSHR freed in cycle F is
 picked in cycle F + 1, taken at the bank input in cycle F + 2 at the
 earliest and allocates in cycle F + 6. When another request of the weighted
-class in its group of 16 entries is dispatchable to the bank, the woken
-request stands back for it (section 7.1) and is picked in cycle F + 2 at
-the earliest.
+class in its group of 16 entries is ready for the bank, the woken request
+stands back for it (section 7.1) and is picked in cycle F + 2 at the
+earliest.
 
 7.4 Reserved-Minimum Bound
 --------------------------

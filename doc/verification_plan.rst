@@ -66,8 +66,12 @@ request of its partition has been eligible for 4 cycles, and ``m_op_urgent``
 is set only on lookups of urgent partitions and always on a lookup whose
 partition has been urgent for four cycles. The 4 cycles cover the class and
 grant flags, which admission reads one cycle behind the events. A report is
-excused in the cycles of a departure that the checker marks, and an op at
-the input may stay while a write of another bank holds the write slot.
+excused in the cycles of a departure that the checker marks, and the
+weighted-class departures of section 7.1 are excused as follows: an op at
+the input may stay while a write of another bank holds the write slot, a
+new pick while an entry of the older request's group of 16 has been blocked
+by the window in the last two cycles, and a pick beside lookups of a
+partition that was urgent in the last three cycles.
 
 The ingress tests are listed below.
 
