@@ -1126,9 +1126,9 @@ listed below with their cause and their state now.
 |                                          | the specification), and is fixed. The second    |
 |                                          | kind came from the testbench, which read the    |
 |                                          | checker's departure flag one cycle late, and is |
-|                                          | corrected. Neither test was rerun in Verilator, |
-|                                          | so the Verilator failures are not shown to have |
-|                                          | these causes.                                   |
+|                                          | corrected. Both tests pass in Verilator now, as |
+|                                          | do the other admission tests of the default     |
+|                                          | build.                                          |
 +------------------------------------------+-------------------------------------------------+
 
 Of the 42 cover point rows, 34 are hit. The next table gives the rows that
