@@ -26,6 +26,7 @@ module hw_l2_admit_pick #(
     input  wire [              NUM_CANDS-1:0] urgent_more,
     input  wire [              NUM_CANDS-1:0] normal_valid,
     input  wire [       NUM_CANDS*CAND_W-1:0] normal_cand,
+    input  wire [              NUM_CANDS-1:0] normal_woken,
     // Completion of the previous cycle, to age the rank of the held op
     input  wire                               done_valid,
     input  wire [                ENTRY_W-1:0] done_rank,
@@ -40,6 +41,7 @@ module hw_l2_admit_pick #(
     input  wire                               write_allow,
     input  wire                               write_blocked,
     input  wire                               wbb_free,
+    input  wire                               held_wbb,
     output wire                               write_want,
     output wire                               write_urgent,
     output wire                               write_hold,
@@ -119,22 +121,48 @@ module hw_l2_admit_pick #(
 
   wire count_take = taken && !m_op_urgent;
   wire same_part = (m_op_partition == rr_part_reg);
-  wire [PART_W-1:0] rr_part_next = count_take ? m_op_partition : rr_part_reg;
-  wire [WEIGHT_W-1:0] rr_count_next = !count_take ? rr_count_reg :
-      !same_part ? WEIGHT_ONE :
+  wire [WEIGHT_W-1:0] count_taken = !same_part ? WEIGHT_ONE :
       (rr_count_reg == {WEIGHT_W{1'b1}}) ? rr_count_reg : rr_count_reg + WEIGHT_ONE;
+  wire [PART_W-1:0] rr_part_next = count_take ? m_op_partition : rr_part_reg;
+  wire [WEIGHT_W-1:0] rr_count_next = count_take ? count_taken : rr_count_reg;
 
-  wire [WEIGHT_W-1:0] weight = weight_all[rr_part_next*WEIGHT_W+:WEIGHT_W];
-  wire [WEIGHT_W-1:0] weight_min = (weight == {WEIGHT_W{1'b0}}) ? WEIGHT_ONE : weight;
-  wire rr_stay = (rr_count_next < weight_min);
+  // Base for both outcomes of the take, from registers, so that the take
+  // only selects
+  wire [WEIGHT_W-1:0] weight_idle = weight_all[rr_part_reg*WEIGHT_W+:WEIGHT_W];
+  wire [WEIGHT_W-1:0] weight_taken = weight_all[m_op_partition*WEIGHT_W+:WEIGHT_W];
+  wire [WEIGHT_W-1:0] limit_idle = (weight_idle == {WEIGHT_W{1'b0}}) ? WEIGHT_ONE : weight_idle;
+  wire [WEIGHT_W-1:0] limit_taken = (weight_taken == {WEIGHT_W{1'b0}}) ? WEIGHT_ONE : weight_taken;
+  wire stay_idle = (rr_count_reg < limit_idle);
+  wire stay_taken = (count_taken < limit_taken);
+  wire [PART_W-1:0] base_idle = stay_idle ? rr_part_reg : rr_part_reg + PART_ONE;
+  wire [PART_W-1:0] base_taken = m_op_urgent ? base_idle :
+      stay_taken ? m_op_partition : m_op_partition + PART_ONE;
 
-  assign rr_base = rr_stay ? rr_part_next : rr_part_next + PART_ONE;
+  assign rr_base = taken ? base_taken : base_idle;
 
   // The first stage sorted this cycle's candidates against the base of the
-  // previous cycle. When the take of this cycle moves the base, only a
-  // candidate of the new base partition is known to be first, so the
-  // weighted class waits one cycle for the other partitions.
-  wire base_moved = (rr_base != base_used_reg);
+  // previous cycle. When the base moves, a group winner of a partition that
+  // it passed may hide older entries of any partition, so the weighted class
+  // waits one cycle.
+  wire    base_hides = taken ? (base_taken != base_used_reg) : (base_idle != base_used_reg);
+
+  // A group winner that was granted in the request table and has lost its
+  // grant since may hide the rest of its group in the same way. A woken
+  // winner without a grant stands alone in its group and hides nothing.
+  reg     grant_stale;
+  integer group_cand;
+  always @* begin
+    grant_stale = 1'b0;
+    for (group_cand = 0; group_cand < NEWEST; group_cand = group_cand + 1) begin
+      if (normal_valid[group_cand] && !normal_woken[group_cand] &&
+          normal_cand[group_cand*CAND_W+RETRY_LSB] &&
+          !part_bit(
+              grant_hold, normal_cand[group_cand*CAND_W+PART_LSB+:PART_W]
+          )) begin
+        grant_stale = 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -158,14 +186,15 @@ module hw_l2_admit_pick #(
 
   reg recall_valid_reg;
   reg recall_urgent_reg;
+  reg recall_wbb_reg;
   reg [CAND_W-1:0] recall_cand_reg;
 
   wire [ALL_CANDS-1:0] urgent_valid_all = {recall_valid_reg && recall_urgent_reg, urgent_valid};
   wire [ALL_CANDS-1:0] urgent_more_all = {1'b0, urgent_more};
-  // A recalled write-back move waits for m_wbb_free like its first pick
-  wire recall_move_write = (recall_cand_reg[OP_LSB+:OP_W] == `HW_L2_OP_MOVE_WRITE);
+  // A recalled move retried for a full WBB waits for m_wbb_free like its
+  // first pick. A released move needs no free entry.
   wire [ALL_CANDS-1:0] normal_valid_all = {
-    recall_valid_reg && !recall_urgent_reg && (!recall_move_write || wbb_free), normal_valid
+    recall_valid_reg && !recall_urgent_reg && (!recall_wbb_reg || wbb_free), normal_valid
   };
   wire [ALL_CANDS*CAND_W-1:0] urgent_cand_all = {recall_cand_reg, urgent_cand};
   wire [ALL_CANDS*CAND_W-1:0] normal_cand_all = {recall_cand_reg, normal_cand};
@@ -201,7 +230,10 @@ module hw_l2_admit_pick #(
       wire u_granted = !u_fields[RETRY_LSB] || part_bit(grant_hold, u_fields[PART_LSB+:PART_W]);
       wire n_granted = !n_fields[RETRY_LSB] || part_bit(grant_hold, n_fields[PART_LSB+:PART_W]);
       wire u_still = part_bit(urgent_now, u_fields[PART_LSB+:PART_W]);
-      wire [PART_W-1:0] n_rel = n_fields[PART_LSB+:PART_W] - rr_base;
+      // Candidates carry their distance from the base of the previous
+      // cycle, which is the base of any cycle in which the weighted class
+      // may load
+      wire [PART_W-1:0] n_rel = n_fields[REL_LSB+:PART_W];
 
       reg n_blocked;
       integer slot;
@@ -226,7 +258,7 @@ module hw_l2_admit_pick #(
       assign read_ok[cand] = urgent_ok[cand] && !u_write;
       assign read_block[cand] = urgent_block[cand] || (urgent_ok[cand] && u_write && urgent_more_all[cand]);
       assign normal_ok[cand] = normal_valid_all[cand] && !n_in_register && !n_blocked && n_granted &&
-          (!base_moved || (n_rel == {PART_W{1'b0}}));
+          !base_hides && !grant_stale;
     end
   endgenerate
 
@@ -323,7 +355,7 @@ module hw_l2_admit_pick #(
   wire held_needs_grant = (m_op_code != `HW_L2_OP_MOVE_WRITE);
   wire held_grant = held_needs_grant && part_bit(grant_hold, m_op_partition);
   wire held_ok = waiting && (!retry_reg || held_grant);
-  wire [PART_W-1:0] held_rel = m_op_partition - rr_base;
+  wire [PART_W-1:0] held_rel = m_op_partition - base_used_reg;
 
   wire urgent_first = !urgent_newest && (urgent_pick[RANK_LSB+:ENTRY_W] < held_rank_reg);
   wire read_first = !read_newest && (read_pick[RANK_LSB+:ENTRY_W] < held_rank_reg);
@@ -442,6 +474,7 @@ module hw_l2_admit_pick #(
 
   always @(posedge clk) begin
     recall_urgent_reg <= held_urgent;
+    recall_wbb_reg <= held_wbb;
     recall_cand_reg <= {
       m_op_entry,
       held_rank_reg - (held_ages ? RANK_ONE : {ENTRY_W{1'b0}}),
