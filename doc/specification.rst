@@ -1386,10 +1386,10 @@ every other write candidate. Guaranteed candidates go before excess ones,
 round-robin over partitions within each class, and a held candidate is
 issued only when it is forced. Among the guaranteed candidates, those of
 partitions whose minimum bucket is more than B less one line go first,
-round-robin among themselves. An excess write makes its partition owe
-one excess turn on AR, and the excess round-robin on AR passes over a
-partition until it has paid its owed turns. A partition owes at most 15
-turns. When every excess read candidate belongs to a partition that owes
+round-robin among themselves. An unforced excess write makes its
+partition owe one excess turn on AR, and the excess round-robin on AR
+passes over a partition until it has paid its owed turns. A partition owes
+at most 15 turns. When every excess read candidate belongs to a partition that owes
 turns, the turn is served as usual and each of those partitions pays one.
 Within a partition, candidates are taken
 in the order of bank and then MSHR or WBB entry, starting after the one
@@ -1398,14 +1398,13 @@ An issued line takes from the buckets of its charged partition as listed
 below.
 
 +---------------------------------+------------------+------------------+
-| Class charged                   | Minimum bucket   | Maximum bucket   |
+| Line issued                     | Minimum bucket   | Maximum bucket   |
 +=================================+==================+==================+
 | guaranteed                      | minus 64 bytes   | minus 64 bytes   |
 +---------------------------------+------------------+------------------+
-| excess                          | unchanged        | minus 64 bytes   |
+| excess, not forced              | unchanged        | minus 64 bytes   |
 +---------------------------------+------------------+------------------+
-| held, issued because it is      | minus 64 bytes   | minus 64 bytes   |
-| forced                          |                  |                  |
+| forced, of any class            | minus 64 bytes   | minus 64 bytes   |
 +---------------------------------+------------------+------------------+
 
 The near-full rule keeps the refill of a backlogged partition with a
@@ -1426,16 +1425,20 @@ An excess issue uses bandwidth that no guaranteed candidate wanted, so it
 leaves the minimum bucket alone. A partition that has used an idle port
 keeps the guaranteed bytes it has earned and owes none, and when another
 partition starts, both get their minimum shares from the first full window.
+A forced line is issued for another operation's wait, not for spare
+bandwidth, and takes from the minimum bucket even when its partition has
+no guaranteed bytes left. Otherwise the entries of a partition that are
+forced for other partitions' fills would be issued on top of its share.
 
 The class of a candidate is taken when it is picked, from bucket values at
-most one cycle old, and its line is charged by that class. The buckets are
-read again at the issue. A guaranteed pick whose partition has no minimum
-tokens left by then, or an unforced pick whose partition has no maximum
-tokens left, is dropped and a new pick is made, so each class spends only
-its own round-robin turns. A forced line is charged by its class at issue.
-A read and a write of one partition may issue in the same cycle. Each issue
-is charged in full, so ordinary issues can take a bucket below zero by up
-to three lines, and the refill repays that debt like any other.
+most one cycle old, and an unforced line is charged by that class. The
+buckets are read again at the issue. A guaranteed pick whose partition has
+no minimum tokens left by then, or an unforced pick whose partition has no
+maximum tokens left, is dropped and a new pick is made, so each class
+spends only its own round-robin turns. A read and a write of one partition
+may issue in the same cycle. Each issue is charged in full, so ordinary
+issues can take a bucket below zero by up to three lines, and the refill
+repays that debt like any other.
 
 Refill and charge both happen at the issue. A read or write response other
 than OKAY (section 11.2) changes neither, and no issue is refunded.
@@ -1520,8 +1523,8 @@ or reserved for a waiting write-around, takes a free entry or one drained
 for its own partition, and otherwise gets ``RETRY_WBB`` again and becomes
 the record.
 
-A forced line is charged by its class at issue (section 8.3), so a held
-line takes 64 bytes from both buckets, down to their bottom (section 8.2).
+A forced line takes 64 bytes from both buckets whatever its class
+(section 8.3), down to their bottom (section 8.2).
 The maximum bucket repays that debt by time, and the partition issues
 nothing unforced until it has, which takes at most 512 x (B + 1) / ``MAX``
 cycles. The minimum bucket repays the debt from the virtual clock, so
@@ -1638,6 +1641,12 @@ every three cycles (21.3 bytes per cycle) unless they say otherwise.
 |                               | partition is held until its maximum bucket has repaid them,  |
 |                               | so over windows that start and end without debt its bytes    |
 |                               | follow the rule.                                             |
++-------------------------------+--------------------------------------------------------------+
+| entries forced for other      | the forced lines come out of the guaranteed bytes of the     |
+| partitions' fills             | partition they are charged to, which still gets m/256 of D.  |
+|                               | A (192) and B (64), both with ``MAX`` 256, whose misses are  |
+|                               | partial writes that each write back a dirty line, get 75%    |
+|                               | and 25%.                                                     |
 +-------------------------------+--------------------------------------------------------------+
 | read and write of one         | both lines advance the virtual clock and both are charged,   |
 | partition in one cycle        | which can leave up to three lines of debt (section 8.3).     |

@@ -484,24 +484,23 @@ no candidate left to issue for 64 cycles (Highworth-L2 Specification,
 section 8.2). Reset clears them.
 
 An issued line takes 512 from the buckets of its charged partition as
-listed below. The class is that of the candidate when it was picked, taken
-from bucket values at most one cycle old, or for a forced line its class at
-issue. A read and a write issued in one cycle for the same partition are
-both charged.
+listed below. The class of an unforced line is that of the candidate when
+it was picked, taken from bucket values at most one cycle old. A read and a
+write issued in one cycle for the same partition are both charged.
 
 .. list-table:: Bucket charge per issued line
    :header-rows: 1
 
-   * - Class
+   * - Line issued
      - Minimum bucket
      - Maximum bucket
    * - guaranteed (both buckets at least 512)
      - minus 512
      - minus 512
-   * - excess (maximum bucket at least 512, minimum bucket below)
+   * - excess (maximum bucket at least 512, minimum bucket below), not forced
      - unchanged
      - minus 512
-   * - held (maximum bucket below 512), issued because it is forced
+   * - forced, of any class
      - minus 512
      - minus 512
 
@@ -509,9 +508,10 @@ Forced write candidates go first, then guaranteed and then excess
 candidates, round-robin over partitions within each class. Among the
 guaranteed candidates, a partition whose minimum bucket is above B - 512
 goes first, read from the same bucket values as the class. Held
-candidates that are not forced wait. Reads and writes are selected separately and
-draw on the same buckets. Each write issued as excess adds one to an owed
-count of its partition (at most 15). The excess round-robin on AR passes
+candidates that are not forced wait. Reads and writes are selected
+separately and draw on the same buckets. Each unforced write issued as
+excess adds one to an owed count of its partition (at most 15). The
+excess round-robin on AR passes
 over a partition whose count is not zero, and every turn it passes over
 takes one from the count. When every excess read candidate belongs to a
 partition with owed turns, the pick is made as usual and each of those
