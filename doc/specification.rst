@@ -1384,7 +1384,9 @@ The memory port issues at most one read on AR and one write on AW per
 cycle, and picks each on its own. A forced entry (section 8.5) goes before
 every other write candidate. Guaranteed candidates go before excess ones,
 round-robin over partitions within each class, and a held candidate is
-issued only when it is forced. Among the guaranteed candidates, those of
+issued only when it is forced. No excess candidate is picked on one channel
+in the cycle after the memory refused a guaranteed or forced line on the
+other. Among the guaranteed candidates, those of
 partitions whose minimum bucket is more than B less one line go first,
 round-robin among themselves. An unforced excess write makes its
 partition owe one excess turn on AR, and the excess round-robin on AR
@@ -1429,6 +1431,10 @@ A forced line is issued for another operation's wait, not for spare
 bandwidth, and takes from the minimum bucket even when its partition has
 no guaranteed bytes left. Otherwise the entries of a partition that are
 forced for other partitions' fills would be issued on top of its share.
+For the same reason an excess line waits while the memory refuses a
+charged line on the other channel. Both channels draw on one memory, and
+excess writes issued beside refused guaranteed reads would take the
+bandwidth of the minimum shares.
 
 The class of a candidate is taken when it is picked, from bucket values at
 most one cycle old, and an unforced line is charged by that class. The
