@@ -1384,18 +1384,18 @@ The memory port issues at most one read on AR and one write on AW per
 cycle, and picks each on its own. A forced entry (section 8.5) goes before
 every other write candidate. Guaranteed candidates go before excess ones,
 round-robin over partitions within each class, and a held candidate is
-issued only when it is forced. No excess candidate is picked on one channel
-in the cycle after the memory refused a guaranteed or forced line on the
-other. Among the guaranteed candidates, those of
-partitions whose minimum bucket is more than B less one line go first,
-round-robin among themselves. An unforced excess write makes its
-partition owe one excess turn on AR, and the excess round-robin on AR
-passes over a partition until it has paid its owed turns. A partition owes
-at most 15 turns. When every excess read candidate belongs to a partition that owes
-turns, the turn is served as usual and each of those partitions pays one.
-Within a partition, candidates are taken
-in the order of bank and then MSHR or WBB entry, starting after the one
-the partition issued last. Reads and writes draw on the same buckets.
+issued only when it is forced. No excess candidate is picked on one
+channel in the cycle after the memory refused a guaranteed or forced line
+on the other. Among the guaranteed candidates, those of partitions whose
+minimum bucket is more than B less one line go first, round-robin among
+themselves. An unforced excess write makes its partition owe one excess
+turn on AR, and the excess round-robin on AR passes over a partition until
+it has paid its owed turns. A partition owes at most 15 turns. When every
+excess read candidate belongs to a partition that owes turns, the turn is
+served as usual and each of those partitions pays one. Within a partition,
+candidates are taken in the order of bank and then MSHR or WBB entry,
+starting after the one the partition issued last. Reads and writes draw on
+the same buckets.
 An issued line takes from the buckets of its charged partition as listed
 below.
 

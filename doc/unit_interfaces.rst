@@ -507,18 +507,17 @@ write issued in one cycle for the same partition are both charged.
 Forced write candidates go first, then guaranteed and then excess
 candidates, round-robin over partitions within each class. Among the
 guaranteed candidates, a partition whose minimum bucket is above B - 512
-goes first, read from the same bucket values as the class. Held
-candidates that are not forced wait. No excess candidate is picked on AR
-in the cycle after a guaranteed or forced line was refused on AW (AWVALID
-high with AWREADY low), nor on AW after such a refusal on AR. Reads and writes are selected
-separately and draw on the same buckets. Each unforced write issued as
-excess adds one to an owed count of its partition (at most 15). The
-excess round-robin on AR passes
-over a partition whose count is not zero, and every turn it passes over
-takes one from the count. When every excess read candidate belongs to a
-partition with owed turns, the pick is made as usual and each of those
-partitions pays one. The settings below come from the control unit
-(section 8.1).
+goes first, read from the same bucket values as the class. Held candidates
+that are not forced wait. No excess candidate is picked on AR in the cycle
+after a guaranteed or forced line was refused on AW (AWVALID high with
+AWREADY low), nor on AW after such a refusal on AR. Reads and writes are
+selected separately and draw on the same buckets. Each unforced write
+issued as excess adds one to an owed count of its partition (at most 15).
+The excess round-robin on AR passes over a partition whose count is not
+zero, and every turn it passes over takes one from the count. When every
+excess read candidate belongs to a partition with owed turns, the pick is
+made as usual and each of those partitions pays one. The settings below
+come from the control unit (section 8.1).
 
 .. list-table:: Regulator configuration (control unit to memory port)
    :header-rows: 1
