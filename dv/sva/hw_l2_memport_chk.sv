@@ -91,10 +91,12 @@ module hw_l2_memport_chk #(
     input logic                                       m_axi_rlast,
     input logic [                `HW_L2_M_DATA_W-1:0] m_axi_rdata,
     input logic [                                1:0] m_axi_rresp,
-    // Owed AR turns
+    // Write pick charge and owed AR turns
     input logic                                       wr_issue,
     input logic                                       wr_pick_charge_min,
     input logic [                         PART_W-1:0] wr_pick_partition,
+    input logic [                         BANK_W-1:0] wr_pick_bank,
+    input logic [                          WBB_W-1:0] wr_pick_entry,
     input logic [                 NUM_PARTITIONS-1:0] rd_owed,
     input logic [                 NUM_PARTITIONS-1:0] rd_owed_paid,
     input logic [                                3:0] owed_reg             [NUM_PARTITIONS]
@@ -536,6 +538,34 @@ module hw_l2_memport_chk #(
       end
     end
   end
+
+  // ===========================================================================
+  // Forced charge
+  // ===========================================================================
+
+  // An entry forced and pending in the cycle before its issue was picked as
+  // forced, and takes from the minimum bucket whatever its class.
+  logic [WRITES-1:0] forced_before;
+  int                wr_pick_candidate;
+
+  assign wr_pick_candidate = int'(wr_pick_bank) * WBB_ENTRIES + int'(wr_pick_entry);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      forced_before <= '0;
+    end else begin
+      forced_before <= forced_now & s_wr_pending;
+    end
+  end
+
+  a_forced_charge_min :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_issue && wr_pick_candidate < WRITES && forced_before[wr_pick_candidate] |->
+      wr_pick_charge_min)
+  else
+    $error(
+        "memport: forced write of entry %0d issued without its minimum charge", wr_pick_candidate
+    );
 
   // ===========================================================================
   // Miss unit side rules

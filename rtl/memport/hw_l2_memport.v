@@ -171,6 +171,10 @@ module hw_l2_memport #(
   wire [NUM_PARTITIONS-1:0] rd_owed_paid;
   wire [NUM_PARTITIONS-1:0] wr_owed_paid;
   wire                      unused_wr_owed_paid = ^wr_owed_paid;
+  reg                       ar_charged_min_reg;
+  reg                       aw_charged_min_reg;
+  reg                       rd_excess_hold_reg;
+  reg                       wr_excess_hold_reg;
 
   // ===========================================================================
   // Read pick and AR
@@ -194,25 +198,26 @@ module hw_l2_memport #(
       .PART_W        (PART_W),
       .PAYLOAD_W     (LINE_W)
   ) u_rd_select (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_pending   (s_rd_pending),
-      .s_partition (s_rd_partition),
-      .s_payload   (s_rd_line),
-      .s_forced    ({READS{1'b0}}),
-      .s_min_ok    (min_ok),
-      .s_max_ok    (max_ok),
-      .s_min_full  (min_full),
-      .s_owed      (rd_owed),
-      .m_valid     (rd_pick_valid),
-      .m_ready     (rd_pick_ready),
-      .m_bank      (rd_pick_bank),
-      .m_index     (rd_pick_mshr),
-      .m_partition (rd_pick_partition),
-      .m_payload   (rd_pick_line),
-      .m_charge_min(rd_pick_charge_min),
-      .m_owed_paid (rd_owed_paid),
-      .m_backlog   (rd_backlog)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_pending    (s_rd_pending),
+      .s_partition  (s_rd_partition),
+      .s_payload    (s_rd_line),
+      .s_forced     ({READS{1'b0}}),
+      .s_min_ok     (min_ok),
+      .s_max_ok     (max_ok),
+      .s_min_full   (min_full),
+      .s_owed       (rd_owed),
+      .s_excess_hold(rd_excess_hold_reg),
+      .m_valid      (rd_pick_valid),
+      .m_ready      (rd_pick_ready),
+      .m_bank       (rd_pick_bank),
+      .m_index      (rd_pick_mshr),
+      .m_partition  (rd_pick_partition),
+      .m_payload    (rd_pick_line),
+      .m_charge_min (rd_pick_charge_min),
+      .m_owed_paid  (rd_owed_paid),
+      .m_backlog    (rd_backlog)
   );
 
   reg                  arvalid_reg;
@@ -305,25 +310,26 @@ module hw_l2_memport #(
       .PART_W        (PART_W),
       .PAYLOAD_W     (LINE_W)
   ) u_wr_select (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_pending   (s_wr_pending),
-      .s_partition (s_wr_partition),
-      .s_payload   (s_wr_line),
-      .s_forced    (wr_forced),
-      .s_min_ok    (min_ok),
-      .s_max_ok    (max_ok),
-      .s_min_full  (min_full),
-      .s_owed      ({NUM_PARTITIONS{1'b0}}),
-      .m_valid     (wr_pick_valid),
-      .m_ready     (wr_pick_ready),
-      .m_bank      (wr_pick_bank),
-      .m_index     (wr_pick_entry),
-      .m_partition (wr_pick_partition),
-      .m_payload   (wr_pick_line),
-      .m_charge_min(wr_pick_charge_min),
-      .m_owed_paid (wr_owed_paid),
-      .m_backlog   (wr_backlog)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_pending    (s_wr_pending),
+      .s_partition  (s_wr_partition),
+      .s_payload    (s_wr_line),
+      .s_forced     (wr_forced),
+      .s_min_ok     (min_ok),
+      .s_max_ok     (max_ok),
+      .s_min_full   (min_full),
+      .s_owed       ({NUM_PARTITIONS{1'b0}}),
+      .s_excess_hold(wr_excess_hold_reg),
+      .m_valid      (wr_pick_valid),
+      .m_ready      (wr_pick_ready),
+      .m_bank       (wr_pick_bank),
+      .m_index      (wr_pick_entry),
+      .m_partition  (wr_pick_partition),
+      .m_payload    (wr_pick_line),
+      .m_charge_min (wr_pick_charge_min),
+      .m_owed_paid  (wr_owed_paid),
+      .m_backlog    (wr_backlog)
   );
 
   reg                  awvalid_reg;
@@ -377,6 +383,31 @@ module hw_l2_memport #(
   assign m_wr_issue_entry      = wr_issue_entry_reg;
   assign m_charge_wr_valid     = wr_issue_valid_reg;
   assign m_charge_wr_partition = charge_wr_partition_reg;
+
+  // ===========================================================================
+  // Excess hold
+  // ===========================================================================
+  // A guaranteed or forced line that the memory refuses on one channel holds
+  // the excess picks of the other channel in the next cycle. The channels
+  // share the memory, and an excess line issued beside a refused charged line
+  // would take bandwidth that a minimum share is owed.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_charged_min_reg <= 1'b0;
+      aw_charged_min_reg <= 1'b0;
+      rd_excess_hold_reg <= 1'b0;
+      wr_excess_hold_reg <= 1'b0;
+    end else begin
+      if (rd_issue) begin
+        ar_charged_min_reg <= rd_pick_charge_min;
+      end
+      if (wr_issue) begin
+        aw_charged_min_reg <= wr_pick_charge_min;
+      end
+      rd_excess_hold_reg <= awvalid_reg && aw_charged_min_reg && !m_axi_awready;
+      wr_excess_hold_reg <= arvalid_reg && ar_charged_min_reg && !m_axi_arready;
+    end
+  end
 
   // ===========================================================================
   // Excess turns owed on AR

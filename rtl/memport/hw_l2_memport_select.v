@@ -23,6 +23,7 @@ module hw_l2_memport_select #(
     input  wire [             NUM_PARTITIONS-1:0] s_max_ok,
     input  wire [             NUM_PARTITIONS-1:0] s_min_full,
     input  wire [             NUM_PARTITIONS-1:0] s_owed,
+    input  wire                                   s_excess_hold,
     // Pick
     output wire                                   m_valid,
     input  wire                                   m_ready,
@@ -81,6 +82,7 @@ module hw_l2_memport_select #(
   wire [       NUM_PARTITIONS-1:0] guaranteed_ready;
   wire [       NUM_PARTITIONS-1:0] guaranteed_full;
   wire [       NUM_PARTITIONS-1:0] guaranteed_request;
+  wire [       NUM_PARTITIONS-1:0] excess_ok;
   wire [       NUM_PARTITIONS-1:0] excess_ready;
   wire [       NUM_PARTITIONS-1:0] excess_fresh;
   wire [       NUM_PARTITIONS-1:0] excess_request;
@@ -119,10 +121,14 @@ module hw_l2_memport_select #(
   // shallow bucket and its lost refill comes back as excess split equally.
   assign guaranteed_request = (|guaranteed_full) ? guaranteed_full : guaranteed_ready;
 
+  // No excess is picked while the other channel holds a charged line that the
+  // memory refused, since the memory then has no bandwidth to spare.
+  assign excess_ok = ~s_min_ok & s_max_ok & {NUM_PARTITIONS{!s_excess_hold}};
+
   // A partition that owes excess turns is passed over in the excess
   // round-robin, and each turn it is passed over pays one. When every excess
   // partition owes turns, a turn is served as usual and each of them pays one.
-  assign excess_ready = has_candidate & ~s_min_ok & s_max_ok;
+  assign excess_ready = has_candidate & excess_ok;
   assign excess_fresh = excess_ready & ~s_owed;
   assign excess_request = (|excess_fresh) ? excess_fresh : excess_ready;
   assign excess_load = load && !forced_any && !guaranteed_any && excess_any;
@@ -297,7 +303,7 @@ module hw_l2_memport_select #(
   assign m_valid      = win_valid_reg && found && allowed;
   assign issue        = m_valid && m_ready;
   assign m_partition  = win_partition_reg;
-  assign m_charge_min = win_forced_reg ? (min_ok_now || !max_ok_now) : win_guaranteed_reg;
+  assign m_charge_min = win_forced_reg || win_guaranteed_reg;
 
   integer bank;
   integer entry;
