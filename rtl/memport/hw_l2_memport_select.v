@@ -82,7 +82,6 @@ module hw_l2_memport_select #(
   wire [       NUM_PARTITIONS-1:0] guaranteed_ready;
   wire [       NUM_PARTITIONS-1:0] guaranteed_full;
   wire [       NUM_PARTITIONS-1:0] guaranteed_request;
-  wire [       NUM_PARTITIONS-1:0] excess_ok;
   wire [       NUM_PARTITIONS-1:0] excess_ready;
   wire [       NUM_PARTITIONS-1:0] excess_fresh;
   wire [       NUM_PARTITIONS-1:0] excess_request;
@@ -98,6 +97,7 @@ module hw_l2_memport_select #(
   wire                             forced_any;
   wire                             guaranteed_any;
   wire                             excess_any;
+  wire                             excess_pick;
   wire                             pick_any;
   wire                             load;
 
@@ -121,21 +121,21 @@ module hw_l2_memport_select #(
   // shallow bucket and its lost refill comes back as excess split equally.
   assign guaranteed_request = (|guaranteed_full) ? guaranteed_full : guaranteed_ready;
 
-  // No excess is picked while the other channel holds a charged line that the
-  // memory refused, since the memory then has no bandwidth to spare.
-  assign excess_ok = ~s_min_ok & s_max_ok & {NUM_PARTITIONS{!s_excess_hold}};
-
   // A partition that owes excess turns is passed over in the excess
   // round-robin, and each turn it is passed over pays one. When every excess
   // partition owes turns, a turn is served as usual and each of them pays one.
-  assign excess_ready = has_candidate & excess_ok;
+  assign excess_ready = has_candidate & ~s_min_ok & s_max_ok;
   assign excess_fresh = excess_ready & ~s_owed;
   assign excess_request = (|excess_fresh) ? excess_fresh : excess_ready;
-  assign excess_load = load && !forced_any && !guaranteed_any && excess_any;
+  assign excess_load = load && !forced_any && !guaranteed_any && excess_pick;
   assign m_owed_paid = !excess_load ? {NUM_PARTITIONS{1'b0}} :
       (|excess_fresh) ? (excess_ready & s_owed & excess_passed) : excess_ready;
   assign class_grant = guaranteed_any ? guaranteed_grant : excess_grant;
-  assign pick_any = forced_any || guaranteed_any || excess_any;
+
+  // No excess is picked while the other channel holds a charged line that the
+  // memory refused, since the memory then has no bandwidth to spare.
+  assign excess_pick = excess_any && !s_excess_hold;
+  assign pick_any = forced_any || guaranteed_any || excess_pick;
 
   // A forced entry displaces an unforced winner still waiting for the port
   assign load = pick_any && (!win_valid_reg || m_ready || (forced_any && !win_forced_reg));
