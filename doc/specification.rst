@@ -1530,11 +1530,11 @@ for its own partition, and otherwise gets ``RETRY_WBB`` again and becomes
 the record.
 
 A forced line takes 64 bytes from both buckets whatever its class
-(section 8.3), down to their bottom (section 8.2).
-The maximum bucket repays that debt by time, and the partition issues
-nothing unforced until it has, which takes at most 512 x (B + 1) / ``MAX``
-cycles. The minimum bucket repays the debt from the virtual clock, so
-forced lines come out of the partition's guaranteed bytes. Over any
+(section 8.3), down to their bottom (section 8.2). The maximum bucket
+repays its debt by time, and a partition in debt there issues nothing
+unforced until it has repaid it, which takes at most 512 x (B + 1) /
+``MAX`` cycles. The minimum bucket repays its debt from the virtual clock,
+so forced lines come out of the partition's guaranteed bytes. Over any
 interval a partition's bytes, forced lines included, stay within its
 maximum share, one burst depth, the debt still owed at the end and the
 forced lines forgiven at the bottom.
