@@ -387,10 +387,8 @@ module hw_l2_memport #(
   // ===========================================================================
   // Excess hold
   // ===========================================================================
-  // A guaranteed or forced line that the memory refuses on one channel holds
-  // the excess picks of the other channel in the next cycle. The channels
-  // share the memory, and an excess line issued beside a refused charged line
-  // would take bandwidth that a minimum share is owed.
+  // A charged line refused on one channel holds the other channel's excess
+  // picks in the next cycle
   always @(posedge clk) begin
     if (!rst_n) begin
       ar_charged_min_reg <= 1'b0;
