@@ -1385,8 +1385,8 @@ cycle, and picks each on its own. A forced entry (section 8.5) goes before
 every other write candidate. Guaranteed candidates go before excess ones,
 round-robin over partitions within each class, and a held candidate is
 issued only when it is forced. No excess candidate is picked on one
-channel in the cycle after the memory refused a guaranteed or forced line
-on the other. Among the guaranteed candidates, those of partitions whose
+channel in the cycle after the memory refused a guaranteed line on the
+other. Among the guaranteed candidates, those of partitions whose
 minimum bucket is more than B less one line go first, round-robin among
 themselves. An unforced excess write makes its partition owe one excess
 turn on AR, and the excess round-robin on AR passes over a partition until
@@ -1432,9 +1432,11 @@ bandwidth, and takes from the minimum bucket even when its partition has
 no guaranteed bytes left. Otherwise the entries of a partition that are
 forced for other partitions' fills would be issued on top of its share.
 For the same reason an excess line waits while the memory refuses a
-charged line on the other channel. Both channels draw on one memory, and
-excess writes issued beside refused guaranteed reads would take the
-bandwidth of the minimum shares.
+guaranteed line on the other channel. Both channels draw on one memory,
+and excess writes issued beside refused guaranteed reads would take the
+bandwidth of the minimum shares. A refused forced line holds nothing, so
+at the reset settings, where every line is excess or forced, the two
+channels are picked independently.
 
 The class of a candidate is taken when it is picked, from bucket values at
 most one cycle old, and an unforced line is charged by that class. The

@@ -509,7 +509,7 @@ candidates, round-robin over partitions within each class. Among the
 guaranteed candidates, a partition whose minimum bucket is above B - 512
 goes first, read from the same bucket values as the class. Held candidates
 that are not forced wait. No excess candidate is picked on AR in the cycle
-after a guaranteed or forced line was refused on AW (AWVALID high with
+after an unforced guaranteed line was refused on AW (AWVALID high with
 AWREADY low), nor on AW after such a refusal on AR. Reads and writes are
 selected separately and draw on the same buckets. Each unforced write
 issued as excess adds one to an owed count of its partition (at most 15).
