@@ -171,8 +171,8 @@ module hw_l2_memport #(
   wire [NUM_PARTITIONS-1:0] rd_owed_paid;
   wire [NUM_PARTITIONS-1:0] wr_owed_paid;
   wire                      unused_wr_owed_paid = ^wr_owed_paid;
-  reg                       ar_charged_min_reg;
-  reg                       aw_charged_min_reg;
+  reg                       ar_guaranteed_reg;
+  reg                       aw_guaranteed_reg;
   reg                       rd_excess_hold_reg;
   reg                       wr_excess_hold_reg;
 
@@ -187,6 +187,7 @@ module hw_l2_memport #(
   wire [        PART_W-1:0] rd_pick_partition;
   wire [        LINE_W-1:0] rd_pick_line;
   wire                      rd_pick_charge_min;
+  wire                      rd_pick_guaranteed;
   wire                      rd_issue;
 
   hw_l2_memport_select #(
@@ -216,6 +217,7 @@ module hw_l2_memport #(
       .m_partition  (rd_pick_partition),
       .m_payload    (rd_pick_line),
       .m_charge_min (rd_pick_charge_min),
+      .m_guaranteed (rd_pick_guaranteed),
       .m_owed_paid  (rd_owed_paid),
       .m_backlog    (rd_backlog)
   );
@@ -282,6 +284,7 @@ module hw_l2_memport #(
   wire    [PART_W-1:0] wr_pick_partition;
   wire    [LINE_W-1:0] wr_pick_line;
   wire                 wr_pick_charge_min;
+  wire                 wr_pick_guaranteed;
   wire                 wr_issue;
   wire                 wdata_slot_ready;
   reg     [WRITES-1:0] wr_forced;
@@ -328,6 +331,7 @@ module hw_l2_memport #(
       .m_partition  (wr_pick_partition),
       .m_payload    (wr_pick_line),
       .m_charge_min (wr_pick_charge_min),
+      .m_guaranteed (wr_pick_guaranteed),
       .m_owed_paid  (wr_owed_paid),
       .m_backlog    (wr_backlog)
   );
@@ -387,23 +391,23 @@ module hw_l2_memport #(
   // ===========================================================================
   // Excess hold
   // ===========================================================================
-  // A charged line refused on one channel holds the other channel's excess
-  // picks in the next cycle
+  // A guaranteed line refused on one channel holds the other channel's
+  // excess picks in the next cycle
   always @(posedge clk) begin
     if (!rst_n) begin
-      ar_charged_min_reg <= 1'b0;
-      aw_charged_min_reg <= 1'b0;
+      ar_guaranteed_reg  <= 1'b0;
+      aw_guaranteed_reg  <= 1'b0;
       rd_excess_hold_reg <= 1'b0;
       wr_excess_hold_reg <= 1'b0;
     end else begin
       if (rd_issue) begin
-        ar_charged_min_reg <= rd_pick_charge_min;
+        ar_guaranteed_reg <= rd_pick_guaranteed;
       end
       if (wr_issue) begin
-        aw_charged_min_reg <= wr_pick_charge_min;
+        aw_guaranteed_reg <= wr_pick_guaranteed;
       end
-      rd_excess_hold_reg <= awvalid_reg && aw_charged_min_reg && !m_axi_awready;
-      wr_excess_hold_reg <= arvalid_reg && ar_charged_min_reg && !m_axi_arready;
+      rd_excess_hold_reg <= awvalid_reg && aw_guaranteed_reg && !m_axi_awready;
+      wr_excess_hold_reg <= arvalid_reg && ar_guaranteed_reg && !m_axi_arready;
     end
   end
 

@@ -32,6 +32,7 @@ module hw_l2_memport_select #(
     output wire [                     PART_W-1:0] m_partition,
     output reg  [                  PAYLOAD_W-1:0] m_payload,
     output wire                                   m_charge_min,
+    output wire                                   m_guaranteed,
     output wire [             NUM_PARTITIONS-1:0] m_owed_paid,
     // Partitions with a candidate left to issue
     output wire [             NUM_PARTITIONS-1:0] m_backlog
@@ -132,8 +133,8 @@ module hw_l2_memport_select #(
       (|excess_fresh) ? (excess_ready & s_owed & excess_passed) : excess_ready;
   assign class_grant = guaranteed_any ? guaranteed_grant : excess_grant;
 
-  // No excess is picked while the other channel holds a charged line that the
-  // memory refused, since the memory then has no bandwidth to spare.
+  // No excess is picked while the other channel holds a guaranteed line that
+  // the memory refused, since the memory then has no bandwidth to spare.
   assign excess_pick = excess_any && !s_excess_hold;
   assign pick_any = forced_any || guaranteed_any || excess_pick;
 
@@ -304,6 +305,7 @@ module hw_l2_memport_select #(
   assign issue        = m_valid && m_ready;
   assign m_partition  = win_partition_reg;
   assign m_charge_min = win_forced_reg || win_guaranteed_reg;
+  assign m_guaranteed = win_guaranteed_reg && !win_forced_reg;
 
   integer bank;
   integer entry;
