@@ -97,6 +97,7 @@ module hw_l2_memport_chk #(
     input logic [                         PART_W-1:0] wr_pick_partition,
     input logic [                         BANK_W-1:0] wr_pick_bank,
     input logic [                          WBB_W-1:0] wr_pick_entry,
+    input logic [                 NUM_PARTITIONS-1:0] min_room,
     input logic [                 NUM_PARTITIONS-1:0] rd_owed,
     input logic [                 NUM_PARTITIONS-1:0] rd_owed_paid,
     input logic [                                3:0] owed_reg             [NUM_PARTITIONS]
@@ -544,11 +545,16 @@ module hw_l2_memport_chk #(
   // ===========================================================================
 
   // An entry forced and pending in the cycle before its issue was picked as
-  // forced, and takes from the minimum bucket whatever its class.
+  // forced. It takes from the minimum bucket while that bucket has room for
+  // it, and otherwise is charged as excess and owes an AR turn.
   logic [WRITES-1:0] forced_before;
   int                wr_pick_candidate;
+  logic              forced_issue;
+  logic              forced_room;
 
   assign wr_pick_candidate = int'(wr_pick_bank) * WBB_ENTRIES + int'(wr_pick_entry);
+  assign forced_issue = wr_issue && wr_pick_candidate < WRITES && forced_before[wr_pick_candidate];
+  assign forced_room = min_room[wr_pick_partition];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -560,11 +566,13 @@ module hw_l2_memport_chk #(
 
   a_forced_charge_min :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_issue && wr_pick_candidate < WRITES && forced_before[wr_pick_candidate] |->
-      wr_pick_charge_min)
+      forced_issue |-> wr_pick_charge_min == forced_room)
   else
     $error(
-        "memport: forced write of entry %0d issued without its minimum charge", wr_pick_candidate
+        "memport: forced write of entry %0d charged %s the minimum bucket, room flag %0b",
+        wr_pick_candidate,
+        wr_pick_charge_min ? "to" : "outside",
+        forced_room
     );
 
   // ===========================================================================

@@ -161,6 +161,7 @@ module hw_l2_memport #(
   wire [NUM_PARTITIONS-1:0] min_ok;
   wire [NUM_PARTITIONS-1:0] max_ok;
   wire [NUM_PARTITIONS-1:0] min_full;
+  wire [NUM_PARTITIONS-1:0] min_room;
   wire [NUM_PARTITIONS-1:0] rd_backlog;
   wire [NUM_PARTITIONS-1:0] wr_backlog;
   reg                       rd_issue_valid_reg;
@@ -208,6 +209,7 @@ module hw_l2_memport #(
       .s_min_ok     (min_ok),
       .s_max_ok     (max_ok),
       .s_min_full   (min_full),
+      .s_min_room   (min_room),
       .s_owed       (rd_owed),
       .s_excess_hold(rd_excess_hold_reg),
       .m_valid      (rd_pick_valid),
@@ -322,6 +324,7 @@ module hw_l2_memport #(
       .s_min_ok     (min_ok),
       .s_max_ok     (max_ok),
       .s_min_full   (min_full),
+      .s_min_room   (min_room),
       .s_owed       ({NUM_PARTITIONS{1'b0}}),
       .s_excess_hold(wr_excess_hold_reg),
       .m_valid      (wr_pick_valid),
@@ -474,7 +477,8 @@ module hw_l2_memport #(
       .s_backlog      (rd_backlog | wr_backlog),
       .m_min_ok       (min_ok),
       .m_max_ok       (max_ok),
-      .m_min_full     (min_full)
+      .m_min_full     (min_full),
+      .m_min_room     (min_room)
   );
 
   // ===========================================================================

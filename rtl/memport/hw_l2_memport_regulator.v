@@ -26,7 +26,9 @@ module hw_l2_memport_regulator #(
     // Buckets holding at least one line
     output wire [        NUM_PARTITIONS-1:0] m_min_ok,
     output wire [        NUM_PARTITIONS-1:0] m_max_ok,
-    output wire [        NUM_PARTITIONS-1:0] m_min_full
+    output wire [        NUM_PARTITIONS-1:0] m_min_full,
+    // Minimum buckets with room for a forced line
+    output wire [        NUM_PARTITIONS-1:0] m_min_room
 );
 
   // Buckets count eighths of a byte, 512 to a line
@@ -36,6 +38,7 @@ module hw_l2_memport_regulator #(
   localparam [BURST_W-1:0] MIN_DEPTH = 4;
   localparam signed [SUM_W-1:0] ONE_LINE = 512;
   localparam signed [SUM_W-1:0] MIN_TOP = 2048;
+  localparam signed [SUM_W-1:0] ROOM_LINES = 2048;
   localparam integer IDLE_W = 6;
   localparam [IDLE_W-1:0] IDLE_FULL = {IDLE_W{1'b1}};
 
@@ -46,6 +49,7 @@ module hw_l2_memport_regulator #(
   wire       [BURST_W-1:0] depth;
   reg signed [  SUM_W-1:0] top_reg;
   reg signed [  SUM_W-1:0] bottom_reg;
+  reg signed [  SUM_W-1:0] room_reg;
   reg                      issue_one_reg;
   reg                      issue_two_reg;
 
@@ -57,9 +61,11 @@ module hw_l2_memport_regulator #(
     if (!rst_n) begin
       top_reg    <= MIN_TOP;
       bottom_reg <= -MIN_TOP;
+      room_reg   <= ROOM_LINES - MIN_TOP;
     end else begin
       top_reg    <= $signed({2'b00, depth, {LINE_SHIFT{1'b0}}});
       bottom_reg <= -$signed({2'b00, depth, {LINE_SHIFT{1'b0}}});
+      room_reg   <= ROOM_LINES - $signed({2'b00, depth, {LINE_SHIFT{1'b0}}});
     end
   end
 
@@ -81,6 +87,7 @@ module hw_l2_memport_regulator #(
   reg [NUM_PARTITIONS-1:0] min_ok_reg;
   reg [NUM_PARTITIONS-1:0] max_ok_reg;
   reg [NUM_PARTITIONS-1:0] min_full_reg;
+  reg [NUM_PARTITIONS-1:0] min_room_reg;
 
   genvar p;
   generate
@@ -176,12 +183,16 @@ module hw_l2_memport_regulator #(
           min_ok_reg[p]   <= 1'b0;
           max_ok_reg[p]   <= 1'b0;
           min_full_reg[p] <= 1'b0;
+          min_room_reg[p] <= 1'b0;
         end else begin
           min_reg         <= min_next;
           max_reg         <= max_next;
           min_ok_reg[p]   <= (min_sum >= ONE_LINE);
           max_ok_reg[p]   <= (max_sum >= ONE_LINE);
           min_full_reg[p] <= (min_sum > top_reg - ONE_LINE);
+          // Four lines cover the forced line and the three other issues the
+          // flag can lag, so the bottom clamp never cuts a forced charge.
+          min_room_reg[p] <= (min_sum >= room_reg);
         end
       end
     end
@@ -190,6 +201,7 @@ module hw_l2_memport_regulator #(
   assign m_min_ok   = min_ok_reg;
   assign m_max_ok   = max_ok_reg;
   assign m_min_full = min_full_reg;
+  assign m_min_room = min_room_reg;
 
   // ===========================================================================
   // Functions

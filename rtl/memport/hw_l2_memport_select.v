@@ -22,6 +22,7 @@ module hw_l2_memport_select #(
     input  wire [             NUM_PARTITIONS-1:0] s_min_ok,
     input  wire [             NUM_PARTITIONS-1:0] s_max_ok,
     input  wire [             NUM_PARTITIONS-1:0] s_min_full,
+    input  wire [             NUM_PARTITIONS-1:0] s_min_room,
     input  wire [             NUM_PARTITIONS-1:0] s_owed,
     input  wire                                   s_excess_hold,
     // Pick
@@ -228,6 +229,7 @@ module hw_l2_memport_select #(
   wire                  found;
   wire                  min_ok_now;
   wire                  max_ok_now;
+  wire                  min_room_now;
   wire                  allowed;
   wire                  issue;
 
@@ -299,12 +301,16 @@ module hw_l2_memport_select #(
   // that has since lost the tokens of its class is dropped and picked afresh.
   assign min_ok_now   = |(s_min_ok & partition_onehot(win_partition_reg));
   assign max_ok_now   = |(s_max_ok & partition_onehot(win_partition_reg));
+  assign min_room_now = |(s_min_room & partition_onehot(win_partition_reg));
   assign allowed      = win_forced_reg || (max_ok_now && (min_ok_now || !win_guaranteed_reg));
 
   assign m_valid      = win_valid_reg && found && allowed;
   assign issue        = m_valid && m_ready;
   assign m_partition  = win_partition_reg;
-  assign m_charge_min = win_forced_reg || win_guaranteed_reg;
+
+  // A forced line with no room left in its minimum bucket is charged as
+  // excess, so it owes an AR turn instead of being forgiven at the bottom.
+  assign m_charge_min = win_forced_reg ? min_room_now : win_guaranteed_reg;
   assign m_guaranteed = win_guaranteed_reg && !win_forced_reg;
 
   integer bank;

@@ -359,6 +359,7 @@ module tb_memport_regulator #(
   longint b_queue_due   [QUEUE_DEPTH];
   int     b_head;
   int     b_tail;
+  int     w_ahead;
   longint ar_next;
   longint aw_next;
 
@@ -390,6 +391,7 @@ module tb_memport_regulator #(
       aw_tail     <= 0;
       b_head      <= 0;
       b_tail      <= 0;
+      w_ahead     <= 0;
       ar_next     <= 0;
       aw_next     <= 0;
     end else begin
@@ -427,11 +429,18 @@ module tb_memport_regulator #(
         last_issue_cycle = cycle;
       end
 
-      if (axi_wvalid && axi_wlast) begin
-        b_queue_id[b_tail%QUEUE_DEPTH]  <= aw_queue_id[aw_head%QUEUE_DEPTH];
-        b_queue_due[b_tail%QUEUE_DEPTH] <= cycle + latency;
-        b_tail                          <= b_tail + 1;
-        aw_head                         <= aw_head + 1;
+      // Write data can finish before its AW is accepted, so each B waits
+      // for both halves of its write
+      if ((axi_wvalid && axi_wlast) || w_ahead > 0) begin
+        if (aw_head != aw_tail) begin
+          b_queue_id[b_tail%QUEUE_DEPTH]  <= aw_queue_id[aw_head%QUEUE_DEPTH];
+          b_queue_due[b_tail%QUEUE_DEPTH] <= cycle + latency;
+          b_tail                          <= b_tail + 1;
+          aw_head                         <= aw_head + 1;
+          w_ahead                         <= w_ahead - 1 + int'(axi_wvalid && axi_wlast);
+        end else begin
+          w_ahead <= w_ahead + int'(axi_wvalid && axi_wlast);
+        end
       end
 
       if (axi_bvalid && axi_bready) begin
@@ -800,12 +809,23 @@ module tb_memport_regulator #(
     expect_true(read_lines[0] == early_reads, "partition 0 read while its forced debt was owed");
     while (last_read_cycle[0] <= last_forced) @(posedge clk);
     // The maximum bucket climbs from minus B to one line at MAX eighths per
-    // cycle; the pick and the port add a few cycles
-    bound = 512 * ((burst > 4 ? burst : 4) + 1) / share_max[0] + 16;
+    // cycle; the pick and the port add a few cycles. The forced lines taken
+    // beyond the minimum bucket owe the 15 AR turns, and each is paid once
+    // per round of the three other readers.
+    bound = 512 * ((burst > 4 ? burst : 4) + 1) / share_max[0] + 16 + 15 * 3 * ar_every;
     $display("first read %0d cycles after the last forced line, bound %0d",
              last_read_cycle[0] - last_forced, bound);
     expect_true(last_read_cycle[0] - last_forced <= bound,
                 "partition 0 held too long after its forced lines");
+  endtask
+
+  // A partition at minimum 0 whose writes are all forced, beside one at 192
+  task automatic case_forced_min0();
+    aw_every = 32;
+    add_partition(0, 192, 256, 32, 0);
+    add_partition(1, 0, 256, 16, 16);
+    writes_forced[1] = 1'b1;
+    run_windows(4, 1);
   endtask
 
   // Wake-up of a small share at the start of a window
@@ -970,6 +990,7 @@ module tb_memport_regulator #(
       "burst2":         case_burst2();
       "forced_debt":    case_forced_debt();
       "forced_recover": case_forced_recover();
+      "forced_min0":    case_forced_min0();
       "wake_a":         case_wake(1'b0);
       "wake_b":         case_wake(1'b1);
       "small_share":    case_small_share();
