@@ -1208,24 +1208,28 @@ lookups taken with a grant in the last six cycles, whose MSHRs are not yet
 counted.
 
 The share unit keeps an owed count O_p for every partition, in units of
-1/256 of a line. It follows the minimum bucket of section 8.2 from the
-lines that the memory port issues, and is updated in every cycle as below:
+1/256 of a line. It is signed and follows the minimum bucket of section
+8.2 from the lines that the memory port issues, each sent with whether it
+was charged to the minimum bucket. O_p is updated in every cycle as below:
 
 1. Every line issued on AR or AW, for whichever partition, adds
    ``PART_BW.MIN`` of p to O_p. Two lines in one cycle add twice that.
-2. Every line charged to p (section 8.4) then takes 256 from O_p when O_p
-   holds at least 256, and otherwise leaves it, as an excess line leaves
-   the minimum bucket.
-3. The result is clipped to 1,024 (four lines).
+2. Every line that took 64 bytes from the minimum bucket of p (section
+   8.3) then takes 256 from O_p.
+3. The result is clipped to 1,024 (four lines) and to -256 x B.
 
-Reset clears every O_p. The owed lines of p are N_p = floor((O_p + 4 x
+O_p therefore takes the refill and the charges of the minimum bucket at
+half its scale, and differs from it only by its top of four lines, where
+the bucket holds up to B lines, or one line after 64 idle cycles. Reset
+clears every O_p. The owed lines of p are N_p = floor((O_p + 4 x
 ``PART_BW.MIN``) / 256), the lines owed now or after four more issued
-lines, which covers the time from a grant to the MSHR's count. The
-shortfall of p is N_p - S_p, taken as 0 when negative and as 4 when above
-4. Partition p has demand when one of its reads or writes was taken at a
-bank input without a grant in the last 16 cycles, which shows that it has
-a miss that may need a slot. The lead is the largest shortfall among the
-partitions with demand, or 0 when none has both.
+lines, which covers the time from a grant to the MSHR's count, and 0 when
+that sum is negative. The shortfall of p is N_p - S_p, taken as 0 when
+negative and as 4 when above 4. Partition p has demand when one of its
+reads or writes was taken at a bank input without a grant in the last 16
+cycles, which shows that it has a miss that may need a slot. The lead is
+the largest shortfall among the partitions with demand, or 0 when none has
+both.
 
 The share hold of p in bank b, which blocks a grant above p's minimum in b
 (section 7.2), is set when either condition below holds:
@@ -1348,17 +1352,21 @@ buckets are kept at least four lines deep. A partition gains less than one
 line of minimum bucket per issue, and the class is read from bucket values
 up to one cycle old (section 8.3), so a bucket of one or two lines that
 sits at the top across an issue it does not win loses refill, and one that
-was refilled for its next issue can still read as empty. A partition
-that has had no candidate for 64 cycles keeps at most one line of
-guaranteed bytes, so one that wakes starts at its share rather than ahead
-of it. Shorter gaps, as between the issue of one miss and the next, leave
-the bucket as it is, because cutting it there would hand a busy
-partition's guaranteed bytes to the excess class.
+was refilled for its next issue can still read as empty. A partition that
+has had no candidate for 64 cycles keeps at most one line of guaranteed
+bytes, so one that wakes starts no more than a line ahead of its share.
+Shorter gaps, as between the issue of one miss and the next, leave the
+bucket as it is, because cutting it there would hand a busy partition's
+guaranteed bytes to the excess class.
 
-Ordinary issues never reach the bottom (section 8.3). A forced line can
-(section 8.5), and the part of its charge below the bottom is forgiven, so
-no partition owes more than B. Reset clears both buckets of every
-partition.
+Ordinary issues never reach the bottom (section 8.3). Forced lines can
+take the maximum bucket to its bottom (section 8.5), and the part of a
+charge below it is forgiven, so no partition owes more than B. The
+minimum bucket is never cut at its bottom, because a forced line takes
+from it only while it is at least four lines above the bottom. Debt in
+either bucket is kept across a change of share, so a partition whose
+forced lines left debt starts up to B lines behind its share. Reset
+clears both buckets of every partition.
 
 Every bucket is updated in every cycle, and each update applies the
 limits, so a lower burst depth takes effect even where nothing is added.
@@ -1384,20 +1392,19 @@ The memory port issues at most one read on AR and one write on AW per
 cycle, and picks each on its own. A forced entry (section 8.5) goes before
 every other write candidate. Guaranteed candidates go before excess ones,
 round-robin over partitions within each class, and a held candidate is
-issued only when it is forced. No excess candidate is picked on one
-channel in the cycle after the memory refused a guaranteed line on the
-other. Among the guaranteed candidates, those of partitions whose
-minimum bucket is more than B less one line go first, round-robin among
-themselves. An unforced excess write makes its partition owe one excess
-turn on AR, and the excess round-robin on AR passes over a partition until
-it has paid its owed turns. A partition owes at most 15 turns. When every
-excess read candidate belongs to a partition that owes turns, the turn is
-served as usual and each of those partitions pays one. Within a partition,
-candidates are taken in the order of bank and then MSHR or WBB entry,
-starting after the one the partition issued last. Reads and writes draw on
-the same buckets.
-An issued line takes from the buckets of its charged partition as listed
-below.
+issued only when it is forced. No excess candidate is picked on one channel
+in the cycle after the memory refused a guaranteed line on the other. Among
+the guaranteed candidates, those of partitions whose minimum bucket is more
+than B less one line go first, round-robin among themselves. A write that
+leaves the minimum bucket unchanged (table below) makes its partition owe
+one excess turn on AR, and the excess round-robin on AR passes over a
+partition until it has paid its owed turns. A partition owes at most 15
+turns. When every excess read candidate belongs to a partition that owes
+turns, the turn is served as usual and each of those partitions pays one.
+Within a partition, candidates are taken in the order of bank and then MSHR
+or WBB entry, starting after the one the partition issued last. Reads and
+writes draw on the same buckets. An issued line takes from the buckets of
+its charged partition as listed below.
 
 +---------------------------------+------------------+------------------+
 | Line issued                     | Minimum bucket   | Maximum bucket   |
@@ -1406,7 +1413,12 @@ below.
 +---------------------------------+------------------+------------------+
 | excess, not forced              | unchanged        | minus 64 bytes   |
 +---------------------------------+------------------+------------------+
-| forced, of any class            | minus 64 bytes   | minus 64 bytes   |
+| forced, minimum bucket at least | minus 64 bytes   | minus 64 bytes   |
+| four lines above its bottom     |                  |                  |
++---------------------------------+------------------+------------------+
+| forced, minimum bucket less     | unchanged        | minus 64 bytes   |
+| than four lines above its       |                  |                  |
+| bottom                          |                  |                  |
 +---------------------------------+------------------+------------------+
 
 The near-full rule keeps the refill of a backlogged partition with a
@@ -1428,25 +1440,31 @@ leaves the minimum bucket alone. A partition that has used an idle port
 keeps the guaranteed bytes it has earned and owes none, and when another
 partition starts, both get their minimum shares from the first full window.
 A forced line is issued for another operation's wait, not for spare
-bandwidth, and takes from the minimum bucket even when its partition has
-no guaranteed bytes left. Otherwise the entries of a partition that are
-forced for other partitions' fills would be issued on top of its share.
-For the same reason an excess line waits while the memory refuses a
-guaranteed line on the other channel. Both channels draw on one memory,
-and excess writes issued beside refused guaranteed reads would take the
-bandwidth of the minimum shares. A refused forced line holds nothing, so
-at the reset settings, where every line is excess or forced, the two
-channels are picked independently.
+bandwidth, and takes from the minimum bucket even when its partition has no
+guaranteed bytes left. Otherwise the entries of a partition that are forced
+for other partitions' fills would be issued on top of its share. Near the
+bottom of the minimum bucket a forced line is charged as excess and owes an
+AR turn, so it is paid for in excess turns rather than forgiven, which
+matters most for a partition with a small or zero ``MIN``. The four lines
+cover the forced line itself and the three other issues that the bucket
+value read at the issue can lack. For the same reason an excess line waits
+while the memory refuses a guaranteed line on the other channel. Both
+channels draw on one memory, and excess writes issued beside refused
+guaranteed reads would take the bandwidth of the minimum shares. A refused
+forced line holds nothing, so at the reset settings, where every line is
+excess or forced, the two channels are picked independently.
 
 The class of a candidate is taken when it is picked, from bucket values at
-most one cycle old, and an unforced line is charged by that class. The
-buckets are read again at the issue. A guaranteed pick whose partition has
-no minimum tokens left by then, or an unforced pick whose partition has no
-maximum tokens left, is dropped and a new pick is made, so each class
-spends only its own round-robin turns. A read and a write of one partition
-may issue in the same cycle. Each issue is charged in full, so ordinary
-issues can take a bucket below zero by up to three lines, and the refill
-repays that debt like any other.
+most one cycle old, and an unforced line is charged by that class. A forced
+line is charged by the room of its minimum bucket, read at the issue from
+bucket values that lack the charges of the previous cycle and of a read
+issued in the same cycle. The buckets are read again at the issue. A
+guaranteed pick whose partition has no minimum tokens left by then, or an
+unforced pick whose partition has no maximum tokens left, is dropped and a
+new pick is made, so each class spends only its own round-robin turns. A
+read and a write of one partition may issue in the same cycle. Each issue
+is charged in full, so ordinary issues can take a bucket below zero by up
+to three lines, and the refill repays that debt like any other.
 
 Refill and charge both happen at the issue. A read or write response other
 than OKAY (section 11.2) changes neither, and no issue is refunded.
@@ -1531,15 +1549,18 @@ or reserved for a waiting write-around, takes a free entry or one drained
 for its own partition, and otherwise gets ``RETRY_WBB`` again and becomes
 the record.
 
-A forced line takes 64 bytes from both buckets whatever its class
-(section 8.3), down to their bottom (section 8.2). The maximum bucket
-repays its debt by time, and a partition in debt there issues nothing
-unforced until it has repaid it, which takes at most 512 x (B + 1) /
-``MAX`` cycles. The minimum bucket repays its debt from the virtual clock,
-so forced lines come out of the partition's guaranteed bytes. Over any
-interval a partition's bytes, forced lines included, stay within its
-maximum share, one burst depth, the debt still owed at the end and the
-forced lines forgiven at the bottom.
+A forced line takes 64 bytes from the maximum bucket whatever its class,
+down to its bottom, and from the minimum bucket while that bucket has four
+lines of room (section 8.3). The maximum bucket repays its debt by time,
+and a partition in debt there issues nothing unforced until it has repaid
+it, which takes at most 512 x (B + 1) / ``MAX`` cycles. Its reads can then
+still be passed over until it has paid up to 15 owed AR turns. The minimum
+bucket repays its debt from the virtual clock, so forced lines come out of
+the partition's guaranteed bytes while it has them, and out of its excess
+turns after that. Over any interval a partition's bytes, forced lines
+included, stay within its maximum share, one burst depth, the
+maximum-bucket debt still owed at the end and the forced lines forgiven
+at the bottom of the maximum bucket.
 
 A forced drain lets no partition exceed its share by its own traffic,
 because its own waits never force its entries. A forced line is repaid
@@ -1549,11 +1570,15 @@ for another operation's wait.
 Reads are never forced. A request of another partition that merges into
 or waits on an MSHR (sections 5.7 and 5.9) waits for the read of that MSHR
 and therefore for the tokens of its requester. The wait is bounded when the
-requester has a nonzero ``MIN``. Its debt is at most B, its maximum
-bucket refills by time, its minimum bucket gains a line within 256 /
-``MIN`` issues, and its candidates are served in turn. A requester with
-``MIN`` 0 issues only excess, so while guaranteed candidates take every
-issue, a request that shares its line waits with it. Such sharing is
+requester has a nonzero ``MIN`` and its forced lines are a fraction f of
+the issued lines below ``MIN``/256. Its minimum bucket is then at most
+B + 1 lines short of a line and gains ``MIN``/256 - f of a line per issued
+line, so it reaches a line within 256 x (B + 1) / (``MIN`` - 256 x f)
+issues. Its maximum bucket refills by time, and its candidates are served
+in turn. A requester with ``MIN`` 0, or one whose forced lines reach
+``MIN``/256 of the issued lines (for example when software cleans its
+dirty lines in bulk), can stay excess, so while guaranteed candidates take
+every issue, a request that shares its line waits with it. Such sharing is
 outside the isolation conditions of section 5.11. It keeps a partition with a small share from
 holding up other partitions' fills, reads and writes and the completion of
 maintenance.
@@ -1585,11 +1610,12 @@ c = ``PART_BW.MAX`` x T / 8 bytes is the refill of its maximum bucket.
 3. The expected bytes of the partition are g + e.
 
 Step 2 splits the excess equally because the excess class is served
-round-robin, and an excess write takes its partition's next excess turn on
-AR (section 8.3). It is exact when every backlogged partition has a read
-candidate in every cycle. When some backlogged partitions have writes
-alone, the excess of AW goes to those, and each partition is then checked
-only to lie between g and c.
+round-robin, and every write that leaves the minimum bucket unchanged,
+forced or not, takes its partition's next excess turn on AR (section 8.3).
+It is exact when every backlogged partition has a read candidate in every
+cycle. When some backlogged partitions have writes alone, the excess of AW
+goes to those, and each partition is then checked only to lie between g and
+c.
 
 The outcome of the rule in the cases that verification must cover is
 listed in the next table. The examples use a memory that accepts one line
@@ -1647,14 +1673,16 @@ every three cycles (21.3 bytes per cycle) unless they say otherwise.
 +-------------------------------+--------------------------------------------------------------+
 | forced drain with debt        | the forced lines count in the window they issue in. The      |
 |                               | partition is held until its maximum bucket has repaid them,  |
-|                               | so over windows that start and end without debt its bytes    |
-|                               | follow the rule.                                             |
+|                               | so over windows that start and end without maximum-bucket    |
+|                               | debt its bytes follow the rule.                              |
 +-------------------------------+--------------------------------------------------------------+
 | entries forced for other      | the forced lines come out of the guaranteed bytes of the     |
-| partitions' fills             | partition they are charged to, which still gets m/256 of D.  |
-|                               | A (192) and B (64), both with ``MAX`` 256, whose misses are  |
-|                               | partial writes that each write back a dirty line, get 75%    |
-|                               | and 25%.                                                     |
+| partitions' fills             | partition they are charged to, and out of its excess turns   |
+|                               | once its minimum bucket is near its bottom, so its bytes     |
+|                               | follow the rule. A (192) and B (64), both with ``MAX`` 256,  |
+|                               | whose misses are partial writes that each write back a dirty |
+|                               | line, get 75% and 25%. A (192) beside Z (0), every write of  |
+|                               | Z forced, get 87.5% and 12.5%.                               |
 +-------------------------------+--------------------------------------------------------------+
 | read and write of one         | both lines advance the virtual clock and both are charged,   |
 | partition in one cycle        | which can leave up to three lines of debt (section 8.3).     |
@@ -1669,11 +1697,11 @@ every three cycles (21.3 bytes per cycle) unless they say otherwise.
 
 Over one window a partition's bytes differ from the expected figure by the
 change of its buckets across the window, and by one line for the turn of
-the excess round-robin. In steady state each bucket stays between three
-lines of debt and its top, so the difference is at most B + 4 lines (12
-lines at the reset depth). The target of section 13.1 is relative to the
+the excess round-robin. Forced lines can take a minimum bucket down to
+its bottom, so the difference is at most 2B + 1 lines (17 lines at the
+reset depth). The target of section 13.1 is relative to the
 expected bytes of each partition, over consecutive aligned windows. A
-partition whose expected count in a window is below 20 x (B + 4) lines can
+partition whose expected count in a window is below 20 x (2B + 1) lines can
 therefore miss it when its buckets swing across the window, for example
 when it spends a saved burst, and one whose expected count is below 20
 lines can miss it by a fraction of a line because every issue is a whole

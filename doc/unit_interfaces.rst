@@ -467,6 +467,9 @@ partition for the per-partition byte counters.
    * - ``m_charge_wr_valid``, ``m_charge_wr_partition``
      - 1, ``PART_W``
      - a write was issued for the partition
+   * - ``m_charge_rd_min``, ``m_charge_wr_min``
+     - 1 each
+     - that read or write took 512 from the partition's minimum bucket
 
 3.6 Regulator
 -------------
@@ -485,8 +488,10 @@ section 8.2). Reset clears them.
 
 An issued line takes 512 from the buckets of its charged partition as
 listed below. The class of an unforced line is that of the candidate when
-it was picked, taken from bucket values at most one cycle old. A read and a
-write issued in one cycle for the same partition are both charged.
+it was picked, taken from bucket values at most one cycle old. The
+minimum bucket of a forced line is compared at the issue, from a flag that
+the regulator registers with the class bits. A read and a write issued in
+one cycle for the same partition are both charged.
 
 .. list-table:: Bucket charge per issued line
    :header-rows: 1
@@ -500,8 +505,11 @@ write issued in one cycle for the same partition are both charged.
    * - excess (maximum bucket at least 512, minimum bucket below), not forced
      - unchanged
      - minus 512
-   * - forced, of any class
+   * - forced, minimum bucket at least 4 x 512 - B
      - minus 512
+     - minus 512
+   * - forced, minimum bucket below 4 x 512 - B
+     - unchanged
      - minus 512
 
 Forced write candidates go first, then guaranteed and then excess
@@ -511,8 +519,9 @@ goes first, read from the same bucket values as the class. Held candidates
 that are not forced wait. No excess candidate is picked on AR in the cycle
 after an unforced guaranteed line was refused on AW (AWVALID high with
 AWREADY low), nor on AW after such a refusal on AR. Reads and writes are
-selected separately and draw on the same buckets. Each unforced write
-issued as excess adds one to an owed count of its partition (at most 15).
+selected separately and draw on the same buckets. Each write that leaves
+the minimum bucket unchanged adds one to an owed count of its partition
+(at most 15).
 The excess round-robin on AR passes over a partition whose count is not
 zero, and every turn it passes over takes one from the count. When every
 excess read candidate belongs to a partition with owed turns, the pick is
@@ -1000,8 +1009,9 @@ section 7.6). It sums the waiting MSHRs that each miss unit reports, counts
 the lookups that admission takes at the bank inputs (``m_op_valid``,
 ``m_op_ready``, ``m_op_code``, ``m_op_partition`` and ``m_op_grant``,
 section 4.2), and keeps the owed count of each partition from the charges
-of the memory port (section 3.5) and ``cfg_bw_min`` (section 3.6). It
-registers every input before use.
+of the memory port (section 3.5), including whether each line was charged
+to the minimum bucket, with ``cfg_bw_min`` and ``cfg_burst`` (section 3.6).
+It registers every input before use.
 
 .. list-table:: Share hold (miss units and share unit)
    :header-rows: 1
