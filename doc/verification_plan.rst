@@ -131,6 +131,11 @@ pay for, beyond three lines and eight cycles of refill, fails the test.
 |                              | issues over 15 excess writes, then reads | model of the owed-turn rule, so the      |
 |                              | beside a partition that owes nothing     | other partition takes the first 15 turns |
 +------------------------------+------------------------------------------+------------------------------------------+
+| ``memport_forced_min0``      | partition A (minimum 192) reading beside | both shares within 5% of the rule in     |
+|                              | partition Z (minimum 0) whose writes are | every window after the first, which      |
+|                              | all forced, one write every 32 cycles    | fails if Z's forced lines below its      |
+|                              |                                          | minimum-bucket bottom come free          |
++------------------------------+------------------------------------------+------------------------------------------+
 | ``memport_read_error``       | SLVERR and DECERR on R beats             | code routed to the MSHR with the beat    |
 +------------------------------+------------------------------------------+------------------------------------------+
 | ``memport_write_error``      | error on B                               | error event with the line address        |
