@@ -1361,8 +1361,8 @@ guaranteed bytes to the excess class.
 
 Ordinary issues never reach the bottom (section 8.3). Forced lines can
 take the maximum bucket to its bottom (section 8.5), and the part of a
-charge below it is forgiven, so no partition owes more than B. The
-minimum bucket is never cut at its bottom, because a forced line takes
+charge below it is forgiven, so no partition owes more than B. No charge
+is cut at the bottom of the minimum bucket, because a forced line takes
 from it only while it is at least four lines above the bottom. Debt in
 either bucket is kept across a change of share, so a partition whose
 forced lines left debt starts up to B lines behind its share. Reset
