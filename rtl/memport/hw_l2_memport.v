@@ -63,10 +63,8 @@ module hw_l2_memport #(
     output wire [                                      1:0] m_werr_resp,
     output wire                                             m_charge_rd_valid,
     output wire [                               PART_W-1:0] m_charge_rd_partition,
-    output wire                                             m_charge_rd_min,
     output wire                                             m_charge_wr_valid,
     output wire [                               PART_W-1:0] m_charge_wr_partition,
-    output wire                                             m_charge_wr_min,
     // Regulator settings
     input  wire [               SHARE_W*NUM_PARTITIONS-1:0] cfg_bw_min,
     input  wire [               SHARE_W*NUM_PARTITIONS-1:0] cfg_bw_max,
@@ -170,8 +168,6 @@ module hw_l2_memport #(
   reg                       wr_issue_valid_reg;
   reg  [        PART_W-1:0] charge_rd_partition_reg;
   reg  [        PART_W-1:0] charge_wr_partition_reg;
-  reg                       charge_rd_min_reg;
-  reg                       charge_wr_min_reg;
   wire [NUM_PARTITIONS-1:0] rd_owed;
   wire [NUM_PARTITIONS-1:0] rd_owed_paid;
   wire [NUM_PARTITIONS-1:0] wr_owed_paid;
@@ -247,7 +243,6 @@ module hw_l2_memport #(
       rd_issue_bank_reg       <= {BANK_W{1'b0}};
       rd_issue_mshr_reg       <= {MSHR_W{1'b0}};
       charge_rd_partition_reg <= {PART_W{1'b0}};
-      charge_rd_min_reg       <= 1'b0;
     end else begin
       rd_issue_valid_reg <= rd_issue;
       if (rd_issue) begin
@@ -257,7 +252,6 @@ module hw_l2_memport #(
         rd_issue_bank_reg       <= rd_pick_bank;
         rd_issue_mshr_reg       <= rd_pick_mshr;
         charge_rd_partition_reg <= rd_pick_partition;
-        charge_rd_min_reg       <= rd_pick_charge_min;
       end else if (m_axi_arready) begin
         arvalid_reg <= 1'b0;
       end
@@ -280,7 +274,6 @@ module hw_l2_memport #(
   assign m_rd_issue_mshr       = rd_issue_mshr_reg;
   assign m_charge_rd_valid     = rd_issue_valid_reg;
   assign m_charge_rd_partition = charge_rd_partition_reg;
-  assign m_charge_rd_min       = charge_rd_min_reg;
 
   // ===========================================================================
   // Write pick and AW
@@ -366,7 +359,6 @@ module hw_l2_memport #(
       wr_issue_bank_reg       <= {BANK_W{1'b0}};
       wr_issue_entry_reg      <= {WBB_W{1'b0}};
       charge_wr_partition_reg <= {PART_W{1'b0}};
-      charge_wr_min_reg       <= 1'b0;
     end else begin
       wr_issue_valid_reg <= wr_issue;
       if (wr_issue) begin
@@ -376,7 +368,6 @@ module hw_l2_memport #(
         wr_issue_bank_reg       <= wr_pick_bank;
         wr_issue_entry_reg      <= wr_pick_entry;
         charge_wr_partition_reg <= wr_pick_partition;
-        charge_wr_min_reg       <= wr_pick_charge_min;
       end else if (m_axi_awready) begin
         awvalid_reg <= 1'b0;
       end
@@ -399,7 +390,6 @@ module hw_l2_memport #(
   assign m_wr_issue_entry      = wr_issue_entry_reg;
   assign m_charge_wr_valid     = wr_issue_valid_reg;
   assign m_charge_wr_partition = charge_wr_partition_reg;
-  assign m_charge_wr_min       = charge_wr_min_reg;
 
   // ===========================================================================
   // Excess hold

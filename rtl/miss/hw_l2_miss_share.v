@@ -11,7 +11,6 @@ module hw_l2_miss_share #(
     parameter integer PART_W         = `HW_L2_PART_W,
     parameter integer OP_W           = `HW_L2_OP_W,
     parameter integer SHARE_W        = 9,
-    parameter integer BURST_W        = 8,
     parameter integer WAIT_W         = $clog2(MSHRS_PER_BANK + 1)
 ) (
     input  wire                                       clk,
@@ -28,19 +27,16 @@ module hw_l2_miss_share #(
     input  wire [                         PART_W-1:0] s_charge_rd_partition,
     input  wire                                       s_charge_wr_valid,
     input  wire [                         PART_W-1:0] s_charge_wr_partition,
-    input  wire                                       s_charge_rd_min,
-    input  wire                                       s_charge_wr_min,
-    // Minimum shares and burst depth
+    // Minimum shares
     input  wire [         SHARE_W*NUM_PARTITIONS-1:0] cfg_bw_min,
-    input  wire [                        BURST_W-1:0] cfg_burst,
     // Partitions held out of the last free MSHRs of a nearly full bank
     output reg  [                 NUM_PARTITIONS-1:0] m_share_hold
 );
 
-  // Owed counts are signed, in 1/256 of a line
-  localparam integer OWED_W = BURST_W + 10;
-  localparam signed [OWED_W-1:0] OWED_TOP = 1024;
-  localparam [BURST_W-1:0] MIN_DEPTH = 4;
+  // Owed counts are in 1/256 of a line
+  localparam integer OWED_W = 12;
+  localparam [OWED_W-1:0] OWED_LINE = 256;
+  localparam [OWED_W-1:0] OWED_TOP = 1024;
   localparam integer DUE_SHIFT = 2;
 
   // Grants are counted from their take until the MSHR they allocate shows in
@@ -106,15 +102,6 @@ module hw_l2_miss_share #(
   // ===========================================================================
   wire [1:0] issue_count = {1'b0, s_charge_rd_valid} + {1'b0, s_charge_wr_valid};
 
-  // Bottom of the owed counts, B lines of debt as in the minimum buckets
-  wire [BURST_W-1:0] depth = (cfg_burst < MIN_DEPTH) ? MIN_DEPTH : cfg_burst;
-  reg signed [OWED_W-1:0] owed_bottom_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) owed_bottom_reg <= -$signed({2'b00, MIN_DEPTH, 8'd0});
-    else owed_bottom_reg <= -$signed({2'b00, depth, 8'd0});
-  end
-
   // ===========================================================================
   // Per partition: owed count, waiting and pending slots, demand
   // ===========================================================================
@@ -133,20 +120,20 @@ module hw_l2_miss_share #(
       localparam [PART_W-1:0] PART = index;
 
       wire [SHARE_W-1:0] minimum = cfg_bw_min[index*SHARE_W+:SHARE_W];
-      wire signed [OWED_W-1:0] minimum_wide = $signed({{(OWED_W - SHARE_W) {1'b0}}, minimum});
-      reg signed [OWED_W-1:0] owed_reg;
+      wire [OWED_W-1:0] minimum_wide = {{(OWED_W - SHARE_W) {1'b0}}, minimum};
+      reg [OWED_W-1:0] owed_reg;
 
-      // Refill by every issued line, less one line per line charged to the
-      // minimum bucket here
-      wire [1:0] charged = {1'b0, s_charge_rd_valid && s_charge_rd_min &&
-          (s_charge_rd_partition == PART)} + {1'b0, s_charge_wr_valid && s_charge_wr_min &&
-          (s_charge_wr_partition == PART)};
-      wire signed [OWED_W-1:0] refill = (issue_count == 2'd2) ? (minimum_wide <<< 1) :
+      // Refill by every issued line, then one line per line charged here
+      wire [1:0] charged = {1'b0, s_charge_rd_valid && (s_charge_rd_partition == PART)} +
+          {1'b0, s_charge_wr_valid && (s_charge_wr_partition == PART)};
+      wire [OWED_W-1:0] refill = (issue_count == 2'd2) ? (minimum_wide << 1) :
           (issue_count == 2'd1) ? minimum_wide : {OWED_W{1'b0}};
-      wire signed [OWED_W-1:0] taken = $signed({{(OWED_W - 10) {1'b0}}, charged, 8'd0});
-      wire signed [OWED_W-1:0] owed_sum = owed_reg + refill - taken;
-      wire signed [OWED_W-1:0] owed_next = (owed_sum > OWED_TOP) ? OWED_TOP :
-          (owed_sum < owed_bottom_reg) ? owed_bottom_reg : owed_sum;
+      wire [OWED_W-1:0] refilled = owed_reg + refill;
+      wire [OWED_W-1:0] first_taken = (charged != 2'd0 && refilled >= OWED_LINE) ?
+          refilled - OWED_LINE : refilled;
+      wire [OWED_W-1:0] second_taken = (charged == 2'd2 && first_taken >= OWED_LINE) ?
+          first_taken - OWED_LINE : first_taken;
+      wire [OWED_W-1:0] owed_next = (second_taken > OWED_TOP) ? OWED_TOP : second_taken;
 
       always @(posedge clk) begin
         if (!rst_n) owed_reg <= {OWED_W{1'b0}};
@@ -195,11 +182,10 @@ module hw_l2_miss_share #(
         end
       end
 
-      // Lines owed now or within the next four issues, none while in debt
-      wire signed [OWED_W-1:0] soon = owed_reg + (minimum_wide <<< DUE_SHIFT);
-      wire [SUM_W-1:0] owed_lines = soon[OWED_W-1] ? {SUM_W{1'b0}} :
-          {{(SUM_W - 4) {1'b0}}, soon[11:8]};
-      wire unused_fraction = ^{soon[OWED_W-2:12], soon[7:0]};
+      // Lines owed now or within the next four issues
+      wire [OWED_W-1:0] soon = owed_reg + (minimum_wide << DUE_SHIFT);
+      wire [SUM_W-1:0] owed_lines = {{(SUM_W - OWED_W + 8) {1'b0}}, soon[OWED_W-1:8]};
+      wire unused_fraction = ^soon[7:0];
 
       // Lines owed beyond the slots held for them, at most four
       wire [SUM_W-1:0] shortfall = (slots < owed_lines) ? owed_lines - slots : {SUM_W{1'b0}};

@@ -227,8 +227,6 @@ module hw_l2_top #(
   wire [                         PART_W-1:0] charge_rd_partition;
   wire                                       charge_wr_valid;
   wire [                         PART_W-1:0] charge_wr_partition;
-  wire                                       charge_rd_min;
-  wire                                       charge_wr_min;
   wire [                     NUM_GROUPS-1:0] group_clear;
   wire [               9*NUM_PARTITIONS-1:0] cfg_bw_min;
   wire [               9*NUM_PARTITIONS-1:0] cfg_bw_max;
@@ -976,10 +974,7 @@ module hw_l2_top #(
       .s_charge_rd_partition(charge_rd_partition),
       .s_charge_wr_valid    (charge_wr_valid),
       .s_charge_wr_partition(charge_wr_partition),
-      .s_charge_rd_min      (charge_rd_min),
-      .s_charge_wr_min      (charge_wr_min),
       .cfg_bw_min           (cfg_bw_min),
-      .cfg_burst            (cfg_burst),
       .m_share_hold         (share_hold)
   );
 
@@ -1032,8 +1027,6 @@ module hw_l2_top #(
       .m_charge_rd_partition(charge_rd_partition),
       .m_charge_wr_valid    (charge_wr_valid),
       .m_charge_wr_partition(charge_wr_partition),
-      .m_charge_rd_min      (charge_rd_min),
-      .m_charge_wr_min      (charge_wr_min),
       .cfg_bw_min           (cfg_bw_min),
       .cfg_bw_max           (cfg_bw_max),
       .cfg_burst            (cfg_burst),
