@@ -1208,28 +1208,23 @@ lookups taken with a grant in the last six cycles, whose MSHRs are not yet
 counted.
 
 The share unit keeps an owed count O_p for every partition, in units of
-1/256 of a line. It is signed and follows the minimum bucket of section
-8.2 from the lines that the memory port issues, each sent with whether it
-was charged to the minimum bucket. O_p is updated in every cycle as below:
+1/256 of a line. It follows the minimum bucket of section 8.2 from the
+lines that the memory port issues, and is updated in every cycle as below:
 
 1. Every line issued on AR or AW, for whichever partition, adds
    ``PART_BW.MIN`` of p to O_p. Two lines in one cycle add twice that.
-2. Every line that took 64 bytes from the minimum bucket of p (section
-   8.3) then takes 256 from O_p.
-3. The result is clipped to 1,024 (four lines) and to -256 x B.
+2. Every line charged to p (section 8.4) then takes 256 from O_p when O_p
+   holds at least 256, and otherwise leaves it.
+3. The result is clipped to 1,024 (four lines).
 
-O_p therefore takes the refill and the charges of the minimum bucket at
-half its scale, and differs from it only by its top of four lines, where
-the bucket holds up to B lines, or one line after 64 idle cycles. Reset
-clears every O_p. The owed lines of p are N_p = floor((O_p + 4 x
+Reset clears every O_p. The owed lines of p are N_p = floor((O_p + 4 x
 ``PART_BW.MIN``) / 256), the lines owed now or after four more issued
-lines, which covers the time from a grant to the MSHR's count, and 0 when
-that sum is negative. The shortfall of p is N_p - S_p, taken as 0 when
-negative and as 4 when above 4. Partition p has demand when one of its
-reads or writes was taken at a bank input without a grant in the last 16
-cycles, which shows that it has a miss that may need a slot. The lead is
-the largest shortfall among the partitions with demand, or 0 when none has
-both.
+lines, which covers the time from a grant to the MSHR's count. The
+shortfall of p is N_p - S_p, taken as 0 when negative and as 4 when above
+4. Partition p has demand when one of its reads or writes was taken at a
+bank input without a grant in the last 16 cycles, which shows that it has
+a miss that may need a slot. The lead is the largest shortfall among the
+partitions with demand, or 0 when none has both.
 
 The share hold of p in bank b, which blocks a grant above p's minimum in b
 (section 7.2), is set when either condition below holds:
@@ -1274,6 +1269,13 @@ Several consequences follow from the rule:
   its ``PART_MSHR.MAX``, can keep the lead while its owed count stays
   high. The last quarter of every nearly full bank is then kept from the
   others for as long as its misses keep coming.
+* O_p never falls below zero, while a forced line takes from a minimum
+  bucket that holds less than a line (section 8.3). Each such forced line
+  can leave O_p one more line above the bucket, up to four lines, until the
+  refill has repaid the bucket's debt. A partition whose entries are forced
+  for other partitions' fills can then count as further behind its share
+  than its bucket shows, and take the last free MSHRs of a nearly full bank
+  ahead of partitions that are behind.
 
 8 Memory Port and Regulator
 ===========================

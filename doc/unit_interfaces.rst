@@ -467,9 +467,6 @@ partition for the per-partition byte counters.
    * - ``m_charge_wr_valid``, ``m_charge_wr_partition``
      - 1, ``PART_W``
      - a write was issued for the partition
-   * - ``m_charge_rd_min``, ``m_charge_wr_min``
-     - 1 each
-     - that read or write took 512 from the partition's minimum bucket
 
 3.6 Regulator
 -------------
@@ -1009,9 +1006,8 @@ section 7.6). It sums the waiting MSHRs that each miss unit reports, counts
 the lookups that admission takes at the bank inputs (``m_op_valid``,
 ``m_op_ready``, ``m_op_code``, ``m_op_partition`` and ``m_op_grant``,
 section 4.2), and keeps the owed count of each partition from the charges
-of the memory port (section 3.5), including whether each line was charged
-to the minimum bucket, with ``cfg_bw_min`` and ``cfg_burst`` (section 3.6).
-It registers every input before use.
+of the memory port (section 3.5) and ``cfg_bw_min`` (section 3.6). It
+registers every input before use.
 
 .. list-table:: Share hold (miss units and share unit)
    :header-rows: 1
