@@ -1255,8 +1255,7 @@ lines that the memory port issues, and is updated in every cycle as below:
 1. Every line issued on AR or AW, for whichever partition, adds
    ``PART_BW.MIN`` of p to O_p. Two lines in one cycle add twice that.
 2. Every line charged to p (section 8.4) then takes 256 from O_p when O_p
-   holds at least 256, and otherwise leaves it, as an excess line leaves
-   the minimum bucket.
+   holds at least 256, and otherwise leaves it.
 3. The result is clipped to 1,024 (four lines).
 
 Reset clears every O_p. The owed lines of p are N_p = floor((O_p + 4 x
@@ -1311,6 +1310,13 @@ Several consequences follow from the rule:
   its ``PART_MSHR.MAX``, can keep the lead while its owed count stays
   high. The last quarter of every nearly full bank is then kept from the
   others for as long as its misses keep coming.
+* O_p never falls below zero, while a forced line takes from a minimum
+  bucket that holds less than a line (section 8.3). Each such forced line
+  can leave O_p one more line above the bucket, up to four lines, until the
+  refill has repaid the bucket's debt. A partition whose entries are forced
+  for other partitions' fills can then count as further behind its share
+  than its bucket shows, and take the last free MSHRs of a nearly full bank
+  ahead of partitions that are behind.
 
 8 Memory Port and Regulator
 ===========================
@@ -1389,17 +1395,21 @@ buckets are kept at least four lines deep. A partition gains less than one
 line of minimum bucket per issue, and the class is read from bucket values
 up to one cycle old (section 8.3), so a bucket of one or two lines that
 sits at the top across an issue it does not win loses refill, and one that
-was refilled for its next issue can still read as empty. A partition
-that has had no candidate for 64 cycles keeps at most one line of
-guaranteed bytes, so one that wakes starts at its share rather than ahead
-of it. Shorter gaps, as between the issue of one miss and the next, leave
-the bucket as it is, because cutting it there would hand a busy
-partition's guaranteed bytes to the excess class.
+was refilled for its next issue can still read as empty. A partition that
+has had no candidate for 64 cycles keeps at most one line of guaranteed
+bytes, so one that wakes starts no more than a line ahead of its share.
+Shorter gaps, as between the issue of one miss and the next, leave the
+bucket as it is, because cutting it there would hand a busy partition's
+guaranteed bytes to the excess class.
 
-Ordinary issues never reach the bottom (section 8.3). A forced line can
-(section 8.5), and the part of its charge below the bottom is forgiven, so
-no partition owes more than B. Reset clears both buckets of every
-partition.
+Ordinary issues never reach the bottom (section 8.3). Forced lines can
+take the maximum bucket to its bottom (section 8.5), and the part of a
+charge below it is forgiven, so no partition owes more than B. No charge
+is cut at the bottom of the minimum bucket, because a forced line takes
+from it only while it is at least four lines above the bottom. Debt in
+either bucket is kept across a change of share, so a partition whose
+forced lines left debt starts up to B lines behind its share. Reset
+clears both buckets of every partition.
 
 Every bucket is updated in every cycle, and each update applies the
 limits, so a lower burst depth takes effect even where nothing is added.
@@ -1425,28 +1435,33 @@ The memory port issues at most one read on AR and one write on AW per
 cycle, and picks each on its own. A forced entry (section 8.5) goes before
 every other write candidate. Guaranteed candidates go before excess ones,
 round-robin over partitions within each class, and a held candidate is
-issued only when it is forced. Among the guaranteed candidates, those of
-partitions whose minimum bucket is more than B less one line go first,
-round-robin among themselves. An excess write makes its partition owe
+issued only when it is forced. No excess candidate is picked on one channel
+in the cycle after the memory refused a guaranteed line on the other. Among
+the guaranteed candidates, those of partitions whose minimum bucket is more
+than B less one line go first, round-robin among themselves. A write that
+leaves the minimum bucket unchanged (table below) makes its partition owe
 one excess turn on AR, and the excess round-robin on AR passes over a
 partition until it has paid its owed turns. A partition owes at most 15
 turns. When every excess read candidate belongs to a partition that owes
 turns, the turn is served as usual and each of those partitions pays one.
-Within a partition, candidates are taken
-in the order of bank and then MSHR or WBB entry, starting after the one
-the partition issued last. Reads and writes draw on the same buckets.
-An issued line takes from the buckets of its charged partition as listed
-below.
+Within a partition, candidates are taken in the order of bank and then MSHR
+or WBB entry, starting after the one the partition issued last. Reads and
+writes draw on the same buckets. An issued line takes from the buckets of
+its charged partition as listed below.
 
 +---------------------------------+------------------+------------------+
-| Class charged                   | Minimum bucket   | Maximum bucket   |
+| Line issued                     | Minimum bucket   | Maximum bucket   |
 +=================================+==================+==================+
 | guaranteed                      | minus 64 bytes   | minus 64 bytes   |
 +---------------------------------+------------------+------------------+
-| excess                          | unchanged        | minus 64 bytes   |
+| excess, not forced              | unchanged        | minus 64 bytes   |
 +---------------------------------+------------------+------------------+
-| held, issued because it is      | minus 64 bytes   | minus 64 bytes   |
-| forced                          |                  |                  |
+| forced, minimum bucket at least | minus 64 bytes   | minus 64 bytes   |
+| four lines above its bottom     |                  |                  |
++---------------------------------+------------------+------------------+
+| forced, minimum bucket less     | unchanged        | minus 64 bytes   |
+| than four lines above its       |                  |                  |
+| bottom                          |                  |                  |
 +---------------------------------+------------------+------------------+
 
 The near-full rule keeps the refill of a backlogged partition with a
@@ -1467,14 +1482,30 @@ An excess issue uses bandwidth that no guaranteed candidate wanted, so it
 leaves the minimum bucket alone. A partition that has used an idle port
 keeps the guaranteed bytes it has earned and owes none, and when another
 partition starts, both get their minimum shares from the first full window.
+A forced line is issued for another operation's wait, not for spare
+bandwidth, and takes from the minimum bucket even when its partition has no
+guaranteed bytes left. Otherwise the entries of a partition that are forced
+for other partitions' fills would be issued on top of its share. Near the
+bottom of the minimum bucket a forced line is charged as excess and owes an
+AR turn, so it is paid for in excess turns rather than forgiven, which
+matters most for a partition with a small or zero ``MIN``. The four lines
+cover the forced line itself and the three other issues that the bucket
+value read at the issue can lack. For the same reason an excess line waits
+while the memory refuses a guaranteed line on the other channel. Both
+channels draw on one memory, and excess writes issued beside refused
+guaranteed reads would take the bandwidth of the minimum shares. A refused
+forced line holds nothing, so at the reset settings, where every line is
+excess or forced, the two channels are picked independently.
 
 The class of a candidate is taken when it is picked, from bucket values at
-most one cycle old, and its line is charged by that class. The buckets are
-read again at the issue. A guaranteed pick whose partition has no minimum
-tokens left by then, or an unforced pick whose partition has no maximum
-tokens left, is dropped and a new pick is made, so each class spends only
-its own round-robin turns. A forced line is charged by its class at issue.
-A read and a write of one partition may issue in the same cycle. Each issue
+most one cycle old, and an unforced line is charged by that class. A forced
+line is charged by the room of its minimum bucket, read at the issue from
+bucket values that lack the charges of the previous cycle and of a read
+issued in the same cycle. The buckets are read again at the issue. A
+guaranteed pick whose partition has no minimum tokens left by then, or an
+unforced pick whose partition has no maximum tokens left, is dropped and a
+new pick is made, so each class spends only its own round-robin turns. A
+read and a write of one partition may issue in the same cycle. Each issue
 is charged in full, so ordinary issues can take a bucket below zero by up
 to three lines, and the refill repays that debt like any other.
 
@@ -1561,15 +1592,18 @@ or reserved for a waiting write-around, takes a free entry or one drained
 for its own partition, and otherwise gets ``RETRY_WBB`` again and becomes
 the record.
 
-A forced line is charged by its class at issue (section 8.3), so a held
-line takes 64 bytes from both buckets, down to their bottom (section 8.2).
-The maximum bucket repays that debt by time, and the partition issues
-nothing unforced until it has, which takes at most 512 x (B + 1) / ``MAX``
-cycles. The minimum bucket repays the debt from the virtual clock, so
-forced lines come out of the partition's guaranteed bytes. Over any
-interval a partition's bytes, forced lines included, stay within its
-maximum share, one burst depth, the debt still owed at the end and the
-forced lines forgiven at the bottom.
+A forced line takes 64 bytes from the maximum bucket whatever its class,
+down to its bottom, and from the minimum bucket while that bucket has four
+lines of room (section 8.3). The maximum bucket repays its debt by time,
+and a partition in debt there issues nothing unforced until it has repaid
+it, which takes at most 512 x (B + 1) / ``MAX`` cycles. Its reads can then
+still be passed over until it has paid up to 15 owed AR turns. The minimum
+bucket repays its debt from the virtual clock, so forced lines come out of
+the partition's guaranteed bytes while it has them, and out of its excess
+turns after that. Over any interval a partition's bytes, forced lines
+included, stay within its maximum share, one burst depth, the
+maximum-bucket debt still owed at the end and the forced lines forgiven
+at the bottom of the maximum bucket.
 
 A forced drain lets no partition exceed its share by its own traffic,
 because its own waits never force its entries. A forced line is repaid
@@ -1579,11 +1613,15 @@ for another operation's wait.
 Reads are never forced. A request of another partition that merges into
 or waits on an MSHR (sections 5.7 and 5.9) waits for the read of that MSHR
 and therefore for the tokens of its requester. The wait is bounded when the
-requester has a nonzero ``MIN``. Its debt is at most B, its maximum
-bucket refills by time, its minimum bucket gains a line within 256 /
-``MIN`` issues, and its candidates are served in turn. A requester with
-``MIN`` 0 issues only excess, so while guaranteed candidates take every
-issue, a request that shares its line waits with it. Such sharing is
+requester has a nonzero ``MIN`` and its forced lines are a fraction f of
+the issued lines below ``MIN``/256. Its minimum bucket is then at most
+B + 1 lines short of a line and gains ``MIN``/256 - f of a line per issued
+line, so it reaches a line within 256 x (B + 1) / (``MIN`` - 256 x f)
+issues. Its maximum bucket refills by time, and its candidates are served
+in turn. A requester with ``MIN`` 0, or one whose forced lines reach
+``MIN``/256 of the issued lines (for example when software cleans its
+dirty lines in bulk), can stay excess, so while guaranteed candidates take
+every issue, a request that shares its line waits with it. Such sharing is
 outside the isolation conditions of section 5.11. It keeps a partition with a small share from
 holding up other partitions' fills, reads and writes and the completion of
 maintenance.
@@ -1615,11 +1653,12 @@ c = ``PART_BW.MAX`` x T / 8 bytes is the refill of its maximum bucket.
 3. The expected bytes of the partition are g + e.
 
 Step 2 splits the excess equally because the excess class is served
-round-robin, and an excess write takes its partition's next excess turn on
-AR (section 8.3). It is exact when every backlogged partition has a read
-candidate in every cycle. When some backlogged partitions have writes
-alone, the excess of AW goes to those, and each partition is then checked
-only to lie between g and c.
+round-robin, and every write that leaves the minimum bucket unchanged,
+forced or not, takes its partition's next excess turn on AR (section 8.3).
+It is exact when every backlogged partition has a read candidate in every
+cycle. When some backlogged partitions have writes alone, the excess of AW
+goes to those, and each partition is then checked only to lie between g and
+c.
 
 The outcome of the rule in the cases that verification must cover is
 listed in the next table. The examples use a memory that accepts one line
@@ -1677,8 +1716,16 @@ every three cycles (21.3 bytes per cycle) unless they say otherwise.
 +-------------------------------+--------------------------------------------------------------+
 | forced drain with debt        | the forced lines count in the window they issue in. The      |
 |                               | partition is held until its maximum bucket has repaid them,  |
-|                               | so over windows that start and end without debt its bytes    |
-|                               | follow the rule.                                             |
+|                               | so over windows that start and end without maximum-bucket    |
+|                               | debt its bytes follow the rule.                              |
++-------------------------------+--------------------------------------------------------------+
+| entries forced for other      | the forced lines come out of the guaranteed bytes of the     |
+| partitions' fills             | partition they are charged to, and out of its excess turns   |
+|                               | once its minimum bucket is near its bottom, so its bytes     |
+|                               | follow the rule. A (192) and B (64), both with ``MAX`` 256,  |
+|                               | whose misses are partial writes that each write back a dirty |
+|                               | line, get 75% and 25%. A (192) beside Z (0), every write of  |
+|                               | Z forced, get 87.5% and 12.5%.                               |
 +-------------------------------+--------------------------------------------------------------+
 | read and write of one         | both lines advance the virtual clock and both are charged,   |
 | partition in one cycle        | which can leave up to three lines of debt (section 8.3).     |
@@ -1693,11 +1740,11 @@ every three cycles (21.3 bytes per cycle) unless they say otherwise.
 
 Over one window a partition's bytes differ from the expected figure by the
 change of its buckets across the window, and by one line for the turn of
-the excess round-robin. In steady state each bucket stays between three
-lines of debt and its top, so the difference is at most B + 4 lines (12
-lines at the reset depth). The target of section 13.1 is relative to the
+the excess round-robin. Forced lines can take a minimum bucket down to
+its bottom, so the difference is at most 2B + 1 lines (17 lines at the
+reset depth). The target of section 13.1 is relative to the
 expected bytes of each partition, over consecutive aligned windows. A
-partition whose expected count in a window is below 20 x (B + 4) lines can
+partition whose expected count in a window is below 20 x (2B + 1) lines can
 therefore miss it when its buckets swing across the window, for example
 when it spends a saved burst, and one whose expected count is below 20
 lines can miss it by a fraction of a line because every issue is a whole

@@ -22,7 +22,9 @@ module hw_l2_memport_select #(
     input  wire [             NUM_PARTITIONS-1:0] s_min_ok,
     input  wire [             NUM_PARTITIONS-1:0] s_max_ok,
     input  wire [             NUM_PARTITIONS-1:0] s_min_full,
+    input  wire [             NUM_PARTITIONS-1:0] s_min_room,
     input  wire [             NUM_PARTITIONS-1:0] s_owed,
+    input  wire                                   s_excess_hold,
     // Pick
     output wire                                   m_valid,
     input  wire                                   m_ready,
@@ -31,6 +33,7 @@ module hw_l2_memport_select #(
     output wire [                     PART_W-1:0] m_partition,
     output reg  [                  PAYLOAD_W-1:0] m_payload,
     output wire                                   m_charge_min,
+    output wire                                   m_guaranteed,
     output wire [             NUM_PARTITIONS-1:0] m_owed_paid,
     // Partitions with a candidate left to issue
     output wire [             NUM_PARTITIONS-1:0] m_backlog
@@ -96,6 +99,7 @@ module hw_l2_memport_select #(
   wire                             forced_any;
   wire                             guaranteed_any;
   wire                             excess_any;
+  wire                             excess_pick;
   wire                             pick_any;
   wire                             load;
 
@@ -125,11 +129,15 @@ module hw_l2_memport_select #(
   assign excess_ready = has_candidate & ~s_min_ok & s_max_ok;
   assign excess_fresh = excess_ready & ~s_owed;
   assign excess_request = (|excess_fresh) ? excess_fresh : excess_ready;
-  assign excess_load = load && !forced_any && !guaranteed_any && excess_any;
+  assign excess_load = load && !forced_any && !guaranteed_any && excess_pick;
   assign m_owed_paid = !excess_load ? {NUM_PARTITIONS{1'b0}} :
       (|excess_fresh) ? (excess_ready & s_owed & excess_passed) : excess_ready;
   assign class_grant = guaranteed_any ? guaranteed_grant : excess_grant;
-  assign pick_any = forced_any || guaranteed_any || excess_any;
+
+  // No excess is picked while the other channel holds a guaranteed line that
+  // the memory refused, since the memory then has no bandwidth to spare.
+  assign excess_pick = excess_any && !s_excess_hold;
+  assign pick_any = forced_any || guaranteed_any || excess_pick;
 
   // A forced entry displaces an unforced winner still waiting for the port
   assign load = pick_any && (!win_valid_reg || m_ready || (forced_any && !win_forced_reg));
@@ -221,6 +229,7 @@ module hw_l2_memport_select #(
   wire                  found;
   wire                  min_ok_now;
   wire                  max_ok_now;
+  wire                  min_room_now;
   wire                  allowed;
   wire                  issue;
 
@@ -292,12 +301,17 @@ module hw_l2_memport_select #(
   // that has since lost the tokens of its class is dropped and picked afresh.
   assign min_ok_now   = |(s_min_ok & partition_onehot(win_partition_reg));
   assign max_ok_now   = |(s_max_ok & partition_onehot(win_partition_reg));
+  assign min_room_now = |(s_min_room & partition_onehot(win_partition_reg));
   assign allowed      = win_forced_reg || (max_ok_now && (min_ok_now || !win_guaranteed_reg));
 
   assign m_valid      = win_valid_reg && found && allowed;
   assign issue        = m_valid && m_ready;
   assign m_partition  = win_partition_reg;
-  assign m_charge_min = win_forced_reg ? (min_ok_now || !max_ok_now) : win_guaranteed_reg;
+
+  // A forced line with no room left in its minimum bucket is charged as
+  // excess, so it owes an AR turn instead of being forgiven at the bottom.
+  assign m_charge_min = win_forced_reg ? min_room_now : win_guaranteed_reg;
+  assign m_guaranteed = win_guaranteed_reg && !win_forced_reg;
 
   integer bank;
   integer entry;
