@@ -225,8 +225,11 @@ module hw_l2_admit #(
   wire [NUM_GROUPS*NUM_BANKS*CAND_W-1:0] group_normal_cand;
   wire [       NUM_GROUPS*NUM_BANKS-1:0] group_later_valid;
   wire [NUM_GROUPS*NUM_BANKS*CAND_W-1:0] group_later_cand;
-  wire [       NUM_GROUPS*NUM_BANKS-1:0] group_normal_woken;
-  wire [       NUM_GROUPS*NUM_BANKS-1:0] group_later_woken;
+  wire [       NUM_GROUPS*NUM_BANKS-1:0] group_next_valid;
+  wire [NUM_GROUPS*NUM_BANKS*CAND_W-1:0] group_next_cand;
+  wire [       NUM_GROUPS*NUM_BANKS-1:0] group_normal_alone;
+  wire [       NUM_GROUPS*NUM_BANKS-1:0] group_later_alone;
+  wire [       NUM_GROUPS*NUM_BANKS-1:0] group_next_alone;
 
   wire [                  NUM_BANKS-1:0] m_op_valid_int;
   wire [                  NUM_BANKS-1:0] op_is_write;
@@ -443,8 +446,11 @@ module hw_l2_admit #(
           .normal_cand (group_normal_cand[group*NUM_BANKS*CAND_W+:NUM_BANKS*CAND_W]),
           .later_valid (group_later_valid[group*NUM_BANKS+:NUM_BANKS]),
           .later_cand  (group_later_cand[group*NUM_BANKS*CAND_W+:NUM_BANKS*CAND_W]),
-          .normal_woken(group_normal_woken[group*NUM_BANKS+:NUM_BANKS]),
-          .later_woken (group_later_woken[group*NUM_BANKS+:NUM_BANKS])
+          .next_valid  (group_next_valid[group*NUM_BANKS+:NUM_BANKS]),
+          .next_cand   (group_next_cand[group*NUM_BANKS*CAND_W+:NUM_BANKS*CAND_W]),
+          .normal_alone(group_normal_alone[group*NUM_BANKS+:NUM_BANKS]),
+          .later_alone (group_later_alone[group*NUM_BANKS+:NUM_BANKS]),
+          .next_alone  (group_next_alone[group*NUM_BANKS+:NUM_BANKS])
       );
     end
   endgenerate
@@ -524,7 +530,10 @@ module hw_l2_admit #(
       wire [NUM_CANDS-1:0] urgent_more;
       wire [NUM_CANDS-1:0] normal_valid;
       wire [NUM_CANDS*CAND_W-1:0] normal_cand;
-      wire [NUM_CANDS-1:0] normal_woken;
+      wire [NUM_CANDS-1:0] normal_alone;
+      wire [NUM_CANDS-1:0] next_valid;
+      wire [NUM_CANDS*CAND_W-1:0] next_cand;
+      wire [NUM_CANDS-1:0] next_alone;
       wire newest_here = newest_valid_reg && (newest_bank_reg == BANK);
 
       // A group whose urgent or normal winner is in the dispatch register
@@ -546,15 +555,22 @@ module hw_l2_admit #(
             group_normal_valid[index*NUM_BANKS+bank];
         assign normal_cand[index*CAND_W+:CAND_W] = normal_loaded ?
             group_later_cand[(index*NUM_BANKS+bank)*CAND_W+:CAND_W] : normal_first;
-        assign normal_woken[index] = normal_loaded ? group_later_woken[index*NUM_BANKS+bank] :
-            group_normal_woken[index*NUM_BANKS+bank];
+        assign normal_alone[index] = normal_loaded ? group_later_alone[index*NUM_BANKS+bank] :
+            group_normal_alone[index*NUM_BANKS+bank];
+        assign next_valid[index] = group_next_valid[index*NUM_BANKS+bank];
+        assign next_cand[index*CAND_W+:CAND_W] =
+            group_next_cand[(index*NUM_BANKS+bank)*CAND_W+:CAND_W];
+        assign next_alone[index] = group_next_alone[index*NUM_BANKS+bank];
       end
       assign urgent_valid[NUM_GROUPS] = newest_here && newest_urgent_reg;
       assign urgent_more[NUM_GROUPS] = 1'b0;
       assign normal_valid[NUM_GROUPS] = newest_here && !newest_urgent_reg;
       assign urgent_cand[NUM_GROUPS*CAND_W+:CAND_W] = newest_cand_reg;
       assign normal_cand[NUM_GROUPS*CAND_W+:CAND_W] = newest_cand_reg;
-      assign normal_woken[NUM_GROUPS] = 1'b0;
+      assign normal_alone[NUM_GROUPS] = 1'b0;
+      assign next_valid[NUM_GROUPS] = normal_valid[NUM_GROUPS];
+      assign next_cand[NUM_GROUPS*CAND_W+:CAND_W] = newest_cand_reg;
+      assign next_alone[NUM_GROUPS] = 1'b0;
 
       // Second pick stage and dispatch register
       hw_l2_admit_pick #(
@@ -577,7 +593,10 @@ module hw_l2_admit #(
           .urgent_more      (urgent_more),
           .normal_valid     (normal_valid),
           .normal_cand      (normal_cand),
-          .normal_woken     (normal_woken),
+          .normal_alone     (normal_alone),
+          .next_valid       (next_valid),
+          .next_cand        (next_cand),
+          .next_alone       (next_alone),
           .done_valid       (done_valid_reg),
           .done_rank        (done_rank_reg),
           .window_valid     (s_window_valid[bank*WIN_SLOTS+:WIN_SLOTS]),

@@ -43,8 +43,11 @@ module hw_l2_admit_group #(
     output reg  [  NUM_BANKS*CAND_W-1:0] normal_cand,
     output reg  [         NUM_BANKS-1:0] later_valid,
     output reg  [  NUM_BANKS*CAND_W-1:0] later_cand,
-    output reg  [         NUM_BANKS-1:0] normal_woken,
-    output reg  [         NUM_BANKS-1:0] later_woken
+    output reg  [         NUM_BANKS-1:0] next_valid,
+    output reg  [  NUM_BANKS*CAND_W-1:0] next_cand,
+    output reg  [         NUM_BANKS-1:0] normal_alone,
+    output reg  [         NUM_BANKS-1:0] later_alone,
+    output reg  [         NUM_BANKS-1:0] next_alone
 );
 
   localparam integer KEY_W = PART_W + ENTRY_W;
@@ -95,11 +98,34 @@ module hw_l2_admit_group #(
     end
   endgenerate
 
-  // A woken retried entry without a grant stands for its group only while no
-  // other normal entry of its bank is ready there, so that it never hides
-  // an entry that can be dispatched. Readiness is taken before the window
-  // check, which arrives late from the bank.
+  // Order against the partition after the base, for a pointer that moves on
+  // by one at the pick. Entries of the base partition go last.
+  wire [GROUP_SIZE-1:0] at_base;
+  wire [     PAIRS-1:0] nearer_next;
+
+  generate
+    for (entry = 0; entry < GROUP_SIZE; entry = entry + 1) begin : g_base
+      assign at_base[entry] = (entry_rel[entry*PART_W+:PART_W] == {PART_W{1'b0}});
+    end
+    for (entry = 0; entry < GROUP_SIZE; entry = entry + 1) begin : g_next_row
+      for (other = 0; other < GROUP_SIZE; other = other + 1) begin : g_next_pair
+        localparam integer PAIR = entry * GROUP_SIZE + other;
+        assign nearer_next[PAIR] = (at_base[entry] == at_base[other]) ? nearer[PAIR] :
+            at_base[entry];
+      end
+    end
+  endgenerate
+
+  // A woken retried entry without a grant stands back for a ready entry of
+  // its bank that goes before it, so that it never hides one that can be
+  // dispatched. Readiness is taken before the window check, which arrives
+  // late from the bank. A woken winner with no ready entry behind it is
+  // marked alone, because only such a winner hides nothing when its grant
+  // fails at the pick.
   wire [GROUP_SIZE-1:0] normal_req;
+  wire [GROUP_SIZE-1:0] next_req;
+  wire [GROUP_SIZE-1:0] alone;
+  wire [GROUP_SIZE-1:0] next_win;
 
   wire [GROUP_SIZE-1:0] urgent_win;
   wire [GROUP_SIZE-1:0] urgent_behind;
@@ -121,7 +147,16 @@ module hw_l2_admit_group #(
       wire normal_lose = |(normal_req & rivals & nearer[entry*GROUP_SIZE+:GROUP_SIZE]);
       wire later_lose = |(normal_req & ~normal_win & rivals & nearer[entry*GROUP_SIZE+:GROUP_SIZE]);
 
-      assign normal_req[entry] = req_normal[entry] && !(entry_woken[entry] && |(entry_ready & rivals));
+      wire [GROUP_SIZE-1:0] ahead = nearer[entry*GROUP_SIZE+:GROUP_SIZE];
+      wire [GROUP_SIZE-1:0] ahead_next = nearer_next[entry*GROUP_SIZE+:GROUP_SIZE];
+      wire next_lose = |(next_req & rivals & ahead_next);
+
+      assign normal_req[entry] = req_normal[entry] &&
+          !(entry_woken[entry] && |(entry_ready & rivals & ahead));
+      assign next_req[entry] = req_normal[entry] &&
+          !(entry_woken[entry] && |(entry_ready & rivals & ahead_next));
+      assign alone[entry] = entry_woken[entry] && !(|(entry_ready & rivals));
+      assign next_win[entry] = next_req[entry] && !next_lose;
 
       assign urgent_win[entry] = req_urgent[entry] && !urgent_lose;
       assign urgent_behind[entry] = req_urgent[entry] && urgent_lose;
@@ -154,8 +189,11 @@ module hw_l2_admit_group #(
   reg [NUM_BANKS*CAND_W-1:0] normal_cand_next;
   reg [NUM_BANKS-1:0] later_valid_next;
   reg [NUM_BANKS*CAND_W-1:0] later_cand_next;
-  reg [NUM_BANKS-1:0] normal_woken_next;
-  reg [NUM_BANKS-1:0] later_woken_next;
+  reg [NUM_BANKS-1:0] next_valid_next;
+  reg [NUM_BANKS*CAND_W-1:0] next_cand_next;
+  reg [NUM_BANKS-1:0] normal_alone_next;
+  reg [NUM_BANKS-1:0] later_alone_next;
+  reg [NUM_BANKS-1:0] next_alone_next;
 
   integer bank;
   integer member;
@@ -170,8 +208,11 @@ module hw_l2_admit_group #(
     normal_cand_next  = {(NUM_BANKS * CAND_W) {1'b0}};
     later_valid_next  = {NUM_BANKS{1'b0}};
     later_cand_next   = {(NUM_BANKS * CAND_W) {1'b0}};
-    normal_woken_next = {NUM_BANKS{1'b0}};
-    later_woken_next  = {NUM_BANKS{1'b0}};
+    next_valid_next   = {NUM_BANKS{1'b0}};
+    next_cand_next    = {(NUM_BANKS * CAND_W) {1'b0}};
+    normal_alone_next = {NUM_BANKS{1'b0}};
+    later_alone_next  = {NUM_BANKS{1'b0}};
+    next_alone_next   = {NUM_BANKS{1'b0}};
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
       for (member = 0; member < GROUP_SIZE; member = member + 1) begin
         if (entry_bank[member*BANK_W+:BANK_W] == bank[BANK_W-1:0]) begin
@@ -193,14 +234,20 @@ module hw_l2_admit_group #(
           end
           if (normal_win[member]) begin
             normal_valid_next[bank] = 1'b1;
-            normal_woken_next[bank] = entry_woken[member];
+            normal_alone_next[bank] = alone[member];
             normal_cand_next[bank*CAND_W+:CAND_W] = normal_cand_next[bank*CAND_W+:CAND_W] |
                 cand[member];
           end
           if (later_win[member]) begin
             later_valid_next[bank] = 1'b1;
-            later_woken_next[bank] = entry_woken[member];
+            later_alone_next[bank] = alone[member];
             later_cand_next[bank*CAND_W+:CAND_W] = later_cand_next[bank*CAND_W+:CAND_W] |
+                cand[member];
+          end
+          if (next_win[member]) begin
+            next_valid_next[bank] = 1'b1;
+            next_alone_next[bank] = alone[member];
+            next_cand_next[bank*CAND_W+:CAND_W] = next_cand_next[bank*CAND_W+:CAND_W] |
                 cand[member];
           end
         end
@@ -216,6 +263,7 @@ module hw_l2_admit_group #(
       second_more  <= {NUM_BANKS{1'b0}};
       normal_valid <= {NUM_BANKS{1'b0}};
       later_valid  <= {NUM_BANKS{1'b0}};
+      next_valid   <= {NUM_BANKS{1'b0}};
     end else begin
       urgent_valid <= urgent_valid_next;
       urgent_more  <= urgent_more_next;
@@ -223,13 +271,16 @@ module hw_l2_admit_group #(
       second_more  <= second_more_next;
       normal_valid <= normal_valid_next;
       later_valid  <= later_valid_next;
+      next_valid   <= next_valid_next;
     end
   end
 
   // Fields are qualified by the valid bits
   always @(posedge clk) begin
-    normal_woken <= normal_woken_next;
-    later_woken  <= later_woken_next;
+    normal_alone <= normal_alone_next;
+    later_alone  <= later_alone_next;
+    next_alone   <= next_alone_next;
+    next_cand    <= next_cand_next;
     urgent_cand  <= urgent_cand_next;
     second_cand  <= second_cand_next;
     normal_cand  <= normal_cand_next;

@@ -26,7 +26,11 @@ module hw_l2_admit_pick #(
     input  wire [              NUM_CANDS-1:0] urgent_more,
     input  wire [              NUM_CANDS-1:0] normal_valid,
     input  wire [       NUM_CANDS*CAND_W-1:0] normal_cand,
-    input  wire [              NUM_CANDS-1:0] normal_woken,
+    input  wire [              NUM_CANDS-1:0] normal_alone,
+    // Normal candidates sorted against the partition after the base
+    input  wire [              NUM_CANDS-1:0] next_valid,
+    input  wire [       NUM_CANDS*CAND_W-1:0] next_cand,
+    input  wire [              NUM_CANDS-1:0] next_alone,
     // Completion of the previous cycle, to age the rank of the held op
     input  wire                               done_valid,
     input  wire [                ENTRY_W-1:0] done_rank,
@@ -141,28 +145,49 @@ module hw_l2_admit_pick #(
   assign rr_base = taken ? base_taken : base_idle;
 
   // The first stage sorted this cycle's candidates against the base of the
-  // previous cycle. When the base moves, a group winner of a partition that
-  // it passed may hide older entries of any partition, so the weighted class
-  // waits one cycle.
-  wire    base_hides = taken ? (base_taken != base_used_reg) : (base_idle != base_used_reg);
+  // previous cycle and against the partition after it. When the base moves
+  // further, a group winner of a partition that it passed may hide older
+  // entries of any partition, so the weighted class waits one cycle.
+  wire    [PART_W-1:0] base_after = base_used_reg + PART_ONE;
+  wire                 after_idle = (base_idle == base_after);
+  wire                 after_taken = (base_taken == base_after);
+  wire                 view_idle = (base_idle == base_used_reg) || after_idle;
+  wire                 view_taken = (base_taken == base_used_reg) || after_taken;
+  wire                 use_next = taken ? after_taken : after_idle;
+  wire                 base_hides = taken ? !view_taken : !view_idle;
 
   // A group winner that was granted in the request table and has lost its
-  // grant since may hide the rest of its group in the same way. A woken
-  // winner without a grant stands alone in its group and hides nothing.
-  reg     grant_stale;
-  integer group_cand;
+  // grant since may hide the rest of its group in the same way, unless it is
+  // a woken winner alone in its group. A winner of the second order that is
+  // in the dispatch register has no stand-in and hides its group too.
+  reg                  stale_same;
+  reg                  stale_next;
+  integer              group_cand;
   always @* begin
-    grant_stale = 1'b0;
+    stale_same = 1'b0;
+    stale_next = 1'b0;
     for (group_cand = 0; group_cand < NEWEST; group_cand = group_cand + 1) begin
-      if (normal_valid[group_cand] && !normal_woken[group_cand] &&
+      if (normal_valid[group_cand] && !normal_alone[group_cand] &&
           normal_cand[group_cand*CAND_W+RETRY_LSB] &&
           !part_bit(
               grant_hold, normal_cand[group_cand*CAND_W+PART_LSB+:PART_W]
           )) begin
-        grant_stale = 1'b1;
+        stale_same = 1'b1;
+      end
+      if (next_valid[group_cand] && !next_alone[group_cand] &&
+          next_cand[group_cand*CAND_W+RETRY_LSB] &&
+          !part_bit(
+              grant_hold, next_cand[group_cand*CAND_W+PART_LSB+:PART_W]
+          )) begin
+        stale_next = 1'b1;
+      end
+      if (next_valid[group_cand] && m_op_valid &&
+          (next_cand[group_cand*CAND_W+ENTRY_LSB+:ENTRY_W] == m_op_entry)) begin
+        stale_next = 1'b1;
       end
     end
   end
+  wire grant_stale = use_next ? stale_next : stale_same;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -196,8 +221,14 @@ module hw_l2_admit_pick #(
   wire [ALL_CANDS-1:0] normal_valid_all = {
     recall_valid_reg && !recall_urgent_reg && (!recall_wbb_reg || wbb_free), normal_valid
   };
+  wire [ALL_CANDS-1:0] next_valid_all = {normal_valid_all[NUM_CANDS], next_valid};
   wire [ALL_CANDS*CAND_W-1:0] urgent_cand_all = {recall_cand_reg, urgent_cand};
-  wire [ALL_CANDS*CAND_W-1:0] normal_cand_all = {recall_cand_reg, normal_cand};
+  wire [ALL_CANDS*CAND_W-1:0] same_cand_all = {recall_cand_reg, normal_cand};
+  wire [ALL_CANDS*CAND_W-1:0] next_cand_all = {recall_cand_reg, next_cand};
+
+  // Normal candidates of the order in use
+  wire [ALL_CANDS-1:0] view_valid_all = use_next ? next_valid_all : normal_valid_all;
+  wire [ALL_CANDS*CAND_W-1:0] normal_cand_all = use_next ? next_cand_all : same_cand_all;
 
   // ---------------------------------------------------------------------------
   // Candidate checks
@@ -231,20 +262,30 @@ module hw_l2_admit_pick #(
       wire n_granted = !n_fields[RETRY_LSB] || part_bit(grant_hold, n_fields[PART_LSB+:PART_W]);
       wire u_still = part_bit(urgent_now, u_fields[PART_LSB+:PART_W]);
       // Candidates carry their distance from the base of the previous
-      // cycle, which is the base of any cycle in which the weighted class
-      // may load
-      wire [PART_W-1:0] n_rel = n_fields[REL_LSB+:PART_W];
+      // cycle, and one less counts from the partition after it
+      wire [PART_W-1:0] n_rel = n_fields[REL_LSB+:PART_W] - (use_next ? PART_ONE : {PART_W{1'b0}});
 
-      reg n_blocked;
+      // Window check on both orders, so that the late window set meets the
+      // order select only at the end
+      wire [SET_W-1:0] same_set = same_cand_all[cand*CAND_W+SET_LSB+:SET_W];
+      wire [SET_W-1:0] next_set = next_cand_all[cand*CAND_W+SET_LSB+:SET_W];
+
+      reg same_blocked;
+      reg next_blocked;
       integer slot;
       always @* begin
-        n_blocked = m_op_valid && (m_op_set == n_fields[SET_LSB+:SET_W]);
+        same_blocked = m_op_valid && (m_op_set == same_set);
+        next_blocked = m_op_valid && (m_op_set == next_set);
         for (slot = 0; slot < WIN_SLOTS; slot = slot + 1) begin
-          if (window_valid[slot] && (window_set[slot*SET_W+:SET_W] == n_fields[SET_LSB+:SET_W])) begin
-            n_blocked = 1'b1;
+          if (window_valid[slot] && (window_set[slot*SET_W+:SET_W] == same_set)) begin
+            same_blocked = 1'b1;
+          end
+          if (window_valid[slot] && (window_set[slot*SET_W+:SET_W] == next_set)) begin
+            next_blocked = 1'b1;
           end
         end
       end
+      wire n_blocked = use_next ? next_blocked : same_blocked;
 
       wire [OP_W-1:0] n_op = n_fields[OP_LSB+:OP_W];
       wire n_lookup = (n_op == `HW_L2_OP_READ) || (n_op == `HW_L2_OP_WRITE);
@@ -257,7 +298,7 @@ module hw_l2_admit_pick #(
       wire u_write = (u_fields[OP_LSB+:OP_W] == `HW_L2_OP_WRITE);
       assign read_ok[cand] = urgent_ok[cand] && !u_write;
       assign read_block[cand] = urgent_block[cand] || (urgent_ok[cand] && u_write && urgent_more_all[cand]);
-      assign normal_ok[cand] = normal_valid_all[cand] && !n_in_register && !n_blocked && n_granted &&
+      assign normal_ok[cand] = view_valid_all[cand] && !n_in_register && !n_blocked && n_granted &&
           !base_hides && !grant_stale;
     end
   endgenerate
@@ -355,7 +396,7 @@ module hw_l2_admit_pick #(
   wire held_needs_grant = (m_op_code != `HW_L2_OP_MOVE_WRITE);
   wire held_grant = held_needs_grant && part_bit(grant_hold, m_op_partition);
   wire held_ok = waiting && (!retry_reg || held_grant);
-  wire [PART_W-1:0] held_rel = m_op_partition - base_used_reg;
+  wire [PART_W-1:0] held_rel = m_op_partition - (use_next ? base_after : base_used_reg);
 
   wire urgent_first = !urgent_newest && (urgent_pick[RANK_LSB+:ENTRY_W] < held_rank_reg);
   wire read_first = !read_newest && (read_pick[RANK_LSB+:ENTRY_W] < held_rank_reg);
