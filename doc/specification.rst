@@ -885,10 +885,26 @@ Dispatch has two classes per bank. The urgent class holds the requests of
 latency-class partitions (``PART_CTRL.LATENCY``) and of partitions whose
 held plus granted slots in that bank are below their reserved minimum.
 Urgent requests go first, oldest first. The rest are served by weighted
-round-robin over partitions. The pointer stays on a partition for up to
-``PART_CTRL.WEIGHT`` consecutive picks while it has a dispatchable request
-for the bank, then moves to the next partition that has one. Within a
-partition the oldest dispatchable request is picked.
+round-robin over partitions. Each pick takes the dispatchable request whose
+partition comes first counting from the pointer, and within a partition the
+oldest dispatchable request. The pointer moves to the partition of every
+weighted-class take and stays there for up to ``PART_CTRL.WEIGHT``
+consecutive takes (a weight of 0 counts as 1), then moves on by one. A
+partition with no dispatchable request is passed over without a charge,
+and the pointer does not wait for it. A request whose set another partition
+keeps in the window is therefore served only when its set is free at a pick
+at which its partition comes first, and no bound is given for it. An op
+presented but not taken charges nothing.
+
+A request of the weighted class is dispatchable at a pick when every
+condition below holds:
+
+* its chains are released and, for a write, its data is present;
+* its set is neither in the window exported by the bank nor the set of the
+  op at the bank input;
+* it is not retried, or its partition has a grant from the counts at the
+  start of the cycle (section 7.2);
+* it is not at the bank input.
 
 A partition's class is judged at each pick from the counts at the start of
 the cycle and the latency bit of the previous cycle (section 7.5). An op
@@ -901,16 +917,24 @@ Only lookups are urgent (section 7.4), so an urgent lookup goes ahead of the
 older data movements of its own partition, which are served in the
 weighted class. Within that class the order is kept as follows:
 
-* The first pick stage sorts each group of 16 entries against the pointer
-  of the previous cycle. When a take moves the pointer, a group winner of
-  a partition that the pointer passed can hide older requests of its
-  group, so the weighted class presents nothing for one cycle.
+* The first pick stage sorts each group of 16 entries both against the
+  pointer of the previous cycle and against the partition after it. The
+  second stage uses the first order when the pointer stays and the second
+  when a take moves it on by one. When the pointer moves further, or when
+  the winner of the second order of a group is the op at the bank input,
+  a group winner can hide older requests of its group, so the weighted
+  class presents nothing for one cycle.
 * When a group winner that the request table found granted has lost its
   grant by the pick (section 7.5), the weighted class also presents
-  nothing for one cycle.
-* A woken retried request whose grant is not yet possible (section 7.3)
-  stands for its group only while no other request of the weighted class
-  in that group is ready for its bank, whatever the window.
+  nothing for one cycle. The same wait follows when a woken winner
+  (section 7.3) has no grant at the pick while another request of its
+  group is ready for its bank.
+* A woken retried request whose grant is not yet possible stands back for
+  a request of its group that is ready for its bank and comes before it in
+  the weighted order, that is, one of a partition nearer the pointer or an
+  older one of its own partition. Readiness here is judged before the
+  window check, so a woken request also stands back for a request whose
+  set is in the window.
 * A withdrawn op is offered again in the next cycle. A data movement
   waits for ``m_wbb_free`` there only when it was retried for a full WBB.
 
@@ -923,7 +947,8 @@ Three cases depart from this order:
 * A group winner whose set has entered the window, or is the set of the op
   just loaded, since the request table judged it is skipped at the pick and
   hides the rest of its group for that cycle, so a younger request of a
-  partition can be loaded then.
+  partition can be loaded then. A woken request that stands back for a
+  request whose set is in the window is hidden in the same way.
 * The request table sees a class change one cycle after the pick (section
   7.5), so for one pick the lookups of a partition that has just left the
   urgent class are in neither class, and a younger data movement of that
@@ -949,7 +974,8 @@ turns it into a held slot. A request dispatched without a grant still hits
 normally and is retried if it misses.
 
 The conditions are applied to the counts that section 7.5 gives for the
-cycle of the pick, and a grant is made at that pick. A grant is never made
+cycle of the pick. A grant is decided at the pick and counted from the take
+of its op at the bank input. A grant is never made
 on counts that a take has already changed, and a release (a returned grant,
 a freed MSHR or a lowered minimum) is used one cycle after it is reported,
 so the release timing can only withhold a grant. A raised minimum or a
@@ -987,10 +1013,22 @@ selects the request early. Its grant is still checked against the counts
 when it is dispatched, so a partition at its maximum never gets a grant
 before its MSHR has freed. A request woken for an MSHR freed in cycle F is
 picked in cycle F + 1, taken at the bank input in cycle F + 2 at the
-earliest and allocates in cycle F + 6. When another request of the weighted
-class in its group of 16 entries is ready for the bank, the woken request
-stands back for it (section 7.1) and is picked in cycle F + 2 at the
-earliest.
+earliest and allocates in cycle F + 6. When a ready request of its group of
+16 entries comes before it in the weighted order, the woken request stands
+back for it (section 7.1) and is picked in cycle F + 2 at the earliest.
+No later bound is given, because the pick follows the order of section 7.1
+and only the misses of section 7.4 are bounded.
+
+A retried request that needs the pool is not preferred to fresh requests.
+Only a partition's own MSHRs wake its requests early, so a request of a
+partition that holds no MSHR in the bank reaches the pick through the
+request table, two cycles after the free (section 7.5). A fresh miss of
+another partition picked in the cycle after the free takes the pool slot
+first, and the retried request then loses its grant at the take. While
+such misses keep coming at every free, the retried request is never
+granted, and responses that share its AXI ID wait behind it (section 6.4).
+Software that needs a bound for such a partition gives it a reserved
+minimum.
 
 7.4 Reserved-Minimum Bound
 --------------------------
@@ -1108,9 +1146,9 @@ not carry.
 
 Only lookups (reads and writes) are urgent. A released data movement is
 never urgent and is picked by the weighted round-robin of section 7.1. A
-grant is made when its op is taken at the bank input, and a pick that is
-presented but not taken counts neither as a grant nor toward the
-partition's weight.
+grant is decided at the pick and counted when its op is taken at the bank
+input, and a pick that is presented but not taken counts neither as a
+grant nor toward the partition's weight.
 
 The order at the bank input is defined on the candidates of each pick. A
 lookup of bank b is a candidate of the pick of cycle t when its partition
