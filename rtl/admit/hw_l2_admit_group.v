@@ -234,19 +234,19 @@ module hw_l2_admit_group #(
           end
           if (normal_win[member]) begin
             normal_valid_next[bank] = 1'b1;
-            normal_alone_next[bank] = alone[member];
+            normal_alone_next[bank] = normal_alone_next[bank] | alone[member];
             normal_cand_next[bank*CAND_W+:CAND_W] = normal_cand_next[bank*CAND_W+:CAND_W] |
                 cand[member];
           end
           if (later_win[member]) begin
             later_valid_next[bank] = 1'b1;
-            later_alone_next[bank] = alone[member];
+            later_alone_next[bank] = later_alone_next[bank] | alone[member];
             later_cand_next[bank*CAND_W+:CAND_W] = later_cand_next[bank*CAND_W+:CAND_W] |
                 cand[member];
           end
           if (next_win[member]) begin
             next_valid_next[bank] = 1'b1;
-            next_alone_next[bank] = alone[member];
+            next_alone_next[bank] = next_alone_next[bank] | alone[member];
             next_cand_next[bank*CAND_W+:CAND_W] = next_cand_next[bank*CAND_W+:CAND_W] |
                 cand[member];
           end

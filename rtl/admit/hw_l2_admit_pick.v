@@ -148,21 +148,19 @@ module hw_l2_admit_pick #(
   // previous cycle and against the partition after it. When the base moves
   // further, a group winner of a partition that it passed may hide older
   // entries of any partition, so the weighted class waits one cycle.
-  wire    [PART_W-1:0] base_after = base_used_reg + PART_ONE;
-  wire                 after_idle = (base_idle == base_after);
-  wire                 after_taken = (base_taken == base_after);
-  wire                 view_idle = (base_idle == base_used_reg) || after_idle;
-  wire                 view_taken = (base_taken == base_used_reg) || after_taken;
-  wire                 use_next = taken ? after_taken : after_idle;
-  wire                 base_hides = taken ? !view_taken : !view_idle;
+  wire [PART_W-1:0] base_after = base_used_reg + PART_ONE;
+  wire after_idle = (base_idle == base_after);
+  wire after_taken = (base_taken == base_after);
+  wire use_same = taken ? (base_taken == base_used_reg) : (base_idle == base_used_reg);
+  wire use_next = taken ? after_taken : after_idle;
 
   // A group winner that was granted in the request table and has lost its
   // grant since may hide the rest of its group in the same way, unless it is
   // a woken winner alone in its group. A winner of the second order that is
   // in the dispatch register has no stand-in and hides its group too.
-  reg                  stale_same;
-  reg                  stale_next;
-  integer              group_cand;
+  reg stale_same;
+  reg stale_next;
+  integer group_cand;
   always @* begin
     stale_same = 1'b0;
     stale_next = 1'b0;
@@ -187,7 +185,6 @@ module hw_l2_admit_pick #(
       end
     end
   end
-  wire grant_stale = use_next ? stale_next : stale_same;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -226,10 +223,6 @@ module hw_l2_admit_pick #(
   wire [ALL_CANDS*CAND_W-1:0] same_cand_all = {recall_cand_reg, normal_cand};
   wire [ALL_CANDS*CAND_W-1:0] next_cand_all = {recall_cand_reg, next_cand};
 
-  // Normal candidates of the order in use
-  wire [ALL_CANDS-1:0] view_valid_all = use_next ? next_valid_all : normal_valid_all;
-  wire [ALL_CANDS*CAND_W-1:0] normal_cand_all = use_next ? next_cand_all : same_cand_all;
-
   // ---------------------------------------------------------------------------
   // Candidate checks
   // ---------------------------------------------------------------------------
@@ -247,59 +240,20 @@ module hw_l2_admit_pick #(
   wire [ALL_CANDS-1:0] urgent_block;
   wire [ALL_CANDS-1:0] read_ok;
   wire [ALL_CANDS-1:0] read_block;
-  wire [ALL_CANDS-1:0] normal_ok;
-  wire [ALL_CANDS-1:0] normal_urgent;
-  wire [ALL_CANDS*PART_W-1:0] normal_rel;
 
   genvar cand;
   generate
     for (cand = 0; cand < ALL_CANDS; cand = cand + 1) begin : g_check
       wire [CAND_W-1:0] u_fields = urgent_cand_all[cand*CAND_W+:CAND_W];
-      wire [CAND_W-1:0] n_fields = normal_cand_all[cand*CAND_W+:CAND_W];
       wire u_in_register = m_op_valid && (u_fields[ENTRY_LSB+:ENTRY_W] == m_op_entry);
-      wire n_in_register = m_op_valid && (n_fields[ENTRY_LSB+:ENTRY_W] == m_op_entry);
       wire u_granted = !u_fields[RETRY_LSB] || part_bit(grant_hold, u_fields[PART_LSB+:PART_W]);
-      wire n_granted = !n_fields[RETRY_LSB] || part_bit(grant_hold, n_fields[PART_LSB+:PART_W]);
       wire u_still = part_bit(urgent_now, u_fields[PART_LSB+:PART_W]);
-      // Candidates carry their distance from the base of the previous
-      // cycle, and one less counts from the partition after it
-      wire [PART_W-1:0] n_rel = n_fields[REL_LSB+:PART_W] - (use_next ? PART_ONE : {PART_W{1'b0}});
-
-      // Window check on both orders, so that the late window set meets the
-      // order select only at the end
-      wire [SET_W-1:0] same_set = same_cand_all[cand*CAND_W+SET_LSB+:SET_W];
-      wire [SET_W-1:0] next_set = next_cand_all[cand*CAND_W+SET_LSB+:SET_W];
-
-      reg same_blocked;
-      reg next_blocked;
-      integer slot;
-      always @* begin
-        same_blocked = m_op_valid && (m_op_set == same_set);
-        next_blocked = m_op_valid && (m_op_set == next_set);
-        for (slot = 0; slot < WIN_SLOTS; slot = slot + 1) begin
-          if (window_valid[slot] && (window_set[slot*SET_W+:SET_W] == same_set)) begin
-            same_blocked = 1'b1;
-          end
-          if (window_valid[slot] && (window_set[slot*SET_W+:SET_W] == next_set)) begin
-            next_blocked = 1'b1;
-          end
-        end
-      end
-      wire n_blocked = use_next ? next_blocked : same_blocked;
-
-      wire [OP_W-1:0] n_op = n_fields[OP_LSB+:OP_W];
-      wire n_lookup = (n_op == `HW_L2_OP_READ) || (n_op == `HW_L2_OP_WRITE);
-
-      assign normal_rel[cand*PART_W+:PART_W] = n_rel;
-      assign normal_urgent[cand] = n_lookup && part_bit(urgent_now, n_fields[PART_LSB+:PART_W]);
       assign urgent_ok[cand] = urgent_valid_all[cand] && !u_in_register && u_granted && u_still;
       assign urgent_block[cand] = urgent_valid_all[cand] && !u_in_register && !(u_granted && u_still) &&
           urgent_more_all[cand];
       wire u_write = (u_fields[OP_LSB+:OP_W] == `HW_L2_OP_WRITE);
       assign read_ok[cand] = urgent_ok[cand] && !u_write;
       assign read_block[cand] = urgent_block[cand] || (urgent_ok[cand] && u_write && urgent_more_all[cand]);
-      assign normal_ok[cand] = view_valid_all[cand] && !n_in_register && !n_blocked && n_granted &&
-          !base_hides && !grant_stale;
     end
   endgenerate
 
@@ -309,23 +263,18 @@ module hw_l2_admit_pick #(
   // The newest candidate is younger than every group winner.
   wire [ALL_CANDS-1:0] urgent_win;
   wire [ALL_CANDS-1:0] read_win;
-  wire [ALL_CANDS-1:0] normal_win;
 
   generate
     for (cand = 0; cand < ALL_CANDS; cand = cand + 1) begin : g_order
       wire [ENTRY_W-1:0] u_rank = urgent_cand_all[cand*CAND_W+RANK_LSB+:ENTRY_W];
-      wire [ENTRY_W-1:0] n_rank = normal_cand_all[cand*CAND_W+RANK_LSB+:ENTRY_W];
-      wire [PART_W-1:0] n_rel = normal_rel[cand*PART_W+:PART_W];
 
       reg u_lose;
       reg r_lose;
-      reg n_lose;
       reg u_older;
       integer other;
       always @* begin
         u_lose = 1'b0;
         r_lose = 1'b0;
-        n_lose = 1'b0;
         for (other = 0; other < ALL_CANDS; other = other + 1) begin
           if (other != cand) begin
             u_older = (cand == NEWEST) ||
@@ -336,42 +285,27 @@ module hw_l2_admit_pick #(
             if ((read_ok[other] || read_block[other]) && u_older) begin
               r_lose = 1'b1;
             end
-            if (normal_ok[other] &&
-                ((normal_rel[other*PART_W+:PART_W] < n_rel) ||
-                 ((normal_rel[other*PART_W+:PART_W] == n_rel) && ((cand == NEWEST) ||
-                 ((other != NEWEST) && (normal_cand_all[other*CAND_W+RANK_LSB+:ENTRY_W] < n_rank)))))) begin
-              n_lose = 1'b1;
-            end
           end
         end
       end
 
       assign urgent_win[cand] = urgent_ok[cand] && !u_lose;
       assign read_win[cand]   = read_ok[cand] && !r_lose;
-      assign normal_win[cand] = normal_ok[cand] && !n_lose;
     end
   endgenerate
 
   reg [CAND_W-1:0] urgent_pick;
   reg [CAND_W-1:0] read_pick;
-  reg [CAND_W-1:0] normal_pick;
-  reg [PART_W-1:0] normal_pick_rel;
   integer member;
   always @* begin
     urgent_pick = {CAND_W{1'b0}};
-    read_pick = {CAND_W{1'b0}};
-    normal_pick = {CAND_W{1'b0}};
-    normal_pick_rel = {PART_W{1'b0}};
+    read_pick   = {CAND_W{1'b0}};
     for (member = 0; member < ALL_CANDS; member = member + 1) begin
       if (urgent_win[member]) begin
         urgent_pick = urgent_pick | urgent_cand_all[member*CAND_W+:CAND_W];
       end
       if (read_win[member]) begin
         read_pick = read_pick | urgent_cand_all[member*CAND_W+:CAND_W];
-      end
-      if (normal_win[member]) begin
-        normal_pick = normal_pick | normal_cand_all[member*CAND_W+:CAND_W];
-        normal_pick_rel = normal_pick_rel | normal_rel[member*PART_W+:PART_W];
       end
     end
   end
@@ -380,9 +314,111 @@ module hw_l2_admit_pick #(
   wire urgent_found = |urgent_win;
   wire read_found = |read_win;
   wire read_newest = read_win[NEWEST];
-  wire any_normal = |normal_ok;
   wire urgent_newest = urgent_win[NEWEST];
-  wire normal_newest = normal_win[NEWEST];
+
+  // ---------------------------------------------------------------------------
+  // Nearest partition and oldest normal, in both orders
+  // ---------------------------------------------------------------------------
+  // Each order is checked and sorted on its own and at most one is in use,
+  // so the take gates only the valid terms and the results merge by OR.
+  // Candidates carry their distance from the base of the previous cycle,
+  // and one less counts from the partition after it.
+  wire [PART_W-1:0] held_rel_same = m_op_partition - base_used_reg;
+  wire [PART_W-1:0] held_rel_next = m_op_partition - base_after;
+
+  wire [1:0] view_any;
+  wire [1:0] view_newest;
+  wire [1:0] view_first;
+  wire [1:0] view_urgent;
+  wire [2*CAND_W-1:0] view_pick;
+
+  genvar view;
+  generate
+    for (view = 0; view < 2; view = view + 1) begin : g_view
+      wire in_use = (view == 0) ? use_same && !stale_same : use_next && !stale_next;
+      wire [ALL_CANDS-1:0] valid_all = (view == 0) ? normal_valid_all : next_valid_all;
+      wire [ALL_CANDS*CAND_W-1:0] cand_all = (view == 0) ? same_cand_all : next_cand_all;
+      wire [PART_W-1:0] held_rel = (view == 0) ? held_rel_same : held_rel_next;
+      wire [PART_W-1:0] rel_offset = (view == 0) ? {PART_W{1'b0}} : PART_ONE;
+
+      wire [ALL_CANDS-1:0] ok;
+      wire [ALL_CANDS-1:0] lookup_urgent;
+      wire [ALL_CANDS*PART_W-1:0] rel;
+      wire [ALL_CANDS-1:0] win;
+
+      for (cand = 0; cand < ALL_CANDS; cand = cand + 1) begin : g_check
+        wire [CAND_W-1:0] fields = cand_all[cand*CAND_W+:CAND_W];
+        wire [SET_W-1:0] set = fields[SET_LSB+:SET_W];
+        wire [OP_W-1:0] op = fields[OP_LSB+:OP_W];
+        wire in_register = m_op_valid && (fields[ENTRY_LSB+:ENTRY_W] == m_op_entry);
+        wire granted = !fields[RETRY_LSB] || part_bit(grant_hold, fields[PART_LSB+:PART_W]);
+        wire is_lookup = (op == `HW_L2_OP_READ) || (op == `HW_L2_OP_WRITE);
+
+        reg blocked;
+        integer slot;
+        always @* begin
+          blocked = m_op_valid && (m_op_set == set);
+          for (slot = 0; slot < WIN_SLOTS; slot = slot + 1) begin
+            if (window_valid[slot] && (window_set[slot*SET_W+:SET_W] == set)) begin
+              blocked = 1'b1;
+            end
+          end
+        end
+
+        assign rel[cand*PART_W+:PART_W] = fields[REL_LSB+:PART_W] - rel_offset;
+        assign lookup_urgent[cand] = is_lookup && part_bit(urgent_now, fields[PART_LSB+:PART_W]);
+        assign ok[cand] = valid_all[cand] && !in_register && !blocked && granted && in_use;
+      end
+
+      for (cand = 0; cand < ALL_CANDS; cand = cand + 1) begin : g_order
+        wire    [ENTRY_W-1:0] rank = cand_all[cand*CAND_W+RANK_LSB+:ENTRY_W];
+        wire    [ PART_W-1:0] my_rel = rel[cand*PART_W+:PART_W];
+
+        reg                   lose;
+        integer               other;
+        always @* begin
+          lose = 1'b0;
+          for (other = 0; other < ALL_CANDS; other = other + 1) begin
+            if ((other != cand) && ok[other] &&
+                ((rel[other*PART_W+:PART_W] < my_rel) ||
+                 ((rel[other*PART_W+:PART_W] == my_rel) && ((cand == NEWEST) ||
+                 ((other != NEWEST) && (cand_all[other*CAND_W+RANK_LSB+:ENTRY_W] < rank)))))) begin
+              lose = 1'b1;
+            end
+          end
+        end
+
+        assign win[cand] = ok[cand] && !lose;
+      end
+
+      reg     [CAND_W-1:0] pick_fields;
+      reg     [PART_W-1:0] pick_rel;
+      integer              member;
+      always @* begin
+        pick_fields = {CAND_W{1'b0}};
+        pick_rel = {PART_W{1'b0}};
+        for (member = 0; member < ALL_CANDS; member = member + 1) begin
+          if (win[member]) begin
+            pick_fields = pick_fields | cand_all[member*CAND_W+:CAND_W];
+            pick_rel = pick_rel | rel[member*PART_W+:PART_W];
+          end
+        end
+      end
+
+      assign view_any[view] = |ok;
+      assign view_newest[view] = win[NEWEST];
+      assign view_urgent[view] = |(win & lookup_urgent);
+      assign view_pick[view*CAND_W+:CAND_W] = pick_fields;
+      assign view_first[view] = (pick_rel < held_rel) ||
+          ((pick_rel == held_rel) && !win[NEWEST] && (pick_fields[RANK_LSB+:ENTRY_W] < held_rank_reg));
+    end
+  endgenerate
+
+  wire any_normal = |view_any;
+  wire normal_newest = |view_newest;
+  wire normal_pick_urgent = |view_urgent;
+  wire [CAND_W-1:0] normal_pick = view_pick[0+:CAND_W] | view_pick[CAND_W+:CAND_W];
+  wire normal_first = |(view_any & view_first);
 
   // ---------------------------------------------------------------------------
   // Held op against the best candidate
@@ -396,13 +432,9 @@ module hw_l2_admit_pick #(
   wire held_needs_grant = (m_op_code != `HW_L2_OP_MOVE_WRITE);
   wire held_grant = held_needs_grant && part_bit(grant_hold, m_op_partition);
   wire held_ok = waiting && (!retry_reg || held_grant);
-  wire [PART_W-1:0] held_rel = m_op_partition - (use_next ? base_after : base_used_reg);
 
   wire urgent_first = !urgent_newest && (urgent_pick[RANK_LSB+:ENTRY_W] < held_rank_reg);
   wire read_first = !read_newest && (read_pick[RANK_LSB+:ENTRY_W] < held_rank_reg);
-  wire normal_first = (normal_pick_rel < held_rel) ||
-      ((normal_pick_rel == held_rel) && !normal_newest &&
-       (normal_pick[RANK_LSB+:ENTRY_W] < held_rank_reg));
   // The held op is judged by its partition's present urgency, so a partition
   // that leaves the urgent class does not keep its op ahead of urgent ones.
   wire held_urgent = held_lookup && part_bit(urgent_now, m_op_partition);
@@ -420,7 +452,6 @@ module hw_l2_admit_pick #(
   wire urgent_write = |(urgent_win & ~read_ok);
   wire use_read = urgent_write && write_blocked && held_ok;
   wire use_urgent = any_urgent;
-  wire normal_pick_urgent = |(normal_win & normal_urgent);
   wire [CAND_W-1:0] first_pick = use_urgent ? urgent_pick : normal_pick;
   wire [OP_W-1:0] first_op = first_pick[OP_LSB+:OP_W];
   wire first_write = (first_op == `HW_L2_OP_WRITE) || (first_op == `HW_L2_OP_MOVE_WRITE);
