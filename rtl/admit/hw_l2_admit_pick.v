@@ -393,14 +393,14 @@ module hw_l2_admit_pick #(
 
       reg     [CAND_W-1:0] pick_fields;
       reg     [PART_W-1:0] pick_rel;
-      integer              member;
+      integer              pick_member;
       always @* begin
         pick_fields = {CAND_W{1'b0}};
         pick_rel = {PART_W{1'b0}};
-        for (member = 0; member < ALL_CANDS; member = member + 1) begin
-          if (win[member]) begin
-            pick_fields = pick_fields | cand_all[member*CAND_W+:CAND_W];
-            pick_rel = pick_rel | rel[member*PART_W+:PART_W];
+        for (pick_member = 0; pick_member < ALL_CANDS; pick_member = pick_member + 1) begin
+          if (win[pick_member]) begin
+            pick_fields = pick_fields | cand_all[pick_member*CAND_W+:CAND_W];
+            pick_rel = pick_rel | rel[pick_member*PART_W+:PART_W];
           end
         end
       end
