@@ -1184,9 +1184,14 @@ listed below with their cause and their state now.
 |                                          | the specification), and is fixed. The second    |
 |                                          | kind came from the testbench, which read the    |
 |                                          | checker's departure flag one cycle late, and is |
-|                                          | corrected. Both tests pass in Verilator now, as |
-|                                          | do the other admission tests of the default     |
-|                                          | build.                                          |
+|                                          | corrected. In Verilator,                        |
+|                                          | ``admit_reset_b4_p64_e128`` and                 |
+|                                          | ``admit_order_b4_p64_e128`` fail the            |
+|                                          | reserved-minimum bound of section 7.4 of the    |
+|                                          | specification by one or two cycles since the    |
+|                                          | weighted class is sorted in two orders, and the |
+|                                          | cause is not found. The other admission tests   |
+|                                          | of the default build pass there.                |
 +------------------------------------------+-------------------------------------------------+
 
 Of the 42 cover point rows, 34 are hit. The next table gives the rows that
