@@ -28,7 +28,12 @@ reserved-minimum bound through a latency-class load. The share hold of
 miss slots was reviewed as specified before its RTL, and the review found
 DR-43 to DR-51. The pick was later changed so that it reads only registered
 grant and class terms, and a review of the changed rules found DR-52 to
-DR-57.
+DR-57. DR-58 (a clean that never completed) and DR-59 (forced write-backs
+charged as excess) were found at the ports. The charging rule that fixes
+DR-59 was reviewed as written, and the review found DR-60 to DR-64. The
+weighted class of admission was then made oldest first within a partition
+so that it follows section 7.1, and a review of the changed order found
+DR-65 to DR-69.
 
 2 Findings
 ==========
@@ -560,6 +565,110 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | input shows when the second        |              | take.                              |                                |
 |       | departure holds after a take.      |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-58 | A range clean over eight dirty     | hang         | Marks are taken from the state in  | the three                      |
+|       | lines of a one-bank build, with    |              | the marking cycle. A WBB entry     | ``top_maint_clean_b_*`` tests  |
+|       | writes answered 62 cycles after    |              | whose B arrives then is not        | and the mark properties of the |
+|       | their last W beat. The last B      |              | marked, and a victim record        | miss unit's checker            |
+|       | arrives in the cycle of the        |              | pushed, handed on or copied then,  |                                |
+|       | walk-end mark, so the entry leaves |              | the line of an MSHR pushed then    |                                |
+|       | for cooling with its mark set and  |              | and a fill op taken then carry the |                                |
+|       | MAINT_STATUS.BUSY never clears.    |              | new mark. A mark is also cleared   |                                |
+|       |                                    |              | at the entry's release.            |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-59 | A (MIN 192) and B (MIN 64)         | share target | A forced line takes 64 bytes from  | ``top_share_2p_write_backs``   |
+|       | backlogged with partial-write      |              | both buckets while its minimum     | (within 0.7% before the fix    |
+|       | misses that each evict a dirty     |              | bucket has room (section 8.3). No  | and 0.2% after at the default  |
+|       | line. B's entries forced for A's   |              | excess pick is made on one channel | build, so it does not fail     |
+|       | fills while B's minimum bucket is  |              | in the cycle after the memory      | before the fix),               |
+|       | empty are charged as excess, cost  |              | refused an unforced guaranteed     | ``memport_forced_min0`` and    |
+|       | B none of its guaranteed bytes and |              | line on the other.                 | the forced-charge property of  |
+|       | go ahead of every other write.     |              |                                    | the memory port's checker      |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-60 | The fix of DR-59 as first written: | share target | A forced line whose partition has  | ``memport_forced_min0`` (544   |
+|       | Z (MIN 0) beside A (MIN 192). Z's  |              | less than four lines of minimum    | lines a window against 544,    |
+|       | forced lines take its minimum      |              | bucket above the bottom leaves     | 672 under the first rule)      |
+|       | bucket to its bottom, after which  |              | that bucket alone, takes 64 bytes  |                                |
+|       | every forced line is forgiven and  |              | from the maximum bucket and owes   |                                |
+|       | owes no AR turn, so Z gets up to   |              | one AR turn, like an unforced      |                                |
+|       | 16.7% of D against 12.5%.          |              | excess write.                      |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-61 | P (MIN 1) has a read that another  | starvation   | Section 8.5 now bounds the wait    | text only                      |
+|       | partition's request shares, A (MIN |              | only while the requester's forced  |                                |
+|       | 255) reads on every issue, and     |              | lines are a fraction of the issues |                                |
+|       | cleans force nine of P's dirty     |              | below MIN/256, and says that reads |                                |
+|       | lines every 2,000 issues. P's      |              | can also be passed over for up to  |                                |
+|       | minimum bucket never reaches one   |              | 15 owed turns.                     |                                |
+|       | line, so its read is excess while  |              |                                    |                                |
+|       | A is guaranteed and never issues.  |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-62 | After a forced line takes the      | share target | Not fixed. An exact signed O_p was | open, listed as a known issue  |
+|       | minimum bucket of Z (MIN 64) from  |              | built and made four share tests    |                                |
+|       | 0 to below zero, the share unit's  |              | worse (``top_share_8p_rate2`` 3.3% |                                |
+|       | owed count O_p stays at 64 and     |              | to 11.7%), so it was taken out.    |                                |
+|       | later shows two owed lines where   |              | Section 7.6 states how O_p departs |                                |
+|       | the bucket gives one, so Z takes   |              | from the bucket, by up to four     |                                |
+|       | the last free MSHRs of nearly full |              | lines until the refill repays the  |                                |
+|       | banks ahead of partitions further  |              | debt.                              |                                |
+|       | behind.                            |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-63 | Z (MIN 64) spends eight saved      | text         | Section 8.6 gives 2B + 1 lines and | text only, no test checks the  |
+|       | lines early in a window and has 16 |              | a threshold of 20 x (2B + 1)       | bound                          |
+|       | entries forced near its end, which |              | lines, and the forced-drain row    |                                |
+|       | takes its minimum bucket to minus  |              | counts only maximum-bucket debt.   |                                |
+|       | B. Its bytes exceed the rule by 16 |              |                                    |                                |
+|       | lines against the stated B + 4.    |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-64 | Section 8.6 step 2 still said that | text         | The sentences are corrected in     | text only                      |
+|       | every excess write owes an AR      |              | sections 7.6, 8.2, 8.3 and 8.6.    |                                |
+|       | turn, the MIN below MAX and        |              |                                    |                                |
+|       | forced-entry rows contradicted     |              |                                    |                                |
+|       | DR-60, and section 8.2 said that a |              |                                    |                                |
+|       | partition that wakes or whose MIN  |              |                                    |                                |
+|       | is raised starts at its share.     |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-65 | Eight weighted partitions at       | throughput   | When a take moves the pointer on   | a scratch copy of              |
+|       | WEIGHT 1 with hits in one bank.    |              | by one partition, the second stage | ``top_hit_throughput`` with    |
+|       | The first version of the           |              | uses a second order, sorted        | its reads over eight           |
+|       | oldest-first weighted order waited |              | against the partition after the    | partitions at one bank: 0.779  |
+|       | one cycle on every move of the     |              | pointer, instead of waiting. It    | lines per cycle before the     |
+|       | round-robin pointer, so the bank   |              | still waits when the pointer moves | change, 0.500 with the first   |
+|       | took one lookup every two cycles.  |              | further.                           | version, 0.889 now. No listed  |
+|       |                                    |              |                                    | test builds the case           |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-66 | Partition p at its maximum of two  | order        | A woken request stands back only   | none; no test builds the case  |
+|       | slots, R its oldest request,       |              | for a ready request that comes     |                                |
+|       | retried and woken for an MSHR that |              | before it in the order in use.     |                                |
+|       | frees in cycle F, and Y a younger  |              |                                    |                                |
+|       | ready miss of p in R's group. R    |              |                                    |                                |
+|       | stands back for Y in F + 1, Y      |              |                                    |                                |
+|       | takes the slot and R waits a       |              |                                    |                                |
+|       | loaded miss latency, again at      |              |                                    |                                |
+|       | every wake.                        |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-67 | Every minimum 0, q streams misses  | starvation   | Not fixed. The case predates the   | open, listed as a known issue  |
+|       | and holds all 16 MSHRs of a bank,  |              | change. Section 7.3 states it, and |                                |
+|       | and p has one retried miss R. At   |              | a fix needs a per-bank record of   |                                |
+|       | each free, q's fresh miss is       |              | retried requests waiting for the   |                                |
+|       | picked in F + 1, before R reaches  |              | pool on the grant path.            |                                |
+|       | the pick in F + 2, and R never     |              |                                    |                                |
+|       | gets a grant, so the responses of  |              |                                    |                                |
+|       | its AXI ID wait behind it.         |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-68 | Section 7.1 did not say how the    | text,        | Section 7.1 states the pointer     | text only; the unbounded case  |
+|       | pointer moves when a partition's   | starvation   | rule as built, defines a           | is listed as a known issue     |
+|       | only request is held by the        |              | dispatchable request and lists the |                                |
+|       | same-set window or hidden, so a    |              | hidden stand-back case. A lone     |                                |
+|       | lone request of p to a set that q  |              | request held by the window while   |                                |
+|       | streams could be read as starved   |              | another partition streams the set  |                                |
+|       | or as served.                      |              | stays unbounded.                   |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-69 | Section 7.2 said a grant is made   | text         | A grant is decided at the pick and | text only                      |
+|       | at the pick and section 7.4 that   |              | counted at the take. Section 7.3   |                                |
+|       | it is made at the take. Section    |              | says that no later bound is given. |                                |
+|       | 7.3 gave a woken request only F +  |              |                                    |                                |
+|       | 2 at the earliest, with no later   |              |                                    |                                |
+|       | bound.                             |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 3 Status of the Covering Tests
 ==============================
@@ -630,4 +739,18 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 | DR-46, DR-50                               | open, no covering test                         |
 +--------------------------------------------+------------------------------------------------+
 | DR-48, DR-49, DR-51                        | text only                                      |
++--------------------------------------------+------------------------------------------------+
+| DR-58, DR-60                               | covering tests built and passing               |
++--------------------------------------------+------------------------------------------------+
+| DR-59                                      | ``memport_forced_min0`` and the forced-charge  |
+|                                            | property pass. ``top_share_2p_write_backs``    |
+|                                            | passes but did not fail before the fix, and    |
+|                                            | ``top_share_2p_write_backs_wbb4`` is a listed  |
+|                                            | known failure of another cause                 |
++--------------------------------------------+------------------------------------------------+
+| DR-61, DR-63, DR-64, DR-68, DR-69          | text only                                      |
++--------------------------------------------+------------------------------------------------+
+| DR-62, DR-67                               | open, no covering test                         |
++--------------------------------------------+------------------------------------------------+
+| DR-65, DR-66                               | fixed, no covering test in the test lists      |
 +--------------------------------------------+------------------------------------------------+
