@@ -11,14 +11,14 @@ PNR_CORES ?= 2
 # -----------------------------------------------------------------------------
 # Blocks: name, top, file list and parameters of the build
 # -----------------------------------------------------------------------------
-# Units at the layout build of the specification, each under about 60,000
-# cells after synthesis. Ingress takes 64 request-table entries, because at
-# 128 it synthesizes to 93,000 cells.
+# Units at the layout build of the specification, or at a reduced size where
+# that build synthesizes far above 60,000 cells. Ingress takes 64
+# request-table entries, because at 128 it synthesizes to 93,000 cells.
 # Miss handling takes 4 MSHRs, 4 write-back entries, 8 partitions and 32
 # request-table entries (54,000 cells). At 16 MSHRs its line buffers alone
 # hold 30,000 cells, and at 8 the RAMs fall below the macro size and become
 # flops (87,000 cells).
-# Admission takes 8 partitions and 32 request-table entries (66,000 cells),
+# Admission takes 8 partitions and 32 request-table entries (78,000 cells),
 # so the pick keeps two groups of 16 entries over all four banks.
 PNR_BLOCKS := \
   alloc:hw_l2_alloc:rtl/alloc.f: \

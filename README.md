@@ -188,7 +188,7 @@ setup or hold slack at either corner.
 | Block | Build | Revision | Cells, synthesis | Cells, routed | Macros | Setup slack WC | Hold slack WC | Setup slack BC | Hold slack BC | DRC | Equivalence | Make target |
 |-------|-------|----------|------------------|---------------|--------|----------------|---------------|----------------|---------------|-----|-------------|-------------|
 | `hw_l2_ingress` | layout, 64 request-table entries | this revision | 50,309 | 80,920 | 17 | +46.7 ps | +25.2 ps | +1,026.0 ps | +13.2 ps | 0 | proved | `make pnr` |
-| `hw_l2_admit` | 8 partitions, 32 request-table entries | ADMIT_REV | ADMIT_ROW
+| `hw_l2_admit` | 8 partitions, 32 request-table entries | this revision | 77,579 | 95,664 | 0 | +175.9 ps | +45.1 ps | +1,096.7 ps | +9.2 ps | 0 | proved | `make pnr` |
 | `hw_l2_bank` (one bank) | layout | this revision | 54,513 | 117,712 | 15 | +116.7 ps | +42.2 ps | +914.4 ps | +3.6 ps | 0 | proved | `make pnr` |
 | `hw_l2_miss` (one bank) | 4 MSHRs, 4 WBB entries, 8 partitions, 32 request-table entries | this revision | 54,255 | 90,490 | 0 | +539.6 ps | +42.0 ps | +1,171.4 ps | +8.4 ps | 0 | proved | `make pnr` |
 | `hw_l2_memport` | layout | this revision | 66,385 | 113,939 | 0 | +292.1 ps | +52.7 ps | +1,075.4 ps | +12.5 ps | 0 | proved | `make pnr` |
@@ -232,7 +232,7 @@ and left open.
 - Forced drain: a fill that needs two write-back entries is now passed over while only its own partition's entries are left, and the entry it held is freed, so such a fill can lose its progress more than once and is bounded only by its tokens.
 - A lone request on an ingress address channel waits one cycle for the registered turn. Its effect on throughput under mixed traffic was not measured.
 - Planted faults: M35 (the walker's set register reset to the last set) is waived, because every walk loads the register before its first op and no port shows the fault. M38 is proved equivalent at the two-partition build only. The sweeper has no planted fault of its own, since the draw over its file fell on operand registers.
-- Layout: miss handling, admission and ingress are laid out only at reduced sizes, so the miss unit's RAM macros are never placed, and the full top is not laid out. The thinnest margins are the memory port's and ingress's setup at WC and the bank's hold at BC (+3.6 ps). The gate-level runs of the full top (`make gate`) were made at an earlier revision and not repeated at this one.
+- Layout: miss handling, admission and ingress are laid out only at reduced sizes, so the miss unit's RAM macros are never placed, and the full top is not laid out. The thinnest margins are ingress's setup at WC (+46.7 ps) and the bank's hold at BC (+3.6 ps). The gate-level runs of the full top (`make gate`) were made at an earlier revision and not repeated at this one.
 - The pool induction and the reserved-minimum proof took up to 507 s and 490 s on a loaded machine. Every proof task is limited to 1,200 s.
 - The reference model is exact up to its limits of serializations per line. Past them a line is checked read by read against the values section 6.3 of the specification allows, without holding all reads to one order or same-ID writes to their order, and bytes covered by more than five overlapping partial writes are not checked until written again. Two reads of one ID to one line are not held to their order.
 - The message protocol model runs with two request table entries, because three did not finish within five minutes. Neither model checks liveness beyond stuck states, and three rules of the specification (write merges into a pending MSHR, released writes merging into a non-installing MSHR, the match-again allocation) are not modelled.
