@@ -77,8 +77,10 @@ leaves out the tests of the coverage selection. Every target spreads its
 work over `JOBS` processes, which is `nproc` unless set. The tools each
 target uses, with their versions, are listed in `tools/README.rst`.
 
-A clean clone of this revision ran `.ci/run`, which calls `make ci`, in
-30 minutes 32 seconds on this eight-core machine with no other load. The
+A clean clone of this revision's RTL and tests ran `.ci/run`, which calls
+`make ci`, with an empty `HOME` in 42 minutes on this eight-core machine,
+while layout runs took about six of its cores; an earlier revision took
+30 minutes 32 seconds with no other load. The
 longest steps are the Verilator build of the default top and the
 planted-fault runs. From the processor time of each target, a machine with
 two cores is expected to take about 90 minutes, within CI's two-hour limit;
@@ -115,10 +117,10 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 | Monitor miss curves against the full-cache LRU figure, every way count with 1,000 misses | 10% | 0.0% for loops, Zipf reuse and streams at 1 in 128, 16 and 4 sampling, with traffic that repeats every set; 33.2% worst with Zipf reuse over lines on random sets at 1 in 128 (missed, see known issues) | `make test` (`top_monitor_curve_*`) |
 | Address-range clean with other partitions' reserved minima holding every miss slot | | done in 811 cycles | `make test` (`top_clean_min_hold`) |
 | Memory port alone, 64 MSHRs recycling, 128-cycle latency | | 88.9% busy | `make test` (`memport_busy_b4_p64`) |
-| Unit and top-level tests | | 279 tests: 270 passed, 0 failed, 9 listed known failures (129 in the simulator and 141 in the Verilator coverage runs passed) | `make test`, `make coverage` |
+| Unit and top-level tests | | 290 tests: 279 passed, 0 failed, 11 listed known failures (139 in the simulator and 140 in the Verilator coverage runs passed) | `make test`, `make coverage` |
 | Planted faults (deliberate test bugs), 36 over the eight units | | 36 in the table: 33 killed, 2 proved equivalent with eqy (M09, M38), 1 waived (M35, see known issues) | `make mutants` |
 | Formal properties of the formal build | | proved by PDR: allocator masks disjoint, miss-slot quotas and reserved grants, request table limits at the flags; by k-induction (depth 4): the pool count; bounded: whole-ingress table limits (10), ingress per-ID order with no loss or duplicate (11), bank placement and same-set window (16), exact occupancy (18), a miss below its reserved minimum entering an MSHR within the bound of the specification, over admission, one bank and its miss unit (24) | `make formal` |
-| Line and branch coverage of the RTL, cover points of the verification plan | 90%, every point | 99.6% of lines (3,763 of 3,777), 99.5% of branches (1,355 of 1,362), 38 of 42 cover-point rows (nine points listed as unhit, see known issues) | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the verification plan | 90%, every point | 99.6% of lines (3,818 of 3,832), 99.6% of branches (1,396 of 1,402), 38 of 42 cover-point rows (nine points listed as unhit, see known issues) | `make coverage` |
 | Message protocol model (two request entries, one set, two ways, three lines, two partitions, two MSHRs, one WBB entry) | | no error, 8,306,157 states | `make model` |
 | Bank pipeline protocol model, cycle by cycle | | no error, 3,561,672 states | `make model` |
 
