@@ -574,6 +574,7 @@ module fv_min_entry #(
       .m_wbb_free                 (wbb_free),
       .m_wait_count               (),
       .s_share_hold               (share_hold),
+      .s_share_owed               ('0),
       .m_wake_valid               (wake_valid),
       .m_wake_partition           (wake_partition),
       .m_release_mshr_valid       (release_mshr_valid),

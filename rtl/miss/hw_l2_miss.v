@@ -78,6 +78,7 @@ module hw_l2_miss #(
     // Share unit: waiting MSHRs and the share hold
     output wire [      NUM_PARTITIONS*WAIT_W-1:0] m_wait_count,
     input  wire [             NUM_PARTITIONS-1:0] s_share_hold,
+    input  wire [           2*NUM_PARTITIONS-1:0] s_share_owed,
     // Bank: CAM lookup and WBB reservation
     input  wire                                   s_cam_valid,
     input  wire [                      SET_W-1:0] s_cam_set,
@@ -527,10 +528,11 @@ module hw_l2_miss #(
   // Write-back buffer
   // ===========================================================================
   hw_l2_miss_wbb #(
-      .MSHRS  (MSHRS),
-      .ENTRIES(WBB_ENTRIES),
-      .KEY_W  (KEY_W),
-      .PART_W (PART_W)
+      .MSHRS         (MSHRS),
+      .ENTRIES       (WBB_ENTRIES),
+      .NUM_PARTITIONS(NUM_PARTITIONS),
+      .KEY_W         (KEY_W),
+      .PART_W        (PART_W)
   ) u_wbb (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -551,6 +553,7 @@ module hw_l2_miss #(
       .fill_want         (fill_want),
       .fill_keep         (fill_keep),
       .mshr_partition    (m_rd_partition),
+      .share_owed        (s_share_owed),
       .fill_held         (fill_held),
       .push_valid        (s_wbb_push_valid),
       .push_kind         (s_wbb_push_kind),

@@ -30,13 +30,18 @@ module hw_l2_miss_share #(
     // Minimum shares
     input  wire [         SHARE_W*NUM_PARTITIONS-1:0] cfg_bw_min,
     // Partitions held out of the last free MSHRs of a nearly full bank
-    output reg  [                 NUM_PARTITIONS-1:0] m_share_hold
+    output reg  [                 NUM_PARTITIONS-1:0] m_share_hold,
+    // Partitions owed at least one line, and at least two
+    output wire [               2*NUM_PARTITIONS-1:0] m_share_owed
 );
 
   // Owed counts are in 1/256 of a line
   localparam integer OWED_W = 12;
   localparam [OWED_W-1:0] OWED_LINE = 256;
   localparam [OWED_W-1:0] OWED_TOP = 1024;
+  localparam integer BALANCE_W = OWED_W + 1;
+  localparam signed [BALANCE_W-1:0] BALANCE_LINE = 256;
+  localparam signed [BALANCE_W-1:0] BALANCE_TOP = 1024;
   localparam integer DUE_SHIFT = 2;
 
   // Grants are counted from their take until the MSHR they allocate shows in
@@ -139,6 +144,24 @@ module hw_l2_miss_share #(
         if (!rst_n) owed_reg <= {OWED_W{1'b0}};
         else owed_reg <= owed_next;
       end
+
+      // Balance of lines owed, less the lines taken beyond the share
+      reg signed [BALANCE_W-1:0] balance_reg;
+      wire signed [BALANCE_W-1:0] balance_refill = $signed({1'b0, refill});
+      wire signed [BALANCE_W-1:0] balance_charge = $signed(
+          {{(BALANCE_W - 10) {1'b0}}, charged, 8'd0}
+      );
+      wire signed [BALANCE_W-1:0] balance_sum = balance_reg + balance_refill - balance_charge;
+
+      always @(posedge clk) begin
+        if (!rst_n) balance_reg <= {BALANCE_W{1'b0}};
+        else if (balance_sum > BALANCE_TOP) balance_reg <= BALANCE_TOP;
+        else if (balance_sum < -BALANCE_TOP) balance_reg <= -BALANCE_TOP;
+        else balance_reg <= balance_sum;
+      end
+
+      assign m_share_owed[index] = (balance_reg >= BALANCE_LINE);
+      assign m_share_owed[NUM_PARTITIONS+index] = (balance_reg >= 2 * BALANCE_LINE);
 
       // Grants still in their lookup, and the demand of lookups refused one
       reg [PENDING_W-1:0] pending_reg;

@@ -4,12 +4,13 @@
 `include "hw_l2_defs.vh"
 
 module hw_l2_miss_wbb #(
-    parameter integer MSHRS      = 16,
-    parameter integer ENTRIES    = 16,
-    parameter integer KEY_W      = 32,
-    parameter integer PART_W     = `HW_L2_PART_W,
-    parameter integer MSHR_BITS  = $clog2(MSHRS),
-    parameter integer ENTRY_BITS = $clog2(ENTRIES)
+    parameter integer MSHRS          = 16,
+    parameter integer ENTRIES        = 16,
+    parameter integer NUM_PARTITIONS = 64,
+    parameter integer KEY_W          = 32,
+    parameter integer PART_W         = `HW_L2_PART_W,
+    parameter integer MSHR_BITS      = $clog2(MSHRS),
+    parameter integer ENTRY_BITS     = $clog2(ENTRIES)
 ) (
     input  wire                               clk,
     input  wire                               rst_n,
@@ -33,6 +34,7 @@ module hw_l2_miss_wbb #(
     input  wire [                2*MSHRS-1:0] fill_want,
     input  wire [                2*MSHRS-1:0] fill_keep,
     input  wire [           MSHRS*PART_W-1:0] mshr_partition,
+    input  wire [       2*NUM_PARTITIONS-1:0] share_owed,
     output wire [                2*MSHRS-1:0] fill_held,
     // Pushes
     input  wire                               push_valid,
@@ -384,8 +386,46 @@ module hw_l2_miss_wbb #(
   assign drain_rest   = drain_res_vec & ~drain_first;
   assign drain_second = lowest(drain_rest);
 
+  // Fills of partitions owed one line, and two, by the share unit
+  localparam integer OWED_WAIT_CYCLES = 16;
+  localparam integer OWED_WAIT_W = $clog2(OWED_WAIT_CYCLES + 1);
+
+  reg [      MSHRS-1:0] fill_owed_reg;
+  reg [      MSHRS-1:0] fill_behind_reg;
+  reg [OWED_WAIT_W-1:0] owed_wait_reg;
+
+  reg [      MSHRS-1:0] fill_owed;
+  reg [      MSHRS-1:0] fill_behind;
+
+  always @* begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      fill_owed[i]   = 1'b0;
+      fill_behind[i] = 1'b0;
+      for (j = 0; j < NUM_PARTITIONS; j = j + 1) begin
+        if (mshr_partition[i*PART_W+:PART_W] == j[PART_W-1:0]) begin
+          fill_owed[i]   = share_owed[j];
+          fill_behind[i] = share_owed[NUM_PARTITIONS+j];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_owed_reg   <= {MSHRS{1'b0}};
+      fill_behind_reg <= {MSHRS{1'b0}};
+    end else begin
+      fill_owed_reg   <= fill_owed;
+      fill_behind_reg <= fill_behind;
+    end
+  end
+
   // Grant choice
   reg  [    MSHRS-1:0] fill_fit;
+  wire [    MSHRS-1:0] fill_fit_open;
+  wire [    MSHRS-1:0] fill_fit_owed;
+  wire [    MSHRS-1:0] fill_fit_behind;
+  wire [    MSHRS-1:0] fill_fit_first;
   wire [    MSHRS-1:0] fill_fit_pick;
   wire                 drain_mshr_request;
   wire                 fill_drain_take;
@@ -402,18 +442,48 @@ module hw_l2_miss_wbb #(
     end
   end
 
-  assign fill_fit_pick = fill_fit & ~(fill_fit -{{(MSHRS - 1) {1'b0}}, 1'b1});
+  // Free entries go to the fills of partitions owed two lines, then one, and
+  // to the others only when no owed fill of the bank has waited for 16
+  // cycles. Each entry is held for a memory write latency, so entries handed
+  // out in MSHR order would set the shares of partitions whose misses all
+  // write back, whatever the buckets.
+  assign fill_fit_open = fill_fit & (fill_owed_reg | {MSHRS{owed_wait_reg == {OWED_WAIT_W{1'b0}}}});
+  assign fill_fit_owed = fill_fit & fill_owed_reg;
+  assign fill_fit_behind = fill_fit & fill_behind_reg;
+  assign fill_fit_first = (|fill_fit_behind) ? fill_fit_behind :
+      (|fill_fit_owed) ? fill_fit_owed : fill_fit_open;
+  assign fill_fit_pick = fill_fit_first & ~(fill_fit_first -{{(MSHRS - 1) {1'b0}}, 1'b1});
   assign drain_mshr_request = fill_request[{drain_mshr_reg, 1'b0}] || fill_request[{drain_mshr_reg, 1'b1}];
   assign fill_drain_take = (drain_state_reg == DRAIN_HOLD) && (drain_kind_reg == WAITER_FILL) &&
       fill_eligible[drain_mshr_reg] && (|drain_res_vec) &&
       (!fill_two[drain_mshr_reg] || (|drain_rest) || free_one);
-  assign fill_grant = fill_drain_take || (|fill_fit);
+  assign fill_grant = fill_drain_take || (|fill_fit_open);
   assign fill_grant_mshr = fill_drain_take ? drain_mshr_reg : encode_mshr(fill_fit_pick);
   assign fill_grant_first = fill_drain_take ? drain_first : free_first;
   assign fill_grant_second = !fill_two[fill_grant_mshr] ? {ENTRIES{1'b0}} :
       !fill_drain_take ? free_second : (|drain_rest) ? drain_second : free_first;
   assign fill_grant_vec = fill_grant ? (fill_grant_first | fill_grant_second) : {ENTRIES{1'b0}};
   assign fill_grant_owner = {fill_grant_mshr, !fill_want[{fill_grant_mshr, 1'b0}]};
+
+  // Owed fills left waiting
+  reg [MSHRS-1:0] owed_left;
+
+  always @* begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      owed_left[i] = fill_eligible[i] && fill_owed_reg[i] &&
+          !(fill_grant && (fill_grant_mshr == i[MSHR_BITS-1:0]));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owed_wait_reg <= {OWED_WAIT_W{1'b0}};
+    end else if (|owed_left) begin
+      owed_wait_reg <= OWED_WAIT_CYCLES[OWED_WAIT_W-1:0];
+    end else if (owed_wait_reg != {OWED_WAIT_W{1'b0}}) begin
+      owed_wait_reg <= owed_wait_reg - 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Push

@@ -201,6 +201,7 @@ module hw_l2_top #(
   wire [       NUM_BANKS*NUM_PARTITIONS-1:0] port_waiting;
   wire [NUM_BANKS*NUM_PARTITIONS*WAIT_W-1:0] wait_count;
   wire [                 NUM_PARTITIONS-1:0] share_hold;
+  wire [               2*NUM_PARTITIONS-1:0] share_owed;
   wire [                      NUM_BANKS-1:0] wbb_free;
   wire [                      NUM_BANKS-1:0] wake_valid;
   wire [               NUM_BANKS*PART_W-1:0] wake_partition;
@@ -913,6 +914,7 @@ module hw_l2_top #(
           // Share hold
           .m_wait_count(wait_count[bank*NUM_PARTITIONS*WAIT_W+:NUM_PARTITIONS*WAIT_W]),
           .s_share_hold(share_hold),
+          .s_share_owed(share_owed),
           // Read candidates
           .m_rd_pending(rd_pending[bank*MSHRS_PER_BANK+:MSHRS_PER_BANK]),
           .m_rd_partition(rd_partition[bank*MSHRS_PER_BANK*PART_W+:MSHRS_PER_BANK*PART_W]),
@@ -975,7 +977,8 @@ module hw_l2_top #(
       .s_charge_wr_valid    (charge_wr_valid),
       .s_charge_wr_partition(charge_wr_partition),
       .cfg_bw_min           (cfg_bw_min),
-      .m_share_hold         (share_hold)
+      .m_share_hold         (share_hold),
+      .m_share_owed         (share_owed)
   );
 
   // ===========================================================================
