@@ -33,7 +33,8 @@ charged as excess) were found at the ports. The charging rule that fixes
 DR-59 was reviewed as written, and the review found DR-60 to DR-64. The
 weighted class of admission was then made oldest first within a partition
 so that it follows section 7.1, and a review of the changed order found
-DR-65 to DR-69.
+DR-65 to DR-69. DR-70 was found by the run of the DR-59 case with four
+WBB entries a bank.
 
 2 Findings
 ==========
@@ -582,7 +583,10 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | fills while B's minimum bucket is  |              | in the cycle after the memory      | before the fix),               |
 |       | empty are charged as excess, cost  |              | refused an unforced guaranteed     | ``memport_forced_min0`` and    |
 |       | B none of its guaranteed bytes and |              | line on the other.                 | the forced-charge property of  |
-|       | go ahead of every other write.     |              |                                    | the memory port's checker      |
+|       | go ahead of every other write.     |              |                                    | the memory port's checker. At  |
+|       |                                    |              |                                    | four WBB entries a bank the    |
+|       |                                    |              |                                    | case failed for the cause of   |
+|       |                                    |              |                                    | DR-70                          |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-60 | The fix of DR-59 as first written: | share target | A forced line whose partition has  | ``memport_forced_min0`` (544   |
 |       | Z (MIN 0) beside A (MIN 192). Z's  |              | less than four lines of minimum    | lines a window against 544,    |
@@ -608,8 +612,9 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | later shows two owed lines where   |              | Section 7.6 states how O_p departs |                                |
 |       | the bucket gives one, so Z takes   |              | from the bucket, by up to four     |                                |
 |       | the last free MSHRs of nearly full |              | lines until the refill repays the  |                                |
-|       | banks ahead of partitions further  |              | debt.                              |                                |
-|       | behind.                            |              |                                    |                                |
+|       | banks ahead of partitions further  |              | debt. The signed balance of        |                                |
+|       | behind.                            |              | section 7.7 is such a count and    |                                |
+|       |                                    |              | orders only the WBB entry grants.  |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-63 | Z (MIN 64) spends eight saved      | text         | Section 8.6 gives 2B + 1 lines and | text only, no test checks the  |
 |       | lines early in a window and has 16 |              | a threshold of 20 x (2B + 1)       | bound                          |
@@ -668,6 +673,19 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | 7.3 gave a woken request only F +  |              |                                    |                                |
 |       | 2 at the earliest, with no later   |              |                                    |                                |
 |       | bound.                             |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-70 | The DR-59 case with four WBB       | share target | Free WBB entries go first to the   | the ``_wbb4`` run of           |
+|       | entries a bank, one line every     |              | fills of partitions owed two lines | ``top_share_2p_write_backs``   |
+|       | three cycles and a 60-cycle write  |              | by a signed balance, then one,     | (B 96.7% above its share       |
+|       | latency. Every entry is reserved   |              | and to the others only when no     | before the fix, 3.0% after)    |
+|       | or awaits its B while fills wait,  |              | owed fill of the bank has waited   |                                |
+|       | and free entries went to the       |              | for 16 cycles (section 7.7). A     |                                |
+|       | lowest MSHR. A's fills waited with |              | fill that waits for an entry makes |                                |
+|       | its minimum bucket full and no     |              | its partition backlogged (section  |                                |
+|       | candidate at the port, and B took  |              | 8.6).                              |                                |
+|       | the port as excess, up to 96.7%    |              |                                    |                                |
+|       | above its share. Forced lines were |              |                                    |                                |
+|       | 4 to 20 a window.                  |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 3 Status of the Covering Tests
@@ -744,9 +762,10 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 +--------------------------------------------+------------------------------------------------+
 | DR-59                                      | ``memport_forced_min0`` and the forced-charge  |
 |                                            | property pass. ``top_share_2p_write_backs``    |
-|                                            | passes but did not fail before the fix, and    |
-|                                            | ``top_share_2p_write_backs_wbb4`` is a listed  |
-|                                            | known failure of another cause                 |
+|                                            | passes but did not fail before the fix         |
++--------------------------------------------+------------------------------------------------+
+| DR-70                                      | ``top_share_2p_write_backs_wbb4`` built and    |
+|                                            | passing                                        |
 +--------------------------------------------+------------------------------------------------+
 | DR-61, DR-63, DR-64, DR-68, DR-69          | text only                                      |
 +--------------------------------------------+------------------------------------------------+

@@ -1356,6 +1356,47 @@ Several consequences follow from the rule:
   than its bucket shows, and take the last free MSHRs of a nearly full bank
   ahead of partitions that are behind.
 
+7.7 Write-Back Entry Grants
+---------------------------
+
+Free WBB entries are also granted in step with the bandwidth shares. An
+entry is held from its grant to a fill until its B, at least a memory write
+latency later, so in a bank with few entries every entry can be reserved
+or issued while fills wait. The misses of a partition whose victims are
+dirty each move one read and one write, and the entries that its fills are
+granted, not its buckets, then set its bytes.
+
+The share unit keeps a balance for every partition, in units of 1/256 of a
+line. Every line issued on AR or AW adds ``PART_BW.MIN`` of p, and every
+line charged to p takes 256. The result is clipped to 1,024 above and
+below zero (four lines), and reset clears it. Unlike O_p of section 7.6,
+the balance falls below zero, so a partition that has taken lines above
+its share is owed nothing until the refill has made up for them. A
+partition is owed when its balance holds at least one line.
+
+In each cycle the WBB of a bank grants free entries to one waiting fill,
+taken from the first group below that has a fill the free entries fit, and
+within the group the lowest MSHR:
+
+1. fills of partitions whose balance holds at least two lines;
+2. fills of partitions whose balance holds at least one line;
+3. other fills, only while no fill of an owed partition has been left
+   waiting in the bank in the last 16 cycles.
+
+The WBB reads the balances two cycles after the charges. A fill served by
+a forced drain (section 8.5) takes the entries drained for it whatever its
+group. Several consequences follow from the rule:
+
+* A partition that waits alone, or among partitions none of which is owed,
+  takes free entries as before, 16 cycles after the last owed fill of its
+  bank has been served.
+* A partition ahead of its share waits while another partition's owed
+  fills wait in its bank. A partition with ``PART_BW.MIN`` 0 is never owed,
+  so like its excess candidates at the port, its fills are served only
+  when no owed fill waits.
+* At the default build the WBB is seldom full and the order is seldom
+  used.
+
 8 Memory Port and Regulator
 ===========================
 
@@ -1668,10 +1709,12 @@ maintenance.
 -------------------
 
 A partition is backlogged in a window when, in every cycle of the window,
-it has a read or write candidate or a miss that waits for a slot above its
-reserved minimum. The share hold of section 7.6 keeps such a miss back only
-while the partition has as many MSHRs waiting at the port as its share lets
-it issue soon, so the buckets and not the MSHRs set its bytes.
+it has a read or write candidate, a miss that waits for a slot above its
+reserved minimum or a fill that waits for a WBB entry. The share hold of
+section 7.6 keeps such a miss back only while the partition has as many
+MSHRs waiting at the port as its share lets it issue soon, and the grants
+of section 7.7 serve the fills of partitions behind their share first, so
+the buckets and not the MSHRs or the WBB entries set its bytes.
 
 The bytes that each backlogged partition gets in a window of T cycles
 follow from the rules above, and a reference model computes them from D,
@@ -1762,8 +1805,9 @@ every three cycles (21.3 bytes per cycle) unless they say otherwise.
 |                               | once its minimum bucket is near its bottom, so its bytes     |
 |                               | follow the rule. A (192) and B (64), both with ``MAX`` 256,  |
 |                               | whose misses are partial writes that each write back a dirty |
-|                               | line, get 75% and 25%. A (192) beside Z (0), every write of  |
-|                               | Z forced, get 87.5% and 12.5%.                               |
+|                               | line, get 75% and 25%, also with four WBB entries a bank,    |
+|                               | where their fills wait for entries (section 7.7). A (192)    |
+|                               | beside Z (0), every write of Z forced, get 87.5% and 12.5%.  |
 +-------------------------------+--------------------------------------------------------------+
 | read and write of one         | both lines advance the virtual clock and both are charged,   |
 | partition in one cycle        | which can leave up to three lines of debt (section 8.3).     |

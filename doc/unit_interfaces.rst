@@ -1001,13 +1001,14 @@ on it, and every fill passes the bank input under the window check.
 --------------
 
 The share unit (``hw_l2_miss_share``) decides which partitions are kept out
-of the last free MSHRs of a nearly full bank (Highworth-L2 Specification,
-section 7.6). It sums the waiting MSHRs that each miss unit reports, counts
-the lookups that admission takes at the bank inputs (``m_op_valid``,
-``m_op_ready``, ``m_op_code``, ``m_op_partition`` and ``m_op_grant``,
-section 4.2), and keeps the owed count of each partition from the charges
-of the memory port (section 3.5) and ``cfg_bw_min`` (section 3.6). It
-registers every input before use.
+of the last free MSHRs of a nearly full bank and which are owed lines
+(Highworth-L2 Specification, sections 7.6 and 7.7). It sums the waiting
+MSHRs that each miss unit reports, counts the lookups that admission takes
+at the bank inputs (``m_op_valid``, ``m_op_ready``, ``m_op_code``,
+``m_op_partition`` and ``m_op_grant``, section 4.2), and keeps the owed
+count and the balance of each partition from the charges of the memory
+port (section 3.5) and ``cfg_bw_min`` (section 3.6). It registers every
+input before use.
 
 .. list-table:: Share hold (miss units and share unit)
    :header-rows: 1
@@ -1023,12 +1024,19 @@ registers every input before use.
      - ``NUM_PARTITIONS``
      - bit p: p's shortfall is below the lead, so p takes no slot above its
        minimum while the bank is nearly full
+   * - ``s_share_owed``
+     - 2 x ``NUM_PARTITIONS``
+     - bit p: p's balance holds at least one line; bit
+       ``NUM_PARTITIONS`` + p: at least two lines
 
 ``WAIT_W`` is the width of a count of 0 to ``MSHRS_PER_BANK``.
 ``s_share_hold`` is registered in the share unit and follows the counts of
 the previous cycle and the takes and charges of two cycles earlier. The
 miss unit registers it into ``m_port_waiting`` with its own nearly-full
-check.
+check. ``s_share_owed`` is decoded from the balance registers, which
+follow the charges of the previous cycle, and orders the WBB entry grants
+of the specification's section 7.7. The WBB registers it per MSHR before
+use.
 
 6 Bank and Miss Unit
 ====================

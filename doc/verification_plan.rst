@@ -634,7 +634,8 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | the port bytes, both by ``CNT_MEM_BYTES`` and by the lines    |
 |                                      |         | seen at the port, and the written lines are read back. The    |
 |                                      |         | ``_wbb4`` run has four WBB entries a bank, so that fills wait |
-|                                      |         | for forced drains                                             |
+|                                      |         | for entries and the grant order of specification section 7.7  |
+|                                      |         | sets the shares                                               |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_monitor_curve_*``              |         | loops, Zipf reuse and streams, each group bound to its own    |
 |                                      |         | partition, at the default build and at both ends of           |
