@@ -336,7 +336,8 @@ array from its write ports.
 |                        |                | free MSHR, the sum of minima fits                                    |
 +------------------------+----------------+----------------------------------------------------------------------+
 | WBB                    | miss           | no two writes of one line in flight, no memory read of a line with a |
-|                        |                | valid WBB entry                                                      |
+|                        |                | valid WBB entry, free entries granted in the order of specification  |
+|                        |                | section 7.7 from the owed bits of the previous cycle                 |
 +------------------------+----------------+----------------------------------------------------------------------+
 | completion marks       | miss           | every WBB entry, victim record and dirty MSHR at the end of the walk |
 |                        |                | is marked, a mark moves with its record, a WBB mark sits on an entry |

@@ -86,6 +86,10 @@ module hw_l2_miss_chk #(
     input logic [          WBB_ENTRIES-1:0] fill_grant_vec,
     input logic [     2*MSHRS_PER_BANK-1:0] fill_want,
     input logic [            MSHR_BITS-1:0] fill_grant_mshr,
+    input logic [       MSHRS_PER_BANK-1:0] fill_fit,
+    input logic [       MSHRS_PER_BANK-1:0] fill_eligible,
+    input logic                             fill_drain_take,
+    input logic [     2*NUM_PARTITIONS-1:0] s_share_owed,
     input logic [                      1:0] drain_state,
     input logic [                      1:0] drain_kind,
     input logic [           ENTRY_BITS-1:0] drain_entry,
@@ -363,6 +367,59 @@ module hw_l2_miss_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) fill_grant |-> (grant_count == want_count))
   else $error("miss: fill granted %0d of its %0d entries", grant_count, want_count);
 
+  // ===========================================================================
+  // Entry grant order
+  // ===========================================================================
+  // Group of every MSHR's fill from the owed bits of the previous cycle:
+  // 2 for two lines owed, 1 for one, 0 for none
+  logic [1:0] group_reg [MSHRS];
+  logic [1:0] best_group;
+  int         owed_quiet;
+  bit         owed_left;
+
+  always_ff @(posedge clk) begin
+    for (int m = 0; m < MSHRS; m++) begin
+      int p;
+      p = int'(m_rd_partition[m*PART_W+:PART_W]);
+      group_reg[m] <= (p >= NUM_PARTITIONS) ? 2'd0 : s_share_owed[NUM_PARTITIONS+p] ? 2'd2 :
+          s_share_owed[p] ? 2'd1 : 2'd0;
+    end
+  end
+
+  always_comb begin
+    best_group = 2'd0;
+    owed_left  = 1'b0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (fill_fit[m] && group_reg[m] > best_group) best_group = group_reg[m];
+      if (fill_eligible[m] && group_reg[m] != 2'd0 && !(fill_grant && fill_grant_mshr == m))
+        owed_left = 1'b1;
+    end
+  end
+
+  // Cycles since an owed fill was last left waiting
+  always_ff @(posedge clk) begin
+    if (!rst_n) owed_quiet <= 16;
+    else if (owed_left) owed_quiet <= 0;
+    else if (owed_quiet < 16) owed_quiet <= owed_quiet + 1;
+  end
+
+  a_fill_grant_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_grant && !fill_drain_take |-> (group_reg[fill_grant_mshr] == best_group))
+  else $error("miss: fill %0d of group %0d granted entries over a fill of group %0d",
+              $sampled(fill_grant_mshr), $sampled(group_reg[fill_grant_mshr]), $sampled(best_group));
+
+  a_fill_grant_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_grant && !fill_drain_take && (group_reg[fill_grant_mshr] == 2'd0) |-> (owed_quiet >= 16))
+  else $error("miss: fill %0d of no owed partition granted entries %0d cycles after an owed fill waited",
+              $sampled(fill_grant_mshr), $sampled(owed_quiet));
+
+  a_fill_grant_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fill_fit != '0) && (best_group != 2'd0) |-> fill_grant)
+  else $error("miss: a fill of an owed partition fits the free entries and is not granted");
+
   a_drain_not_own :
   assert property (@(posedge clk) disable iff (!rst_n)
       (drain_state == DRAIN_FORCE) && (drain_kind != WAITER_WALK) |->
@@ -491,6 +548,9 @@ bind hw_l2_miss hw_l2_miss_chk #(
     .fill_grant_vec    (u_wbb.fill_grant_vec),
     .fill_want         (u_wbb.fill_want),
     .fill_grant_mshr   (u_wbb.fill_grant_mshr),
+    .fill_fit          (u_wbb.fill_fit),
+    .fill_eligible     (u_wbb.fill_eligible),
+    .fill_drain_take   (u_wbb.fill_drain_take),
     .drain_state       (u_wbb.drain_state_reg),
     .drain_kind        (u_wbb.drain_kind_reg),
     .drain_entry       (u_wbb.drain_entry_reg),

@@ -443,10 +443,10 @@ module hw_l2_miss_wbb #(
   end
 
   // Free entries go to the fills of partitions owed two lines, then one, and
-  // to the others only when no owed fill of the bank has waited for 16
-  // cycles. Each entry is held for a memory write latency, so entries handed
-  // out in MSHR order would set the shares of partitions whose misses all
-  // write back, whatever the buckets.
+  // to the others only when no owed fill of the bank was left waiting in the
+  // last 16 cycles. Each entry is held for a memory write latency, so entries
+  // handed out in MSHR order would set the shares of partitions whose misses
+  // all write back, whatever the buckets.
   assign fill_fit_open = fill_fit & (fill_owed_reg | {MSHRS{owed_wait_reg == {OWED_WAIT_W{1'b0}}}});
   assign fill_fit_owed = fill_fit & fill_owed_reg;
   assign fill_fit_behind = fill_fit & fill_behind_reg;
