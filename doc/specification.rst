@@ -1383,13 +1383,14 @@ within the group the lowest MSHR:
 3. other fills, only while no fill of an owed partition has been left
    waiting in the bank in the last 16 cycles.
 
-The WBB reads the balances two cycles after the charges. A fill served by
-a forced drain (section 8.5) takes the entries drained for it whatever its
-group. Several consequences follow from the rule:
+A fill is left waiting in a cycle when it wants entries, holds none and is
+not granted. The WBB reads the balances two cycles after the charges. A
+fill served by a forced drain (section 8.5) takes the entries drained for
+it whatever its group. The rule has these consequences:
 
 * A partition that waits alone, or among partitions none of which is owed,
-  takes free entries as before, 16 cycles after the last owed fill of its
-  bank has been served.
+  takes free entries in MSHR order once no owed fill of its bank has been
+  left waiting for 16 cycles. At the reset settings no partition is owed.
 * A partition ahead of its share waits while another partition's owed
   fills wait in its bank. A partition with ``PART_BW.MIN`` 0 is never owed,
   so like its excess candidates at the port, its fills are served only
