@@ -336,7 +336,8 @@ array from its write ports.
 |                        |                | free MSHR, the sum of minima fits                                    |
 +------------------------+----------------+----------------------------------------------------------------------+
 | WBB                    | miss           | no two writes of one line in flight, no memory read of a line with a |
-|                        |                | valid WBB entry                                                      |
+|                        |                | valid WBB entry, free entries granted in the order of specification  |
+|                        |                | section 7.7 from the owed bits of the previous cycle                 |
 +------------------------+----------------+----------------------------------------------------------------------+
 | completion marks       | miss           | every WBB entry, victim record and dirty MSHR at the end of the walk |
 |                        |                | is marked, a mark moves with its record, a WBB mark sits on an entry |
@@ -634,7 +635,8 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | the port bytes, both by ``CNT_MEM_BYTES`` and by the lines    |
 |                                      |         | seen at the port, and the written lines are read back. The    |
 |                                      |         | ``_wbb4`` run has four WBB entries a bank, so that fills wait |
-|                                      |         | for forced drains                                             |
+|                                      |         | for entries and the grant order of specification section 7.7  |
+|                                      |         | sets the shares                                               |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_monitor_curve_*``              |         | loops, Zipf reuse and streams, each group bound to its own    |
 |                                      |         | partition, at the default build and at both ends of           |
