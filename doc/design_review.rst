@@ -578,11 +578,15 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 | DR-59 | A (MIN 192) and B (MIN 64)         | share target | A forced line takes 64 bytes from  | ``top_share_2p_write_backs``   |
 |       | backlogged with partial-write      |              | both buckets while its minimum     | (within 0.7% before the fix    |
 |       | misses that each evict a dirty     |              | bucket has room (section 8.3). No  | and 0.2% after at the default  |
-|       | line. B's entries forced for A's   |              | excess pick is made on one channel | build, so it does not fail     |
-|       | fills while B's minimum bucket is  |              | in the cycle after the memory      | before the fix),               |
-|       | empty are charged as excess, cost  |              | refused an unforced guaranteed     | ``memport_forced_min0`` and    |
-|       | B none of its guaranteed bytes and |              | line on the other.                 | the forced-charge property of  |
-|       | go ahead of every other write.     |              |                                    | the memory port's checker      |
+|       | line. B's entries forced for A's   |              | excess pick is made on one channel | build) and its ``_shared``     |
+|       | fills while B's minimum bucket is  |              | in the cycle after the memory      | form, whose partitions share   |
+|       | empty are charged as excess, cost  |              | refused an unforced guaranteed     | their sets (within 2.4% before |
+|       | B none of its guaranteed bytes and |              | line on the other.                 | the fix and 0.5% after over    |
+|       | go ahead of every other write.     |              |                                    | six seeds), so neither fails   |
+|       |                                    |              |                                    | before the fix,                |
+|       |                                    |              |                                    | ``memport_forced_min0`` and    |
+|       |                                    |              |                                    | the forced-charge property of  |
+|       |                                    |              |                                    | the memory port's checker      |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-60 | The fix of DR-59 as first written: | share target | A forced line whose partition has  | ``memport_forced_min0`` (544   |
 |       | Z (MIN 0) beside A (MIN 192). Z's  |              | less than four lines of minimum    | lines a window against 544,    |
@@ -632,8 +636,11 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | oldest-first weighted order waited |              | against the partition after the    | partitions at one bank: 0.779  |
 |       | one cycle on every move of the     |              | pointer, instead of waiting. It    | lines per cycle before the     |
 |       | round-robin pointer, so the bank   |              | still waits when the pointer moves | change, 0.500 with the first   |
-|       | took one lookup every two cycles.  |              | further.                           | version, 0.889 now. No listed  |
-|       |                                    |              |                                    | test builds the case           |
+|       | took one lookup every two cycles.  |              | further.                           | version, 0.889 now. Its        |
+|       |                                    |              |                                    | ``_weighted_b1`` form, with    |
+|       |                                    |              |                                    | each partition in sets of its  |
+|       |                                    |              |                                    | own, is listed and gives 0.886 |
+|       |                                    |              |                                    | against 0.9, a known failure   |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-66 | Partition p at its maximum of two  | order        | A woken request stands back only   | none; no test builds the case  |
 |       | slots, R its oldest request,       |              | for a ready request that comes     |                                |
@@ -744,7 +751,8 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 +--------------------------------------------+------------------------------------------------+
 | DR-59                                      | ``memport_forced_min0`` and the forced-charge  |
 |                                            | property pass. ``top_share_2p_write_backs``    |
-|                                            | passes but did not fail before the fix, and    |
+|                                            | and ``top_share_2p_write_backs_shared`` pass   |
+|                                            | but did not fail before the fix, and           |
 |                                            | ``top_share_2p_write_backs_wbb4`` is a listed  |
 |                                            | known failure of another cause                 |
 +--------------------------------------------+------------------------------------------------+
@@ -752,5 +760,7 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 +--------------------------------------------+------------------------------------------------+
 | DR-62, DR-67                               | open, no covering test                         |
 +--------------------------------------------+------------------------------------------------+
-| DR-65, DR-66                               | fixed, no covering test in the test lists      |
+| DR-65, DR-66                               | fixed. DR-65 is covered by                     |
+|                                            | ``top_hit_throughput_weighted_b1``, a listed   |
+|                                            | known failure, and DR-66 by no listed test     |
 +--------------------------------------------+------------------------------------------------+

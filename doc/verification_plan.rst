@@ -636,6 +636,24 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | ``_wbb4`` run has four WBB entries a bank, so that fills wait |
 |                                      |         | for forced drains                                             |
 +--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_share_2p_write_backs_shared``  | DR-59   | the same shares and memory, both partitions writing to the    |
+|                                      |         | same eight sets of every bank, bank and set drawn at random   |
+|                                      |         | for each write, with the reset masks and from an empty cache, |
+|                                      |         | so that each partition's fills evict the other's dirty lines  |
+|                                      |         | and force its WBB entries. Every window must hold the         |
+|                                      |         | ``CNT_MEM_BYTES`` of A and B within 5% of 75% and 25% of the  |
+|                                      |         | port bytes. At the end each partition must have one memory    |
+|                                      |         | read per write, its lines written back plus its resident      |
+|                                      |         | lines must equal its writes, the two counters must sum to the |
+|                                      |         | port bytes, and the written lines are read back               |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_hit_throughput_weighted_b1``   | DR-65   | eight partitions at ``WEIGHT`` 1 in the weighted class read   |
+|                                      |         | resident lines of one bank (``NUM_BANKS`` 1,                  |
+|                                      |         | ``SETS_PER_BANK`` 64), each in sets of its own. R beats per   |
+|                                      |         | cycle over 20,000 cycles must reach 0.9, the figure that the  |
+|                                      |         | requirements give for hits spread over the banks, because the |
+|                                      |         | specification gives none for one bank                         |
++--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_monitor_curve_*``              |         | loops, Zipf reuse and streams, each group bound to its own    |
 |                                      |         | partition, at the default build and at both ends of           |
 |                                      |         | ``SAMPLED_SETS``                                              |
@@ -1763,9 +1781,12 @@ tests, ``top_share_8p_rate3_write``, ``top_share_64p_stream`` and
 measured causes. So are the latency-class tail at two banks, the monitor
 curve under uneven traffic (``top_monitor_curve_uneven``), whose error is
 that of 1-in-128 set sampling, ``top_response_buffer_full``, whose cover
-point cannot be reached as written, and ``top_release_matrix``, which no
+point cannot be reached as written, ``top_release_matrix``, which no
 longer reaches two of its corners since the revision that joined the
-admission, share-hold and output-register changes.
+admission, share-hold and output-register changes, and
+``top_hit_throughput_weighted_b1``, whose eight weighted partitions at one
+bank get 0.886 lines per cycle against the 0.9 of hits spread over the
+banks, which it is held to for want of a one-bank figure.
 
 ``make coverage`` is part of ``make ci``. It fails below 90% of lines or
 branches and on any unhit cover point that is not listed with its reason in
