@@ -581,8 +581,8 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | line. B's entries forced for A's   |              | excess pick is made on one channel | build) and its ``_shared``     |
 |       | fills while B's minimum bucket is  |              | in the cycle after the memory      | form, whose partitions share   |
 |       | empty are charged as excess, cost  |              | refused an unforced guaranteed     | their sets (within 2.4% before |
-|       | B none of its guaranteed bytes and |              | line on the other.                 | the fix and 0.5% after over    |
-|       | go ahead of every other write.     |              |                                    | six seeds), so neither fails   |
+|       | B none of its guaranteed bytes and |              | line on the other.                 | the fix and 0.7% after over    |
+|       | go ahead of every other write.     |              |                                    | nine seeds), so neither fails  |
 |       |                                    |              |                                    | before the fix,                |
 |       |                                    |              |                                    | ``memport_forced_min0`` and    |
 |       |                                    |              |                                    | the forced-charge property of  |
