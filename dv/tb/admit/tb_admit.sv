@@ -1376,6 +1376,7 @@ module tb_admit #(
     int force_n;
     int kinds[4];
     int wdelay;
+    int entry;  // request table entry, or -1 for any free one
   } req_t;
   req_t script_q[$];
   int last_added = -1;
@@ -1488,6 +1489,7 @@ module tb_admit #(
       r.kinds[0] = F_HIT;
     end
     r.wdelay = urand(0, wdata_delay);
+    r.entry = -1;
     return r;
   endfunction
 
@@ -1508,7 +1510,8 @@ module tb_admit #(
       go = part_outstanding[r.part] < part_cap;
     end
     if (go) begin
-      x = free_entry(c);
+      if (r.entry < 0) x = free_entry(c);
+      else x = (!e_valid[r.entry] && e_reuse[r.entry] <= c) ? r.entry : -1;
       if (x >= 0) begin
         if (script_q.size() > 0) void'(script_q.pop_front());
         add_request(c, x, r);
@@ -1716,6 +1719,7 @@ module tb_admit #(
     r.force_n = 0;
     for (int i = 0; i < 4; i++) r.kinds[i] = F_NAT;
     r.wdelay = 0;
+    r.entry = -1;
     return r;
   endfunction
 
@@ -1927,6 +1931,382 @@ module tb_admit #(
   endtask
 
   // ===========================================================================
+  // Directed sequences of the pick and pool waits
+  // ===========================================================================
+  localparam int WAIT_BOUND_TAKES = 64;
+
+  task automatic next_cycle();
+    @(posedge clk);
+    #1;
+  endtask
+
+  function automatic int op_entry_at(input int b);
+    return int'(m_op_entry[b*ENTRY_W+:ENTRY_W]);
+  endfunction
+
+  function automatic int out_entry_at(input int b);
+    return int'(s_out_entry[b*ENTRY_W+:ENTRY_W]);
+  endfunction
+
+  function automatic bit alloc_at(input int b);
+    return s_out_valid[b] && int'(s_out_code[b*OUT_W+:OUT_W]) == OUT_ALLOC;
+  endfunction
+
+  function automatic int outstanding_of(input int part);
+    int n;
+    n = 0;
+    for (int e = 0; e < NE; e++) if (e_valid[e] && e_part[e] == part) n++;
+    foreach (script_q[i]) if (script_q[i].part == part) n++;
+    return n;
+  endfunction
+
+  // Free entry of the group of 16 that holds entry near, below or above it
+  function automatic int group_entry(input int near, input bit below);
+    int first;
+    first = (near / PICK_GROUP) * PICK_GROUP;
+    if (below) begin
+      for (int e = near - 1; e >= first; e--) if (!e_valid[e] && e_reuse[e] <= cyc) return e;
+    end else begin
+      for (int e = near + 1; e < first + PICK_GROUP; e++) if (!e_valid[e] && e_reuse[e] <= cyc) return e;
+    end
+    return -1;
+  endfunction
+
+  function automatic string relative(input int value, input int base);
+    return value - base < 0 ? $sformatf("F-%0d", base - value) : $sformatf("F+%0d", value - base);
+  endfunction
+
+  function automatic req_t miss_of(input int part, input int id, input int bank, input int set, input int tag);
+    req_t r;
+    r = mk(part, 0, id, bank, set, tag);
+    r.force_n = 4;
+    for (int i = 0; i < 4; i++) r.kinds[i] = F_MISS;
+    return r;
+  endfunction
+
+  // Bank input and miss units without random holds, so that every step of
+  // these sequences falls in a known cycle
+  task automatic quiet_banks();
+    hold_pct = 0;
+    stall_pct = 0;
+    walk_pct = 0;
+    wbb_wait_pct = 0;
+    err_pct = 0;
+    fill_pct = 100;
+    port_max = 1;
+    done_delay = 0;
+  endtask
+
+  task automatic wait_serial(input longint ser, input int limit);
+    for (int n = 0; n < limit && entry_of_serial(ser) < 0; n++) next_cycle();
+  endtask
+
+  // Partition p at a cap of two: its oldest request R, retried and woken, must
+  // take the MSHR that frees in cycle F ahead of a younger ready miss Y of its
+  // group, picked in F + 1 and allocating in F + 6
+  task automatic seq_woken_oldest();
+    localparam int P = 5;
+    localparam int B = 0;
+    int rounds;
+    int built;
+    int worst;
+    rounds = 16;
+    void'($value$plusargs("rounds=%d", rounds));
+    quiet_banks();
+    c_min[P] = 0;
+    c_max[P] = 2;
+    c_lat[P] = 0;
+    wait_cycles(4);
+    built = 0;
+    worst = 0;
+
+    for (int round = 0; round < rounds; round++) begin
+      int offset;
+      bit below;
+      int set;
+      int r_entry;
+      int y_entry;
+      longint r_serial;
+      longint y_serial;
+      int wake_cyc;
+      int free_cyc;
+      int first_alloc;
+      int r_alloc;
+      int r_pres;
+      int r_retry;
+      int n;
+      // The free follows the wake by five cycles, so Y reaches admission in
+      // F - 1, F, F or F + 1
+      offset = 3 + (round % 4 + 1) / 2;
+      below = (round / 4) % 2;
+      set = 16 + 8 * round;
+
+      // Cap filled by two misses. The miss-unit model reads the latency as an
+      // MSHR leaves the port wait, so the second miss frees long after the
+      // first and its fill stays clear of R's take.
+      lat_min = 40;
+      lat_max = 40;
+      script_q.push_back(miss_of(P, 1, B, set, 3000 + round));
+      while (held[B][P] < 1) next_cycle();
+      next_cycle();
+      next_cycle();
+      lat_min = 400;
+      lat_max = 400;
+      script_q.push_back(miss_of(P, 2, B, set + 1, 3100 + round));
+      while (held[B][P] < 2) next_cycle();
+      lat_min = 40;
+      lat_max = 40;
+
+      // R retried at the cap
+      r_serial = serial_next;
+      script_q.push_back(miss_of(P, 3, B, set + 2, 3200 + round));
+      wait_serial(r_serial, 100);
+      r_entry = entry_of_serial(r_serial);
+      n = 0;
+      while (r_entry >= 0 && e_st[r_entry] != ST_RETRY && n++ < 100) next_cycle();
+      if (r_entry < 0 || e_st[r_entry] != ST_RETRY) begin
+        fail($sformatf("woken oldest round %0d: R (serial %0d) was not retried at the cap", round, r_serial));
+        wait_idle(3000);
+        continue;
+      end
+      r_retry = cyc;
+
+      // Y joins R's group a set time after the wake, while the first free of
+      // P, the first allocation of P after it and R's own steps are traced
+      wake_cyc = -1;
+      n = 0;
+      while (wake_cyc < 0 && n++ < 1000) begin
+        next_cycle();
+        if (s_wake_valid[B] && int'(s_wake_partition[B*PART_W+:PART_W]) == P) wake_cyc = cyc;
+      end
+      y_serial = 0;
+      y_entry = -1;
+      free_cyc = -1;
+      first_alloc = -1;
+      r_alloc = -1;
+      r_pres = -1;
+      n = 0;
+      while (r_alloc < 0 && n < 2000) begin
+        if (n == offset) begin
+          req_t y;
+          y_entry = group_entry(r_entry, below);
+          if (y_entry < 0) y_entry = group_entry(r_entry, !below);
+          y = miss_of(P, 4, B, set + 3, 3300 + round);
+          y.entry = y_entry;
+          y_serial = serial_next;
+          script_q.push_back(y);
+        end
+        n++;
+        next_cycle();
+        if (free_cyc < 0 && s_free_valid[B] && int'(s_free_partition[B*PART_W+:PART_W]) == P) free_cyc = cyc;
+        if (free_cyc >= 0 && r_pres < 0 && m_op_valid[B] && op_entry_at(B) == r_entry) r_pres = cyc;
+        if (alloc_at(B) && e_valid[out_entry_at(B)] && e_part[out_entry_at(B)] == P) begin
+          if (first_alloc < 0) first_alloc = out_entry_at(B);
+          if (out_entry_at(B) == r_entry) r_alloc = cyc;
+        end
+      end
+      y_entry = entry_of_serial(y_serial);
+
+      // The case is built when Y reached admission by cycle F, so that it
+      // could be picked in F + 1, and was not taken before F + 2
+      if (free_cyc >= 0 && y_entry >= 0 && e_arr[y_entry] <= free_cyc &&
+          (e_takes[y_entry] == 0 || e_first_take[y_entry] >= free_cyc + 2))
+        built++;
+      $display("woken oldest round %0d: R entry %0d, Y entry %0d, R retried %0d, wake %0d, free F %0d, Y request %s, Y taken %s, R presented %s, R allocated %s, first allocation entry %0d",
+               round, r_entry, y_entry, r_retry, wake_cyc, free_cyc,
+               relative(y_entry >= 0 ? e_arr[y_entry] : 0, free_cyc),
+               relative(y_entry >= 0 && e_takes[y_entry] > 0 ? e_first_take[y_entry] : 0, free_cyc),
+               relative(r_pres, free_cyc), relative(r_alloc, free_cyc), first_alloc);
+      `CHECK(free_cyc >= 0 && r_alloc >= 0, ("woken oldest round %0d: no free of partition %0d or no allocation of R", round, P))
+      `CHECK(first_alloc == r_entry, ("woken oldest round %0d: entry %0d took the MSHR freed in cycle %0d, not R (entry %0d), which allocated %0d cycles after the free",
+                                      round, first_alloc, free_cyc, r_entry, r_alloc - free_cyc))
+      `CHECK(r_alloc >= 0 && r_alloc - free_cyc <= 6, ("woken oldest round %0d: R allocated %0d cycles after the free in cycle %0d, bound 6",
+                                                      round, r_alloc - free_cyc, free_cyc))
+      if (r_alloc - free_cyc > worst) worst = r_alloc - free_cyc;
+      wait_idle(3000);
+    end
+    $display("woken oldest: %0d rounds, %0d with Y ready at the pick of F + 1, worst allocation F + %0d", rounds, built,
+             worst);
+    `CHECK(built >= rounds / 4, ("woken oldest: only %0d of %0d rounds had Y ready at the pick of F + 1", built, rounds))
+    c_max[P] = NM;
+  endtask
+
+  // Every minimum 0 and partition Q holding every MSHR of the bank with a
+  // stream of misses. R of partition P, retried on the empty pool, must
+  // enter an MSHR before Q has had WAIT_BOUND_TAKES more allocations there.
+  task automatic seq_pool_retry_starve();
+    localparam int P = 2;
+    localparam int Q = 3;
+    localparam int B = 0;
+    int tag;
+    int set;
+    int q_allocs;
+    int r_entry;
+    int r_retry;
+    int r_alloc;
+    int n;
+    longint r_serial;
+    quiet_banks();
+    lat_min = 120;
+    lat_max = 120;
+    for (int p = 0; p < NP; p++) begin
+      c_min[p] = 0;
+      c_max[p] = NM;
+    end
+    c_lat[P] = 0;
+    c_lat[Q] = 0;
+    wait_cycles(4);
+    tag = 4000;
+    set = 0;
+
+    // Q takes every MSHR, one every eight cycles. With a fixed memory latency
+    // the frees keep that spacing, so no fill holds the bank input in cycle
+    // F + 2, where the op of Q picked in F + 1 is taken.
+    for (int i = 0; i < NM; i++) begin
+      script_q.push_back(miss_of(Q, 5, B, 64 + 2 * (set++ % 64), tag++));
+      wait_cycles(8);
+    end
+    n = 0;
+    while (held[B][Q] < NM && n++ < 200) begin
+      if (outstanding_of(Q) < NM + 4) script_q.push_back(miss_of(Q, 5, B, 64 + 2 * (set++ % 64), tag++));
+      next_cycle();
+    end
+    `CHECK(held[B][Q] == NM, ("pool retry: partition %0d holds %0d MSHRs", Q, held[B][Q]))
+
+    // R joins and is retried
+    r_serial = serial_next;
+    script_q.push_back(miss_of(P, 6, B, 8, 4900));
+    r_entry = -1;
+    r_retry = -1;
+    r_alloc = -1;
+    q_allocs = 0;
+    n = 0;
+    while (r_alloc < 0 && q_allocs < WAIT_BOUND_TAKES && n++ < 20000) begin
+      if (outstanding_of(Q) < NM + 4) script_q.push_back(miss_of(Q, 5, B, 64 + 2 * (set++ % 64), tag++));
+      next_cycle();
+      if (r_entry < 0) r_entry = entry_of_serial(r_serial);
+      if (r_entry >= 0 && r_retry < 0 && e_st[r_entry] == ST_RETRY) r_retry = cyc;
+      if (alloc_at(B) && e_valid[out_entry_at(B)]) begin
+        if (out_entry_at(B) == r_entry) r_alloc = cyc;
+        else if (r_retry >= 0 && e_part[out_entry_at(B)] == Q) q_allocs++;
+      end
+    end
+    $display("pool retry: R retried in cycle %0d, allocated in cycle %0d, %0d allocations of partition %0d in between",
+             r_retry, r_alloc, q_allocs, Q);
+    `CHECK(r_retry >= 0, ("pool retry: R (serial %0d) was never retried, the case was not built", r_serial))
+    `CHECK(r_alloc >= 0, ("pool retry: R (serial %0d) retried in cycle %0d has no MSHR after %0d allocations of partition %0d in its bank (%0d cycles)",
+                          r_serial, r_retry, q_allocs, Q, cyc - r_retry))
+    script_q.delete();
+    wait_idle(20000);
+  endtask
+
+  // One cycle of the streams of seq_window_lone: Q keeps four hits to set s
+  // outstanding, and the others partitions from Q + 2 fill the rest
+  task automatic window_stream_cycle(input int q, input int b, input int s, input int others, ref int tag,
+                                     ref int set);
+    int s_count;
+    s_count = 0;
+    for (int e = 0; e < NE; e++) if (e_valid[e] && e_part[e] == q && e_set[e] == s) s_count++;
+    foreach (script_q[i]) if (script_q[i].part == q && script_q[i].set == s) s_count++;
+    if (script_q.size() == 0 && (s_count < 4 || (others > 0 && outstanding_of(q + 2 + set % others) < 16))) begin
+      req_t r;
+      if (s_count < 4) r = mk(q, 0, 7, b, s, tag++);
+      else r = mk(q + 2 + set % others, 0, 8, b, 64 + 2 * (set++ % 64), tag++);
+      r.force_n = 1;
+      r.kinds[0] = F_HIT;
+      script_q.push_back(r);
+    end
+    next_cycle();
+  endtask
+
+  // Partition Q streams hits to set S, and the others partitions from Q + 2
+  // stream hits to other sets of the bank. A lone request R of P (Q + 1) to S
+  // must be taken before Q has had WAIT_BOUND_TAKES more lookups of S taken.
+  // The pointer reaches P only from Q, whose take has just put S in the
+  // window, and leaves the streams for Q, which finds S free again.
+  task automatic seq_window_lone();
+    localparam int Q = 3;
+    localparam int P = Q + 1;
+    localparam int B = 0;
+    localparam int S = 24;
+    int rounds;
+    int others;
+    int weight;
+    int tag;
+    int set;
+    int starved;
+    int worst_takes;
+    int worst_cycles;
+    rounds = 4;
+    others = 1;
+    weight = 8;
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("others=%d", others));
+    void'($value$plusargs("weight=%d", weight));
+    quiet_banks();
+    for (int p = Q; p < Q + 2 + others && p < NP; p++) begin
+      c_lat[p] = 0;
+      c_min[p] = 0;
+      c_w[p] = p < Q + 2 ? 1 : weight;
+    end
+    wait_cycles(4);
+    tag = 5000;
+    set = 0;
+    starved = 0;
+    worst_takes = 0;
+    worst_cycles = 0;
+
+    for (int round = 0; round < rounds; round++) begin
+      req_t r;
+      longint r_serial;
+      int r_entry;
+      int r_take;
+      int q_takes;
+      int n;
+
+      // Streams settle before R
+      if (outstanding_of(Q) == 0) repeat (200) window_stream_cycle(Q, B, S, others, tag, set);
+
+      r = mk(P, 0, 6, B, S, 5900 + round);
+      r.force_n = 1;
+      r.kinds[0] = F_HIT;
+      r_serial = serial_next;
+      script_q.push_back(r);
+      r_entry = -1;
+      r_take = -1;
+      q_takes = 0;
+      n = 0;
+      while (r_take < 0 && q_takes < WAIT_BOUND_TAKES && n++ < 20000) begin
+        window_stream_cycle(Q, B, S, others, tag, set);
+        if (r_entry < 0) r_entry = entry_of_serial(r_serial);
+        if (m_op_valid[B] && m_op_ready[B] && r_entry >= 0) begin
+          if (op_entry_at(B) == r_entry) r_take = cyc;
+          else if (int'(m_op_partition[B*PART_W+:PART_W]) == Q && int'(m_op_set[B*SET_W+:SET_W]) == S) q_takes++;
+        end
+      end
+      n = r_entry >= 0 ? (r_take >= 0 ? r_take : cyc) - e_arr[r_entry] : -1;
+      $display("window lone round %0d: R requested in cycle %0d, taken in cycle %0d after %0d cycles, %0d lookups of partition %0d to set %0d taken meanwhile",
+               round, r_entry >= 0 ? e_arr[r_entry] : -1, r_take, n, q_takes, Q, S);
+      `CHECK(r_take >= 0, ("window lone round %0d: R (serial %0d, set %0d) not taken after %0d lookups of partition %0d to its set (%0d cycles)",
+                           round, r_serial, S, q_takes, Q, n))
+      if (q_takes > worst_takes) worst_takes = q_takes;
+      if (n > worst_cycles) worst_cycles = n;
+
+      // R is taken once the streams stop
+      if (r_take < 0) begin
+        starved++;
+        script_q.delete();
+        wait_idle(20000);
+      end
+    end
+    $display("window lone: %0d rounds, %0d starved, worst %0d lookups of set %0d taken while R waited, worst wait %0d cycles",
+             rounds, starved, worst_takes, S, worst_cycles);
+    script_q.delete();
+    wait_idle(20000);
+    for (int p = Q; p < Q + 2 + others && p < NP; p++) c_w[p] = 1 + (p % 4);
+  endtask
+
+  // ===========================================================================
   // Test control
   // ===========================================================================
   task automatic do_reset(input int cycles);
@@ -2040,6 +2420,9 @@ module tb_admit #(
         seq_quota_rewrite();
       end
       "admit_wrr": seq_wrr();
+      "admit_woken_oldest": seq_woken_oldest();
+      "admit_pool_retry_starve": seq_pool_retry_starve();
+      "admit_window_lone": seq_window_lone();
       "admit_random", "admit_bound", "admit_urgent", "admit_quota": begin
         int slice;
         driver_on = 1;
