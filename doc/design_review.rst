@@ -635,9 +635,9 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | took one lookup every two cycles.  |              | further.                           | version, 0.889 now. No listed  |
 |       |                                    |              |                                    | test builds the case           |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-66 | Partition p at its maximum of two  | order        | A woken request stands back only   | none; no test builds the case  |
-|       | slots, R its oldest request,       |              | for a ready request that comes     |                                |
-|       | retried and woken for an MSHR that |              | before it in the order in use.     |                                |
+| DR-66 | Partition p at its maximum of two  | order        | A woken request stands back only   | ``admit_woken_oldest_*``,      |
+|       | slots, R its oldest request,       |              | for a ready request that comes     | passing. R takes the freed     |
+|       | retried and woken for an MSHR that |              | before it in the order in use.     | MSHR and allocates in F + 6    |
 |       | frees in cycle F, and Y a younger  |              |                                    |                                |
 |       | ready miss of p in R's group. R    |              |                                    |                                |
 |       | stands back for Y in F + 1, Y      |              |                                    |                                |
@@ -645,19 +645,19 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | loaded miss latency, again at      |              |                                    |                                |
 |       | every wake.                        |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-67 | Every minimum 0, q streams misses  | starvation   | Not fixed. The case predates the   | open, listed as a known issue  |
-|       | and holds all 16 MSHRs of a bank,  |              | change. Section 7.3 states it, and |                                |
-|       | and p has one retried miss R. At   |              | a fix needs a per-bank record of   |                                |
-|       | each free, q's fresh miss is       |              | retried requests waiting for the   |                                |
+| DR-67 | Every minimum 0, q streams misses  | starvation   | Not fixed. The case predates the   | ``admit_pool_retry_starve_*``, |
+|       | and holds all 16 MSHRs of a bank,  |              | change. Section 7.3 states it, and | a listed known failure. R has  |
+|       | and p has one retried miss R. At   |              | a fix needs a per-bank record of   | no MSHR after 64 allocations   |
+|       | each free, q's fresh miss is       |              | retried requests waiting for the   | of the streaming partition     |
 |       | picked in F + 1, before R reaches  |              | pool on the grant path.            |                                |
 |       | the pick in F + 2, and R never     |              |                                    |                                |
 |       | gets a grant, so the responses of  |              |                                    |                                |
 |       | its AXI ID wait behind it.         |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-68 | Section 7.1 did not say how the    | text,        | Section 7.1 states the pointer     | text only; the unbounded case  |
-|       | pointer moves when a partition's   | starvation   | rule as built, defines a           | is listed as a known issue     |
-|       | only request is held by the        |              | dispatchable request and lists the |                                |
-|       | same-set window or hidden, so a    |              | hidden stand-back case. A lone     |                                |
+| DR-68 | Section 7.1 did not say how the    | text,        | Section 7.1 states the pointer     | text only. The unbounded case  |
+|       | pointer moves when a partition's   | starvation   | rule as built, defines a           | is built by                    |
+|       | only request is held by the        |              | dispatchable request and lists the | ``admit_window_lone_*``, a     |
+|       | same-set window or hidden, so a    |              | hidden stand-back case. A lone     | listed known failure           |
 |       | lone request of p to a set that q  |              | request held by the window while   |                                |
 |       | streams could be read as starved   |              | another partition streams the set  |                                |
 |       | or as served.                      |              | stays unbounded.                   |                                |
@@ -748,9 +748,18 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 |                                            | ``top_share_2p_write_backs_wbb4`` is a listed  |
 |                                            | known failure of another cause                 |
 +--------------------------------------------+------------------------------------------------+
-| DR-61, DR-63, DR-64, DR-68, DR-69          | text only                                      |
+| DR-61, DR-63, DR-64, DR-69                 | text only                                      |
 +--------------------------------------------+------------------------------------------------+
-| DR-62, DR-67                               | open, no covering test                         |
+| DR-62                                      | open, no covering test                         |
 +--------------------------------------------+------------------------------------------------+
-| DR-65, DR-66                               | fixed, no covering test in the test lists      |
+| DR-65                                      | fixed, no covering test in the test lists      |
++--------------------------------------------+------------------------------------------------+
+| DR-66                                      | ``admit_woken_oldest_*`` built and passing     |
++--------------------------------------------+------------------------------------------------+
+| DR-67                                      | open, ``admit_pool_retry_starve_b4_p64_e128``  |
+|                                            | built and a listed known failure               |
++--------------------------------------------+------------------------------------------------+
+| DR-68                                      | text only. The unbounded case is built by      |
+|                                            | ``admit_window_lone_b4_p64_e128``, a listed    |
+|                                            | known failure                                  |
 +--------------------------------------------+------------------------------------------------+

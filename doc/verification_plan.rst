@@ -73,6 +73,58 @@ new pick while an entry of the older request's group of 16 has been blocked
 by the window in the last two cycles, and a pick beside lookups of a
 partition that was urgent in the last three cycles.
 
+The admission tests are listed below. Section 7.3 of the Highworth-L2
+Specification gives no bound for a retried request that needs the pool,
+and section 7.1 none for a request whose set another partition keeps in
+the window, so ``admit_pool_retry_*`` and ``admit_window_lone_*`` apply
+a bound of their own of 64 competing allocations or lookups, more than four
+times the 15 takes that one turn of the round-robin can last. Both are
+listed known failures at this revision.
+
++------------------------------+------------------------------------------+------------------------------------------+
+| Test                         | Stimulus                                 | Checks                                   |
++==============================+==========================================+==========================================+
+| ``admit_directed_*``         | unloaded reads, both chains with memory  | presentation two cycles after the        |
+|                              | errors, retry and wake under a cap of    | request, chain order, grant rules, every |
+|                              | one, a pool emptied by reserved minima,  | request answered                         |
+|                              | quota rewrites while every MSHR is held  |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_wrr_b4_p64_e128``    | four backlogged partitions at weights 1, | each share of the weighted takes within  |
+|                              | 2, 3 and 6 in one bank                   | 15% of its weight                        |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_random_*``           | random traffic with hits, merges, waits, | reference model, grant rules, pick       |
+|                              | retries, memory errors, quota and class  | order, reserved-minimum bound            |
+|                              | rewrites and resets in mid-traffic       |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_quota_*``            | small caps, memory latency of 40 to 200  | as ``admit_random_*``                    |
+|                              | cycles, frequent quota rewrites          |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_stress_b4_p8_e128``  | stalls of every bank source, WBB waits   | as ``admit_random_*``                    |
+|                              | and retries, commit holds                |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_reset_*``            | eight resets in mid-traffic, a request   | outputs idle in reset, clean restart     |
+|                              | in the first cycle after each            |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_order_*``            | random traffic with reserved minima      | pick order of section 7.1                |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_woken_oldest_*``     | partition at a maximum of 2, its oldest  | R takes the freed MSHR, is picked in     |
+|                              | request R retried and woken, a younger   | F + 1 and allocates in F + 6 (section    |
+|                              | miss Y of R's group of 16 entries        | 7.3), and Y can be picked in F + 1 in at |
+|                              | reaching admission from F - 1 to F + 1   | least a quarter of the rounds            |
+|                              | around the free in cycle F, Y's entry    |                                          |
+|                              | below and above R's, 16 rounds           |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_pool_retry_*``       | every minimum 0, partition q holding     | R enters an MSHR before q has had 64     |
+|                              | all 16 MSHRs of a bank with a stream of  | more allocations in the bank             |
+|                              | misses whose frees are eight cycles      |                                          |
+|                              | apart, one retried miss R of partition p |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_window_lone_*``      | partition q streams hits to set S,       | the lone hit is taken before q has had   |
+|                              | partition q + 2 (``WEIGHT`` 8) to other  | 64 lookups of S taken                    |
+|                              | sets, a lone hit of partition q + 1 to   |                                          |
+|                              | S, four rounds                           |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+
 The ingress tests are listed below.
 
 +------------------------------+------------------------------------------+------------------------------------------+
@@ -1766,6 +1818,11 @@ that of 1-in-128 set sampling, ``top_response_buffer_full``, whose cover
 point cannot be reached as written, and ``top_release_matrix``, which no
 longer reaches two of its corners since the revision that joined the
 admission, share-hold and output-register changes.
+
+Of the admission review cases, ``admit_woken_oldest_*`` passes. The
+unbounded waits of DR-67 and DR-68 of the Highworth-L2 Design Review are
+built by ``admit_pool_retry_starve_b4_p64_e128`` and
+``admit_window_lone_b4_p64_e128``, which are listed known failures.
 
 ``make coverage`` is part of ``make ci``. It fails below 90% of lines or
 branches and on any unhit cover point that is not listed with its reason in
