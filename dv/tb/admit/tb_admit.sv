@@ -1933,6 +1933,9 @@ module tb_admit #(
   // ===========================================================================
   // Directed sequences of the pick and pool waits
   // ===========================================================================
+  // No bound is specified for the waits of seq_pool_retry_starve and
+  // seq_window_lone, so each allows 64 competing takes, more than four times
+  // the longest turn of the round-robin (15 takes)
   localparam int WAIT_BOUND_TAKES = 64;
 
   task automatic next_cycle();
