@@ -100,7 +100,19 @@ module hw_l2_memport_chk #(
     input logic [                 NUM_PARTITIONS-1:0] min_room,
     input logic [                 NUM_PARTITIONS-1:0] rd_owed,
     input logic [                 NUM_PARTITIONS-1:0] rd_owed_paid,
-    input logic [                                3:0] owed_reg             [NUM_PARTITIONS]
+    input logic [                                3:0] owed_reg             [NUM_PARTITIONS],
+    // Excess hold and the class of each stage-1 load
+    input logic                                       rd_issue,
+    input logic                                       rd_pick_charge_min,
+    input logic                                       rd_excess_hold,
+    input logic                                       wr_excess_hold,
+    input logic                                       wr_win_forced,
+    input logic                                       rd_load,
+    input logic                                       rd_load_forced,
+    input logic                                       rd_load_guaranteed,
+    input logic                                       wr_load,
+    input logic                                       wr_load_forced,
+    input logic                                       wr_load_guaranteed
 );
 
   localparam int READS = NUM_BANKS * MSHRS_PER_BANK;
@@ -621,6 +633,73 @@ module hw_l2_memport_chk #(
   else $error("memport: B for an ID not in flight");
 
   // ===========================================================================
+  // Excess hold
+  // ===========================================================================
+
+  // An unforced line charged to the minimum bucket is guaranteed, and while
+  // one waits in AxVALID the other channel neither picks nor issues excess.
+  logic ar_guaranteed_line;
+  logic aw_guaranteed_line;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_guaranteed_line <= 1'b0;
+      aw_guaranteed_line <= 1'b0;
+    end else begin
+      if (rd_issue) ar_guaranteed_line <= rd_pick_charge_min;
+      if (wr_issue) aw_guaranteed_line <= !wr_win_forced && wr_pick_charge_min;
+    end
+  end
+
+  a_rd_hold_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_excess_hold == (m_axi_awvalid && aw_guaranteed_line))
+  else
+    $error(
+        "memport: AR excess hold %0b, guaranteed write in AWVALID %0b",
+        $sampled(
+            rd_excess_hold
+        ),
+        $sampled(
+            m_axi_awvalid && aw_guaranteed_line
+        )
+    );
+
+  a_wr_hold_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_excess_hold == (m_axi_arvalid && ar_guaranteed_line))
+  else
+    $error(
+        "memport: AW excess hold %0b, guaranteed read in ARVALID %0b",
+        $sampled(
+            wr_excess_hold
+        ),
+        $sampled(
+            m_axi_arvalid && ar_guaranteed_line
+        )
+    );
+
+  a_rd_hold_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_load && !rd_load_forced && !rd_load_guaranteed |-> !rd_excess_hold)
+  else $error("memport: excess read picked while the AR excess hold is set");
+
+  a_wr_hold_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_load && !wr_load_forced && !wr_load_guaranteed |-> !wr_excess_hold)
+  else $error("memport: excess write picked while the AW excess hold is set");
+
+  a_rd_hold_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_issue && !rd_pick_charge_min |-> !rd_excess_hold)
+  else $error("memport: excess read issued while the AR excess hold is set");
+
+  a_wr_hold_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_issue && !wr_win_forced && !wr_pick_charge_min |-> !wr_excess_hold)
+  else $error("memport: excess write issued while the AW excess hold is set");
+
+  // ===========================================================================
   // Owed AR turns
   // ===========================================================================
   // An issued excess write adds one turn up to the limit, and a turn passed
@@ -679,4 +758,13 @@ bind hw_l2_memport hw_l2_memport_chk #(
     .WBB_ENTRIES   (WBB_ENTRIES),
     .NUM_PARTITIONS(NUM_PARTITIONS),
     .ADDR_WIDTH    (ADDR_WIDTH)
-) u_memport_chk (.*);
+) u_memport_chk (
+    .*,
+    .rd_load           (u_rd_select.load),
+    .rd_load_forced    (u_rd_select.forced_any),
+    .rd_load_guaranteed(u_rd_select.guaranteed_any),
+    .wr_load           (u_wr_select.load),
+    .wr_load_forced    (u_wr_select.forced_any),
+    .wr_load_guaranteed(u_wr_select.guaranteed_any),
+    .wr_win_forced     (u_wr_select.win_forced_reg)
+);

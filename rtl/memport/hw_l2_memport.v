@@ -174,8 +174,8 @@ module hw_l2_memport #(
   wire                      unused_wr_owed_paid = ^wr_owed_paid;
   reg                       ar_guaranteed_reg;
   reg                       aw_guaranteed_reg;
-  reg                       rd_excess_hold_reg;
-  reg                       wr_excess_hold_reg;
+  wire                      rd_excess_hold;
+  wire                      wr_excess_hold;
 
   // ===========================================================================
   // Read pick and AR
@@ -211,7 +211,7 @@ module hw_l2_memport #(
       .s_min_full   (min_full),
       .s_min_room   (min_room),
       .s_owed       (rd_owed),
-      .s_excess_hold(rd_excess_hold_reg),
+      .s_excess_hold(rd_excess_hold),
       .m_valid      (rd_pick_valid),
       .m_ready      (rd_pick_ready),
       .m_bank       (rd_pick_bank),
@@ -326,7 +326,7 @@ module hw_l2_memport #(
       .s_min_full   (min_full),
       .s_min_room   (min_room),
       .s_owed       ({NUM_PARTITIONS{1'b0}}),
-      .s_excess_hold(wr_excess_hold_reg),
+      .s_excess_hold(wr_excess_hold),
       .m_valid      (wr_pick_valid),
       .m_ready      (wr_pick_ready),
       .m_bank       (wr_pick_bank),
@@ -394,14 +394,14 @@ module hw_l2_memport #(
   // ===========================================================================
   // Excess hold
   // ===========================================================================
-  // A guaranteed line refused on one channel holds the other channel's
-  // excess picks in the next cycle
+  // An unforced guaranteed line in AxVALID holds the excess of the other
+  // channel, picked or already won. Holding only after a refused cycle let an
+  // excess line reach AxVALID beside the next guaranteed line, and a memory
+  // that takes both channels at once then split its bandwidth evenly.
   always @(posedge clk) begin
     if (!rst_n) begin
-      ar_guaranteed_reg  <= 1'b0;
-      aw_guaranteed_reg  <= 1'b0;
-      rd_excess_hold_reg <= 1'b0;
-      wr_excess_hold_reg <= 1'b0;
+      ar_guaranteed_reg <= 1'b0;
+      aw_guaranteed_reg <= 1'b0;
     end else begin
       if (rd_issue) begin
         ar_guaranteed_reg <= rd_pick_guaranteed;
@@ -409,10 +409,11 @@ module hw_l2_memport #(
       if (wr_issue) begin
         aw_guaranteed_reg <= wr_pick_guaranteed;
       end
-      rd_excess_hold_reg <= awvalid_reg && aw_guaranteed_reg && !m_axi_awready;
-      wr_excess_hold_reg <= arvalid_reg && ar_guaranteed_reg && !m_axi_arready;
     end
   end
+
+  assign rd_excess_hold = awvalid_reg && aw_guaranteed_reg;
+  assign wr_excess_hold = arvalid_reg && ar_guaranteed_reg;
 
   // ===========================================================================
   // Excess turns owed on AR

@@ -104,6 +104,7 @@ module hw_l2_memport_select #(
   wire                             load;
 
   reg                              win_valid_reg;
+  wire                             excess_held;
   reg                              win_forced_reg;
   reg                              win_guaranteed_reg;
   reg  [           CANDIDATES-1:0] win_entry_reg;
@@ -134,10 +135,13 @@ module hw_l2_memport_select #(
       (|excess_fresh) ? (excess_ready & s_owed & excess_passed) : excess_ready;
   assign class_grant = guaranteed_any ? guaranteed_grant : excess_grant;
 
-  // No excess is picked while the other channel holds a guaranteed line that
-  // the memory refused, since the memory then has no bandwidth to spare.
+  // No excess is picked or issued while the other channel holds a
+  // guaranteed line in AxVALID, because both channels draw on one memory.
   assign excess_pick = excess_any && !s_excess_hold;
   assign pick_any = forced_any || guaranteed_any || excess_pick;
+
+  // A held excess winner stays, so it can issue in the cycle the hold ends
+  assign excess_held = s_excess_hold && !win_guaranteed_reg && !win_forced_reg;
 
   // A forced entry displaces an unforced winner still waiting for the port
   assign load = pick_any && (!win_valid_reg || m_ready || (forced_any && !win_forced_reg));
@@ -214,7 +218,7 @@ module hw_l2_memport_select #(
         win_entry_reg      <= forced_grant;
         win_partition_reg  <= pick_partition;
         win_last_reg       <= pick_last;
-      end else if (m_ready) begin
+      end else if (m_ready && !excess_held) begin
         win_valid_reg <= 1'b0;
       end
     end
@@ -230,6 +234,7 @@ module hw_l2_memport_select #(
   wire                  min_ok_now;
   wire                  max_ok_now;
   wire                  min_room_now;
+  wire                  class_ok;
   wire                  allowed;
   wire                  issue;
 
@@ -302,7 +307,8 @@ module hw_l2_memport_select #(
   assign min_ok_now   = |(s_min_ok & partition_onehot(win_partition_reg));
   assign max_ok_now   = |(s_max_ok & partition_onehot(win_partition_reg));
   assign min_room_now = |(s_min_room & partition_onehot(win_partition_reg));
-  assign allowed      = win_forced_reg || (max_ok_now && (min_ok_now || !win_guaranteed_reg));
+  assign class_ok     = (min_ok_now || !win_guaranteed_reg) && !excess_held;
+  assign allowed      = win_forced_reg || (max_ok_now && class_ok);
 
   assign m_valid      = win_valid_reg && found && allowed;
   assign issue        = m_valid && m_ready;

@@ -55,11 +55,16 @@ module tb_memport #(
 
   `include "tb_memport_dut.svh"
 
-  // The regulator at its reset settings (MIN 0, MAX 256, burst of 8 lines).
-  // The forced entry of each bank reaches the port by s_wr_force alone.
+  // The regulator at its reset settings (MIN 0, MAX 256, burst of 8 lines)
+  // unless +min_share gives every partition a minimum. The forced entry of
+  // each bank reaches the port by s_wr_force alone.
+  int unsigned min_share = 0;
+  longint      rd_hold_cycles = 0;
+  longint      wr_hold_cycles = 0;
+
   always_comb begin
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
-      cfg_bw_min[p*9+:9] = 9'd0;
+      cfg_bw_min[p*9+:9] = 9'(min_share);
       cfg_bw_max[p*9+:9] = 9'd256;
     end
     cfg_burst   = 8'd8;
@@ -1179,6 +1184,7 @@ module tb_memport #(
     void'($value$plusargs("busy_window=%d", busy_window));
     void'($value$plusargs("busy_turnaround=%d", busy_turnaround));
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    void'($value$plusargs("min_share=%d", min_share));
     busy_mode = $test$plusargs("busy");
     trace = $test$plusargs("trace");
     if (free_delay_max == 0) free_delay_max = 1;
@@ -1249,9 +1255,21 @@ module tb_memport #(
       $display(
           "tb_memport: %0d candidates raised in the first cycle after a reset", first_cycle_raises
       );
+    if (min_share != 0) begin
+      $display("tb_memport: excess hold set on AR in %0d cycles and on AW in %0d", rd_hold_cycles,
+               wr_hold_cycles);
+      check(rd_hold_cycles > 100 && wr_hold_cycles > 100,
+            "excess hold set in too few cycles to test the AXI rules under it");
+    end
     $display("%0d passed, %0d failed", checks, failures);
     if (failures != 0) $fatal(1, "tb_memport: %0d checks failed", failures);
     $finish;
+  end
+
+  // Cycles with the excess hold set
+  always @(posedge clk) begin
+    if (rst_n && u_dut.rd_excess_hold) rd_hold_cycles++;
+    if (rst_n && u_dut.wr_excess_hold) wr_hold_cycles++;
   end
 
 endmodule

@@ -67,6 +67,8 @@ module tb_memport_share #(
   bit          active        [NUM_PARTITIONS];
   bit          force_all     [NUM_PARTITIONS];
   int unsigned write_percent;
+  int          partition_write_percent[NUM_PARTITIONS];
+  longint      aw_lines = 0;
 
   always_comb begin
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
@@ -113,6 +115,12 @@ module tb_memport_share #(
 
   function automatic int partition_of(input logic [ADDR_WIDTH-1:0] addr);
     return int'((64'(addr) >> 32) & 64'h3F);
+  endfunction
+
+  // A partition's own write percent, or the common one when it has none
+  function automatic int unsigned writes_of(input int partition);
+    return partition_write_percent[partition] >= 0 ?
+        int'(partition_write_percent[partition]) : write_percent;
   endfunction
 
   function automatic void assign_partitions(ref int parts[$]);
@@ -234,14 +242,14 @@ module tb_memport_share #(
       // New candidates of the active partitions
       foreach (rd_state[i]) begin
         if (rd_state[i] == SLOT_IDLE && active[rd_part[i]] && cycle >= rd_ready_at[i] &&
-            ($urandom % 100) >= write_percent) begin
+            ($urandom % 100) >= writes_of(rd_part[i])) begin
           rd_state[i] = SLOT_PENDING;
           rd_line[i]  = new_line(rd_part[i]);
         end
       end
       foreach (wr_state[i]) begin
         if (wr_state[i] == SLOT_IDLE && active[wr_part[i]] && cycle >= wr_ready_at[i] &&
-            ($urandom % 100) < write_percent) begin
+            ($urandom % 100) < writes_of(wr_part[i])) begin
           wr_state[i] = SLOT_PENDING;
           wr_line[i]  = new_line(wr_part[i]);
         end
@@ -466,6 +474,112 @@ module tb_memport_share #(
              run_lines);
   endtask
 
+  // Every closed window from the first given, each backlogged partition
+  // between its guaranteed bytes g (5% short allowed) and its cap. This is
+  // the check where some partitions have writes alone.
+  function automatic void check_between(input int first, input int last, ref int parts[$]);
+    for (int w = first; w <= last; w++) begin
+      real guaranteed[SHARE_PARTITIONS];
+      real expected  [SHARE_PARTITIONS];
+      real cap       [SHARE_PARTITIONS];
+      real total;
+      total = real'(share_model.closed[w].total);
+      share_model.expected_window(share_model.closed[w], WINDOW, guaranteed, expected, cap);
+      foreach (parts[i]) begin
+        int  p;
+        real got;
+        real short;
+        p = parts[i];
+        got = real'(share_model.closed[w].bytes[p]);
+        short = guaranteed[p] > 0.0 ? (guaranteed[p] - got) / guaranteed[p] : 0.0;
+        if (short > worst) begin
+          worst = short;
+          worst_partition = p;
+          worst_window = w;
+        end
+        $display("tb_memport_share: window %0d partition %0d: %0d of %0d lines (%0.1f%%), g %0.0f",
+                 w, p, share_model.closed[w].bytes[p] / 64, share_model.closed[w].total / 64,
+                 100.0 * got / total, guaranteed[p] / 64.0);
+        check(short <= 0.05, $sformatf(
+              "window %0d partition %0d: %0d bytes, %0.1f%% below its guaranteed %0.0f",
+              w,
+              p,
+              share_model.closed[w].bytes[p],
+              100.0 * short,
+              guaranteed[p]
+              ));
+        check(got <= cap[p] + real'(((burst > 4 ? burst : 4) + 4) * 64), $sformatf(
+              "window %0d partition %0d: %0d bytes, above its maximum of %0.0f",
+              w,
+              p,
+              share_model.closed[w].bytes[p],
+              cap[p]
+              ));
+      end
+    end
+  endfunction
+
+  // G (partition 1, MIN 192) and X (partition 2, MIN 0), both at MAX 256, each
+  // with its own write percent. A memory that takes AR and AW in one cycle
+  // must still give G its guaranteed bytes.
+  task automatic test_hold_split(input int unsigned interval, input int unsigned g_writes,
+                                 input int unsigned x_writes);
+    int parts[$];
+    parts = '{1, 2};
+    set_share(1, 192, 256);
+    set_share(2, 0, 256);
+    partition_write_percent[1] = int'(g_writes);
+    partition_write_percent[2] = int'(x_writes);
+    foreach (parts[i]) begin
+      share_model.backlogged[parts[i]] = 1;
+      active[parts[i]] = 1;
+    end
+    assign_partitions(parts);
+    u_ddr.set_line_interval(interval);
+    wait_cycles(2000);
+    share_model.start();
+    wait_windows(5);
+    share_model.stop();
+    if (g_writes == 100 || x_writes == 100) check_between(1, 4, parts);
+    else check_windows(1, 4, parts);
+  endtask
+
+  // The memory refuses AR for 400 cycles while G's guaranteed read waits in
+  // ARVALID, and takes every AW. At most the one excess write of X already in
+  // AWVALID may be taken, and X's writes resume once AR is free again.
+  task automatic test_hold_ar_stall();
+    int     parts[$];
+    longint lines_before;
+    longint stall_start;
+    parts = '{1, 2};
+    set_share(1, 192, 256);
+    set_share(2, 0, 256);
+    partition_write_percent[1] = 0;
+    partition_write_percent[2] = 100;
+    active[1] = 1;
+    active[2] = 1;
+    assign_partitions(parts);
+    wait_cycles(3000);
+    u_ddr.set_ready_percent(0, 100, 100);
+    wait_cycles(2);
+    while (!(u_dut.arvalid_reg && u_dut.ar_guaranteed_reg && !axi_arready)) @(posedge clk);
+
+    stall_start  = cycle;
+    lines_before = aw_lines;
+    wait_cycles(400);
+    $display("tb_memport_share: AR refused from cycle %0d, %0d writes taken in 400 cycles",
+             stall_start, aw_lines - lines_before);
+    check(aw_lines - lines_before <= 1, $sformatf(
+          "%0d excess writes taken beside a refused guaranteed read", aw_lines - lines_before));
+
+    u_ddr.set_ready_percent(90, 90, 90);
+    wait_cycles(2000);
+    lines_before = aw_lines;
+    wait_cycles(2000);
+    check(aw_lines - lines_before > 100, $sformatf(
+          "only %0d writes taken in 2,000 cycles after the stall", aw_lines - lines_before));
+  endtask
+
   task automatic wait_cycles(input int unsigned count);
     repeat (count) @(posedge clk);
   endtask
@@ -499,6 +613,7 @@ module tb_memport_share #(
     end
     foreach (rd_ready_at[i]) rd_ready_at[i] = 0;
     foreach (wr_ready_at[i]) wr_ready_at[i] = 0;
+    foreach (partition_write_percent[i]) partition_write_percent[i] = -1;
     foreach (wr_forced[i]) begin
       wr_forced[i] = 0;
       wr_forced_until[i] = -1;
@@ -533,6 +648,11 @@ module tb_memport_share #(
         share_model.burst_lines = 2;
         test_shares(5, parts, minimum, maximum);
       end
+      "memport_hold_split": test_hold_split(2, 0, 100);
+      "memport_hold_split3": test_hold_split(3, 0, 100);
+      "memport_hold_split_rev": test_hold_split(2, 100, 0);
+      "memport_hold_split_mixed": test_hold_split(2, 0, 50);
+      "memport_hold_ar_stall": test_hold_ar_stall();
       "memport_late_start": test_late_start();
       "memport_forced_own": test_forced_debt();
       "memport_burst_cap": test_burst_cap();
@@ -557,6 +677,11 @@ module tb_memport_share #(
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     repeat (watchdog_cycles) @(posedge clk);
     $fatal(1, "tb_memport_share: watchdog, test still running after %0d cycles", watchdog_cycles);
+  end
+
+  // Writes taken by the memory
+  always @(posedge clk) begin
+    if (rst_n && axi_awvalid && axi_awready) aw_lines++;
   end
 
 endmodule
