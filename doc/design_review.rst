@@ -33,7 +33,8 @@ charged as excess) were found at the ports. The charging rule that fixes
 DR-59 was reviewed as written, and the review found DR-60 to DR-64. The
 weighted class of admission was then made oldest first within a partition
 so that it follows section 7.1, and a review of the changed order found
-DR-65 to DR-69.
+DR-65 to DR-69. A review of the memory port's excess hold found DR-70
+to DR-72.
 
 2 Findings
 ==========
@@ -669,6 +670,42 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | 2 at the earliest, with no later   |              |                                    |                                |
 |       | bound.                             |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-70 | G (MIN 192, MAX 256) has reads     | share target | The case is inside section 8.6. G  | ``memport_hold_split``,        |
+|       | only and X (MIN 0, MAX 256) writes |              | has a candidate waiting at the     | ``memport_hold_split3`` and    |
+|       | only, on a memory that takes one   |              | port in every cycle of each        | ``memport_hold_split_rev``     |
+|       | line every two cycles on average   |              | window, so it is backlogged, and D | (31.4% to 31.8% below g before |
+|       | and AR and AW in the same cycle.   |              | counts each line taken on either   | the fix, above g after).       |
+|       | The hold was set in the cycle      |              | channel. The hold is now set while | ``memport_hold_split_mixed``   |
+|       | after a refused guaranteed read,   |              | an unforced guaranteed line is in  | is a listed known failure      |
+|       | so X's next write was picked after |              | AxVALID of the other channel, from |                                |
+|       | each AR handshake, waited in       |              | two registers, and it stops the    |                                |
+|       | AWVALID beside G's next read, and  |              | issue of an excess winner as well  |                                |
+|       | was taken with it. G got 51.2% to  |              | as its pick. G gets 77.9% to       |                                |
+|       | 52.0% of D against 75%, also with  |              | 85.2%, and the port carries 2.1%   |                                |
+|       | the channels swapped and at one    |              | to 4.2% fewer lines in these cases |                                |
+|       | line every three cycles.           |              | (section 8.3). With half of X's    |                                |
+|       |                                    |              | candidates reads, G gets 74.6% to  |                                |
+|       |                                    |              | 75.7% against the 87.5% of the     |                                |
+|       |                                    |              | equal split.                       |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-71 | Section 8.3 said that an excess    | text         | Section 8.3 states the hold once,  | ``memport_hold_ar_stall`` (one |
+|       | line waits while the memory        |              | as fixed under DR-70, with the     | write taken while AR is        |
+|       | refuses a guaranteed line on the   |              | lines that set it, the picks and   | refused for 400 cycles, 200    |
+|       | other channel. As built, the hold  |              | issues it stops, the idle channel  | with the issue not held)       |
+|       | stopped only the excess pick, in   |              | it can leave and why it always     |                                |
+|       | the cycle after each refused       |              | ends.                              |                                |
+|       | cycle, and a winner picked earlier |              |                                    |                                |
+|       | issued beside the refused line.    |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-72 | Nothing checked the hold. The      | verification | The memory port checker asserts    | the hold properties, each      |
+|       | memory port's random,              |              | that each channel's hold is set    | failing under its planted      |
+|       | backpressure, error and reset      |              | exactly while an unforced          | fault, and                     |
+|       | tests ran at MIN 0, where the hold |              | guaranteed line is in AxVALID of   | ``memport_backpressure_min``   |
+|       | never sets, and with the hold      |              | the other, and that no excess pick | (hold set in about 17,000 AR   |
+|       | removed every memory port test and |              | or issue is made while it is set.  | and 22,000 AW cycles)          |
+|       | top-level share test that passed   |              | A backpressure test runs with      |                                |
+|       | before still passed.               |              | every partition at MIN 4.          |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 3 Status of the Covering Tests
 ==============================
@@ -753,4 +790,15 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 | DR-62, DR-67                               | open, no covering test                         |
 +--------------------------------------------+------------------------------------------------+
 | DR-65, DR-66                               | fixed, no covering test in the test lists      |
++--------------------------------------------+------------------------------------------------+
+| DR-70                                      | ``memport_hold_split``,                        |
+|                                            | ``memport_hold_split3`` and                    |
+|                                            | ``memport_hold_split_rev`` built and passing.  |
+|                                            | ``memport_hold_split_mixed`` is a listed known |
+|                                            | failure                                        |
++--------------------------------------------+------------------------------------------------+
+| DR-71, DR-72                               | ``memport_hold_ar_stall``,                     |
+|                                            | ``memport_backpressure_min`` and the hold      |
+|                                            | properties of the memory port checker built    |
+|                                            | and passing                                    |
 +--------------------------------------------+------------------------------------------------+

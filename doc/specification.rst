@@ -1473,8 +1473,11 @@ The memory port issues at most one read on AR and one write on AW per
 cycle, and picks each on its own. A forced entry (section 8.5) goes before
 every other write candidate. Guaranteed candidates go before excess ones,
 round-robin over partitions within each class, and a held candidate is
-issued only when it is forced. No excess candidate is picked on one channel
-in the cycle after the memory refused a guaranteed line on the other. Among
+issued only when it is forced. While an unforced guaranteed line is in
+AxVALID on one channel, the other channel is under an excess hold. It picks
+no excess candidate and issues no excess winner picked earlier, and such a
+winner is kept until the hold ends unless a forced or guaranteed pick
+replaces it. Among
 the guaranteed candidates, those of partitions whose minimum bucket is more
 than B less one line go first, round-robin among themselves. A write that
 leaves the minimum bucket unchanged (table below) makes its partition owe
@@ -1528,12 +1531,21 @@ bottom of the minimum bucket a forced line is charged as excess and owes an
 AR turn, so it is paid for in excess turns rather than forgiven, which
 matters most for a partition with a small or zero ``MIN``. The four lines
 cover the forced line itself and the three other issues that the bucket
-value read at the issue can lack. For the same reason an excess line waits
-while the memory refuses a guaranteed line on the other channel. Both
-channels draw on one memory, and excess writes issued beside refused
-guaranteed reads would take the bandwidth of the minimum shares. A refused
-forced line holds nothing, so at the reset settings, where every line is
-excess or forced, the two channels are picked independently.
+value read at the issue can lack.
+
+The excess hold exists because both channels draw on one memory. A memory
+that takes AR and AW in the same cycle would otherwise take an excess line
+beside each guaranteed one and split its bandwidth evenly between them. The
+hold is taken from AxVALID and not from a refusal, because an excess line
+picked in the cycle after a guaranteed line was taken would reach AxVALID
+beside the next one. A channel whose candidates are all excess therefore
+idles for as long as a guaranteed line waits on the other, and the port
+carries fewer lines where the memory would have taken both. The hold ends
+when the memory takes that line, which under AXI does not depend on the
+other address channel. Every write that an operation of the L2 waits on is
+forced (section 8.5), and a forced line neither sets the hold nor waits for
+it. At the reset settings every line is excess or forced, so the two
+channels are picked independently.
 
 The class of a candidate is taken when it is picked, from bucket values at
 most one cycle old, and an unforced line is charged by that class. A forced

@@ -513,9 +513,9 @@ Forced write candidates go first, then guaranteed and then excess
 candidates, round-robin over partitions within each class. Among the
 guaranteed candidates, a partition whose minimum bucket is above B - 512
 goes first, read from the same bucket values as the class. Held candidates
-that are not forced wait. No excess candidate is picked on AR in the cycle
-after an unforced guaranteed line was refused on AW (AWVALID high with
-AWREADY low), nor on AW after such a refusal on AR. Reads and writes are
+that are not forced wait. While an unforced guaranteed line is in AWVALID,
+no excess candidate is picked or issued on AR, and the same holds on AW
+while such a line is in ARVALID. Reads and writes are
 selected separately and draw on the same buckets. Each write that leaves
 the minimum bucket unchanged adds one to an owed count of its partition
 (at most 15).

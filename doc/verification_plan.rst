@@ -156,11 +156,29 @@ pay for, beyond three lines and eight cycles of refill, fails the test.
 |                              | all forced, one write every 32 cycles    | fails if Z's forced lines below its      |
 |                              |                                          | minimum-bucket bottom come free          |
 +------------------------------+------------------------------------------+------------------------------------------+
+| ``memport_hold_split``,      | G (``MIN`` 192) reading beside X         | each partition between its guaranteed    |
+| ``memport_hold_split3``,     | (``MIN`` 0) writing, both at ``MAX``     | bytes (5% short allowed) and its cap in  |
+| ``memport_hold_split_rev``   | 256, on a memory that takes AR and AW in | every window after the first, which      |
+|                              | one cycle and one line every 2 or 3      | fails if X's excess rides beside G's     |
+|                              | cycles on average, and the same with the | guaranteed lines                         |
+|                              | channels swapped                         |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``memport_hold_split_mixed`` | as ``memport_hold_split``, with half of  | both shares within 5% of the rule in     |
+|                              | X's candidates reads                     | every window after the first             |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``memport_hold_ar_stall``    | G's guaranteed read refused on AR for    | at most the one excess write already in  |
+|                              | 400 cycles with AW free, then AR at 90%  | AWVALID taken during the refusal, and    |
+|                              |                                          | X's writes resumed after it              |
++------------------------------+------------------------------------------+------------------------------------------+
 | ``memport_read_error``       | SLVERR and DECERR on R beats             | code routed to the MSHR with the beat    |
 +------------------------------+------------------------------------------+------------------------------------------+
 | ``memport_write_error``      | error on B                               | error event with the line address        |
 +------------------------------+------------------------------------------+------------------------------------------+
 | ``memport_backpressure``     | random AWREADY, WREADY, ARREADY          | stable payload, W after AW, no loss      |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``memport_backpressure_min`` | as ``memport_backpressure``, every       | as ``memport_backpressure``, with the    |
+|                              | partition at ``MIN`` 4                   | excess hold set in over 100 cycles of    |
+|                              |                                          | each channel                             |
 +------------------------------+------------------------------------------+------------------------------------------+
 | ``memport_reset``            | reset in mid-traffic, candidate in the   | no valid during reset, clean restart     |
 |                              | first cycle after reset                  |                                          |
@@ -318,7 +336,9 @@ array from its write ports.
 +------------------------+----------------+----------------------------------------------------------------------+
 | ``hw_l2_memport_chk``  | memory port    | fixed fields, each candidate issued once, no valid or ready in reset |
 |                        |                | owed AR turns raised by an excess write up to 15, lowered only by a  |
-|                        |                | turn passed over, never below 0                                      |
+|                        |                | turn passed over, never below 0, excess hold set exactly while an    |
+|                        |                | unforced guaranteed line is in AxVALID of the other channel, and no  |
+|                        |                | excess pick or issue while it is set                                 |
 +------------------------+----------------+----------------------------------------------------------------------+
 | placement              | bank           | every tag write that installs a line with owner p writes a way of    |
 |                        |                | p's live mask in that cycle                                          |
