@@ -1777,10 +1777,10 @@ admission ordering tests, the latency-class tail at four banks, the
 reserved-minimum conditions under load (``top_min_entry_bound``), the
 forced waits of DR-22, both forced-drain corners
 (``top_drain_waround_overwrite``, ``top_drain_fill_two_entries``) and the
-share tests ``top_share_8p_rate2`` and ``top_share_8p_join``. Of the share
-tests, ``top_share_8p_rate3_write``, ``top_share_64p_stream`` and
-``top_share_owed_turns`` miss the 5% figure and are listed with their
-measured causes. So are the latency-class tail at two banks, the monitor
+share tests ``top_share_8p_rate2``, ``top_share_8p_join`` and
+``top_share_8p_rate3_write``. Of the share tests, ``top_share_64p_stream``,
+``top_share_owed_turns`` and the memory port's ``memport_hold_split_mixed``
+miss the 5% figure and are listed with their measured causes. So are the latency-class tail at two banks, the monitor
 curve under uneven traffic (``top_monitor_curve_uneven``), whose error is
 that of 1-in-128 set sampling, ``top_response_buffer_full``, whose cover
 point cannot be reached as written, and ``top_release_matrix``, which no
