@@ -801,6 +801,15 @@ module tb_admit #(
       end
     end
     `CHECK(nwrites <= 1, ("cycle %0d: %0d write ops presented", cyc, nwrites))
+
+    // A write is bounded only while no urgent write of another bank waits at
+    // its input, because the write slot is shared by every bank
+    for (int k = 0; k < NB; k++)
+      if (m_op_valid[k] && !m_op_ready[k] && m_op_urgent[k] && int'(m_op_code[k*OP_W+:OP_W]) == OP_WRITE)
+        for (int e = 0; e < NE; e++)
+          if (e_valid[e] && e_write[e] && e_wdata[e] && e_bank[e] != k && e_takes[e] == 0 &&
+              !(m_op_valid[e_bank[e]] && int'(m_op_entry[e_bank[e]*ENTRY_W+:ENTRY_W]) == e))
+            e_bnd[e] = 0;
     for (int b = 0; b < NB; b++) write_elsewhere_prev[b] = write_elsewhere(b);
     for (int b = 0; b < NB; b++) begin
       cont_pres[b] = m_op_valid[b] && prev_pres_valid[b] && prev_pres_entry[b] == int'(m_op_entry[b*ENTRY_W+:ENTRY_W]);
