@@ -660,7 +660,15 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | same-set window or hidden, so a    |              | hidden stand-back case. A lone     |                                |
 |       | lone request of p to a set that q  |              | request held by the window while   |                                |
 |       | streams could be read as starved   |              | another partition streams the set  |                                |
-|       | or as served.                      |              | stays unbounded.                   |                                |
+|       | or as served.                      |              | stays unbounded. A mend would hold |                                |
+|       |                                    |              | the set for p once the pointer has |                                |
+|       |                                    |              | passed p's request for the window. |                                |
+|       |                                    |              | Because a request of q in p's      |                                |
+|       |                                    |              | group of 16 hides p's request, the |                                |
+|       |                                    |              | first stage would need a set       |                                |
+|       |                                    |              | compare on every entry as well,    |                                |
+|       |                                    |              | which was not tried against the    |                                |
+|       |                                    |              | pick's timing margin.              |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-69 | Section 7.2 said a grant is made   | text         | A grant is decided at the pick and | text only                      |
 |       | at the pick and section 7.4 that   |              | counted at the take. Section 7.3   |                                |

@@ -1151,8 +1151,8 @@ section 8.2. ``hw_l2_top`` holds no procedural code and has no line point.
 |                      | (99.5%)              | (99.4%)              |
 +----------------------+----------------------+----------------------+
 
-The nine tests that failed in Verilator alone at the previous revision are
-listed below with their cause and their state now.
+The tests that failed in Verilator alone at earlier revisions are listed
+below with their cause and their state now.
 
 +------------------------------------------+-------------------------------------------------+
 | Tests                                    | Cause and state                                 |
@@ -1189,14 +1189,23 @@ listed below with their cause and their state now.
 |                                          | the specification), and is fixed. The second    |
 |                                          | kind came from the testbench, which read the    |
 |                                          | checker's departure flag one cycle late, and is |
-|                                          | corrected. In Verilator,                        |
-|                                          | ``admit_reset_b4_p64_e128`` and                 |
-|                                          | ``admit_order_b4_p64_e128`` fail the            |
-|                                          | reserved-minimum bound of section 7.4 of the    |
-|                                          | specification by one or two cycles since the    |
-|                                          | weighted class is sorted in two orders, and the |
-|                                          | cause is not found. The other admission tests   |
-|                                          | of the default build pass there.                |
+|                                          | corrected.                                      |
++------------------------------------------+-------------------------------------------------+
+| ``admit_reset_b4_p64_e128``,             | a write counted against the reserved-minimum    |
+| ``admit_order_b4_p64_e128``              | bound of section 7.4 of the specification       |
+|                                          | entered its MSHR one or two cycles late in      |
+|                                          | Verilator's stimulus, once the weighted class   |
+|                                          | was sorted in two orders. In both runs it had   |
+|                                          | waited for the write slot while an urgent write |
+|                                          | of another bank waited at its input, which      |
+|                                          | section 7.4 excludes from the bound. Admission  |
+|                                          | followed its write-slot rule, and the testbench |
+|                                          | did not apply that condition. The testbench now |
+|                                          | drops such a write from the bound. Both tests   |
+|                                          | pass in Verilator and in the simulator at their |
+|                                          | seeds (worst 12 cycles from the request table   |
+|                                          | write against 15) and at three further seeds    |
+|                                          | each in both (worst 13).                        |
 +------------------------------------------+-------------------------------------------------+
 
 Of the 42 cover point rows, 34 are hit. The next table gives the rows that
