@@ -1204,8 +1204,9 @@ below with their cause and their state now.
 |                                          | drops such a write from the bound. Both tests   |
 |                                          | pass in Verilator and in the simulator at their |
 |                                          | seeds (worst 12 cycles from the request table   |
-|                                          | write against 15) and at three further seeds    |
-|                                          | each in both (worst 13).                        |
+|                                          | write against 15), and at three further seeds   |
+|                                          | each in the simulator and four in Verilator     |
+|                                          | (worst 13).                                     |
 +------------------------------------------+-------------------------------------------------+
 
 Of the 42 cover point rows, 34 are hit. The next table gives the rows that
