@@ -137,8 +137,10 @@ slack is the synthesis tool's estimate before placement. Each unit was
 synthesized alone on the revision of its own last RTL change, one unit at a
 time with one or two threads. Admission, miss handling and the memory port
 changed at this revision. The share unit was synthesized at an earlier,
-larger revision of its logic, and the full top was not synthesized at this
-revision (see known issues).
+larger revision of its logic. The full top was synthesized at this revision
+alone, by `make synth` with `SYNTH_UNITS` naming only `hw_l2_top`, on two
+threads in 952 s with a peak of 3.7 GB of memory. It misses the margin (see
+known issues).
 
 | Unit | Cells | Registers | Macros | Worst setup slack after the 235 ps margin | Make target |
 |------|-------|-----------|--------|-------------------------------------------|-------------|
@@ -151,7 +153,7 @@ revision (see known issues).
 | `hw_l2_umon` | 63,396 | 14,347 | 7 | +68 ps | `make synth` |
 | `hw_l2_alloc` | 16,605 | 3,280 | 0 | +278 ps | `make synth` |
 | `hw_l2_ctrl` | 25,670 | 6,267 | 0 | +244 ps | `make synth` |
-| `hw_l2_top`, default build, units kept whole, at an earlier revision | 1,179,844 | 193,948 | 664 | -150 ps (the clock itself met by 85 ps) | `make synth` |
+| `hw_l2_top`, default build, units kept whole | 1,311,798 | 201,400 | 664 | -48 ps (the clock itself met by 187 ps) | `make synth` |
 
 ### Layout
 
@@ -217,7 +219,7 @@ reset).
 Each line below is a check not yet run, a missed target or a weakness found
 and left open.
 
-- Timing of the full top: admission alone keeps the 235 ps margin (+55 ps, 461,402 cells, 13% more than before its weighted class kept two orders), but the full top synthesized with its units kept whole missed the margin by 150 ps (the clock itself met by 85 ps) at an earlier revision. The full top was not synthesized at this revision. The memory port keeps the margin by 1.5 ps. Its worst paths run from a miss unit's selected fill MSHR through the bank's input arbitration to `m_op_ready`, and from there through admission's write slot into another bank's second pick stage and held rank. Meeting the margin needs an earlier ready from the bank or a pick evaluated for both outcomes of the take.
+- Timing of the full top: admission alone keeps the 235 ps margin (+55 ps, 461,402 cells, 13% more than before its weighted class kept two orders), but the full top synthesized with its units kept whole misses it by 48 ps (the clock itself met by 187 ps) at this revision (`make synth`). Its four latest paths all start at the entry that admission's pick presents to bank 3 (`m_op_entry`) and end at the held rank of bank 1's pick stage (`held_rank_reg`), 33 to 48 ps short. The estimate gives no instance or net names along the path, so its route between the two was not traced. The latest paths from the ports keep 211 ps (`m_axi_bid` into the memory port's write line buffer) and to the ports 494 ps (`m_axi_awid`). The memory port alone keeps the margin by 1.5 ps.
 - Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 0 ps and the memory port by 3 ps.
 - `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles and is listed in `dv/known_failures.txt`.
 - Bandwidth shares: four cases miss 5% and are listed in `dv/known_failures.txt`. Eight partitions with writes at one line every 3 cycles (`top_share_8p_rate3_write`, 8.6%): the share hold splits the excess in proportion to the MSHRs each partition recycles rather than equally. 64 partitions with one streaming tenant (`top_share_64p_stream`, 16.4%): the 2/256 partitions get more than their expected bytes. A partition that wrote alone and then reads (`top_share_owed_turns`, 6.2%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. `top_share_4p_rate5_mixed` passes at 3.9% and `top_share_8p_rate2` at 4.4%, and the first gave 3.4% to 6.4% at an earlier revision when only the testbench's random stream changed. Two partitions at 192 and 64 whose partial-write misses each write back a dirty line get B 97% above its share with four WBB entries a bank (`top_share_2p_write_backs_wbb4`, 67% before admission's weighted class took two orders): A's fills wait on a full WBB and leave the port idle, so A is not backlogged in the sense of section 8.6 and the specification gives no figure for such a partition. The forced-line charging fault reported for that case at the default build did not show in `top_share_2p_write_backs` (within 0.7% before the fix, 0.2% after), so no top-level test fails without the fix; `memport_forced_min0` does.
