@@ -81,6 +81,9 @@ localparam int PART_BITS = (NUM_PARTITIONS > 1) ? $clog2(NUM_PARTITIONS) : 1;
 
 initial foreach (corner_hits[kind]) corner_hits[kind] = 0;
 
+// The corner probes read the RTL hierarchy, which a netlist does not keep,
+// so a netlist run counts no corner and every test that expects one fails.
+`ifndef HW_L2_NETLIST
 // -----------------------------------------------------------------------------
 // Bank data path, input and miss unit
 // -----------------------------------------------------------------------------
@@ -298,6 +301,7 @@ for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_corner_bucket
       corner_hits[CORNER_BUCKET_BELOW_BOTTOM]++;
   end
 end
+`endif
 
 function automatic void corner_report();
   /*verilator no_inline_task*/
@@ -661,6 +665,9 @@ task automatic test_response_buffer_full();
                        random_strobes());
       end
     end
+`ifdef HW_L2_NETLIST
+    check(1'b0, "a netlist keeps no ingress response state to wait on");
+`else
     waited = 0;
     while (!(&u_dut.u_ingress.entry_waiting) && waited < 2000) begin
       @(posedge clk);
@@ -669,6 +676,7 @@ task automatic test_response_buffer_full();
     $display("tb_top: round %0d: %0d of %0d entries hold a buffered response, RVALID %0d, BVALID %0d",
              round, $countones(u_dut.u_ingress.entry_waiting), REQ_ENTRIES, s_axi_rvalid,
              s_axi_bvalid);
+`endif
     held = u_sb.outstanding();
     check(held == REQ_ENTRIES, $sformatf(
           "round %0d: %0d requests outstanding with every response held, expected %0d",
