@@ -1701,37 +1701,37 @@ or a time-out of ``GATE_TIMEOUT`` seconds (3,600 by default).
 ``top_smoke`` covers read and write hits and misses, a dirty victim written
 back, merged reads, retried misses, bypass writes, a read of a victim in the
 write-back buffer and APB writes of the masks and quotas. The testbench is
-compiled with ``HW_L2_NETLIST`` and without the bound checkers and
-assertions of the RTL, because a flat netlist has none of the modules they
-bind to. The reference model, the scoreboard and the AXI and APB protocol
-checkers on the ports stay in. The netlist declares the testbench's
-parameters unused, and the testbench is given the netlist's values,
-including the RTL's reset epoch length (``EPOCH_CYCLES`` 1,048,576).
+compiled with ``HW_L2_NETLIST`` and without the bound checkers, assertions
+and corner probes of the RTL, because a flat netlist has none of the modules
+they bind to or read. The reference model, the scoreboard and the AXI and
+APB protocol checkers on the ports stay in. The netlist declares the
+testbench's parameters unused, and the testbench is given the netlist's
+values, including the RTL's reset epoch length (``EPOCH_CYCLES`` 1,048,576).
 
 The default of ``GATE_BUILD`` is the layout build (``SETS_PER_BANK`` 64,
 ``SAMPLED_SETS`` 16, others at default). Its ``top_smoke`` run takes about
-25 minutes, so the smallest shipped top build (``NUM_BANKS`` 1,
-``NUM_WAYS`` 8, ``NUM_PARTITIONS`` 8, ``SETS_PER_BANK`` 16) is also given,
-for a quicker check with
+35 minutes and 12 GiB of memory, so the smallest shipped top build
+(``NUM_BANKS`` 1, ``NUM_WAYS`` 8, ``NUM_PARTITIONS`` 8, ``SETS_PER_BANK``
+16) is also given, for a quicker check with
 ``make gate GATE_BUILD=NUM_BANKS=1,NUM_WAYS=8,NUM_PARTITIONS=8,SETS_PER_BANK=16``.
 ``GATE_RESYNTH=0`` reruns the simulations on the last netlist, which must
 have been synthesized at the same ``GATE_BUILD``.
 
-The table below gives the results at this revision, on two synthesis
+The table below gives the results at revision d3b6155, on two synthesis
 threads and a machine shared with other runs. The smallest build was
-measured by ``make gate`` from synthesis on. The layout build's runs were
-measured by ``make gate GATE_RESYNTH=0`` on a netlist written by the same
-synthesis command run on its own.
+measured by ``make gate`` from synthesis on. The layout build was
+synthesized by ``make gate``, and its simulations were measured by
+``make gate GATE_RESYNTH=0`` on that netlist.
 
 +-------------------------------+----------------------------------------+---------------------------------+
 | Step                          | Smallest build                         | Layout build                    |
 +===============================+========================================+=================================+
-| synthesis                     | 358,979 cells, 65,994 registers,       | 1,179,475 cells, 202,279        |
-|                               | 51 macros, 282 s                       | registers, 181 macros, 1,665 s  |
+| synthesis                     | 383,838 cells, 67,166 registers,       | 1,255,547 cells, 209,449        |
+|                               | 51 macros, 141 s                       | registers, 181 macros, 763 s    |
 +-------------------------------+----------------------------------------+---------------------------------+
-| ``top_smoke``, seed 1         | pass, 45 checks, 253 s                 | pass, 45 checks, 1,470 s        |
+| ``top_smoke``, seed 1         | pass, 45 checks, 400 s                 | pass, 45 checks, 2,129 s        |
 +-------------------------------+----------------------------------------+---------------------------------+
-| start from X                  | pass, 2 s                              | pass, 13 s                      |
+| start from X                  | pass, 1 s                              | pass, 9 s                       |
 +-------------------------------+----------------------------------------+---------------------------------+
 
 The netlist run of ``top_smoke`` makes 45 checks, one fewer than the RTL

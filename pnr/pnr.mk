@@ -125,7 +125,7 @@ $(eval $(pnr_gate))
 # The full top is synthesized flat with the RAM macros, then runs one
 # top-level test from a random two-state start and a start from X. The macro
 # cells run on the RAM wrappers' behavioral models (pnr/gate/macro_models.f).
-# The layout build takes about 30 minutes to synthesize and 25 to run the
+# The layout build takes about 13 minutes to synthesize and 35 to run the
 # test, so GATE_BUILD can name the smallest shipped top build instead
 # (NUM_BANKS=1,NUM_WAYS=8,NUM_PARTITIONS=8,SETS_PER_BANK=16).
 GATE_OUT      = $(PNR_OUT)/top

@@ -137,9 +137,9 @@ slack is the synthesis tool's estimate before placement. Each unit was
 synthesized alone on the revision of its own last RTL change, one unit at a
 time with one or two threads. Admission, miss handling and the memory port
 changed at this revision. The share unit was synthesized at an earlier,
-larger revision of its logic. The full top was synthesized at this revision
-alone, by `make synth` with `SYNTH_UNITS` naming only `hw_l2_top`, on two
-threads in 952 s with a peak of 3.7 GB of memory. It misses the margin (see
+larger revision of its logic. The full top was synthesized alone at revision
+d3b6155, by `make synth` with `SYNTH_UNITS` naming only `hw_l2_top`, on two
+threads in 952 s with a peak of 3.5 GiB of memory. It misses the margin (see
 known issues).
 
 | Unit | Cells | Registers | Macros | Worst setup slack after the 235 ps margin | Make target |
@@ -153,7 +153,7 @@ known issues).
 | `hw_l2_umon` | 63,396 | 14,347 | 7 | +68 ps | `make synth` |
 | `hw_l2_alloc` | 16,605 | 3,280 | 0 | +278 ps | `make synth` |
 | `hw_l2_ctrl` | 25,670 | 6,267 | 0 | +244 ps | `make synth` |
-| `hw_l2_top`, default build, units kept whole | 1,311,798 | 201,400 | 664 | -48 ps (the clock itself met by 187 ps) | `make synth` |
+| `hw_l2_top`, default build, units kept whole, revision d3b6155 | 1,311,798 | 201,400 | 664 | -48 ps (the clock itself met by 187 ps) | `make synth` |
 
 ### Layout
 
@@ -200,13 +200,17 @@ setup or hold slack at either corner.
 | `hw_l2_alloc` | layout | this revision | 16,605 | 32,118 | 0 | +1,070.0 ps | +49.1 ps | +1,387.2 ps | +11.8 ps | 0 | proved | `make pnr` |
 | `hw_l2_ctrl` | layout | this revision | 25,507 | 41,660 | 0 | +1,026.5 ps | +46.2 ps | +1,296.0 ps | +9.3 ps | 0 | proved | `make pnr` |
 
-The synthesized netlist of the full top at the layout build passes
-`top_smoke` (seed 1, 45 checks, 1,470 s) in the top testbench, with the
-ASAP7 cell models, timing checks off and behavioral models of the macro
-cells, and leaves reset with every control output known when every
-register starts at X (256 cycles checked). These runs were made by
-`make gate`, also part of `make pnr`, at an earlier revision and were not
-repeated at this one. The allocation engine is also run at gate level in the simulator, with the
+`make gate`, also part of `make pnr`, synthesizes the full top flat at the
+layout build, because the netlist of `make synth` keeps the units whole at
+the default build. At revision d3b6155 that netlist has 1,255,547 cells,
+209,449 registers and 181 macros (763 s on two threads, a peak of 3.4 GiB).
+In the top testbench, with the ASAP7 cell models, timing checks off and
+behavioral models of the macro cells, it passes `top_smoke` (seed 1, 45
+checks, 2,129 s, a peak of 11.7 GiB). It leaves reset with every control
+output known when every register starts at X (256 cycles checked, 9 s). The
+two simulations were measured by `make gate GATE_RESYNTH=0` on that netlist.
+
+The allocation engine is also run at gate level in the simulator, with the
 ASAP7 cell models and their timing checks off. Its synthesized and routed
 netlists both pass the unit test `alloc_random_w16_p64` (seed 1, from the
 random two-state start that every unit test uses). Both also leave reset
@@ -219,7 +223,7 @@ reset).
 Each line below is a check not yet run, a missed target or a weakness found
 and left open.
 
-- Timing of the full top: admission alone keeps the 235 ps margin (+55 ps, 461,402 cells, 13% more than before its weighted class kept two orders), but the full top synthesized with its units kept whole misses it by 48 ps (the clock itself met by 187 ps) at this revision (`make synth`). Its four latest paths all start at the entry that admission's pick presents to bank 3 (`m_op_entry`) and end at the held rank of bank 1's pick stage (`held_rank_reg`), 33 to 48 ps short. The estimate gives no instance or net names along the path, so its route between the two was not traced. The latest paths from the ports keep 211 ps (`m_axi_bid` into the memory port's write line buffer) and to the ports 494 ps (`m_axi_awid`). The memory port alone keeps the margin by 1.5 ps.
+- Timing of the full top: admission alone keeps the 235 ps margin (+55 ps, 461,402 cells, 13% more than before its weighted class kept two orders), but the full top synthesized with its units kept whole misses it by 48 ps (the clock itself met by 187 ps) at revision d3b6155 (`make synth`). Its four latest paths all start at the entry that admission's pick presents to bank 3 (`m_op_entry`) and end at the held rank of bank 1's pick stage (`held_rank_reg`), 33 to 48 ps short. The estimate gives no instance or net names along the path, so its route between the two was not traced. The latest paths from the ports keep 211 ps (`m_axi_bid` into the memory port's write line buffer) and to the ports 494 ps (`m_axi_awid`). Synthesized flat at the layout build (`make gate`), the top misses the margin by 179 ps, from the partition of the op that admission presents to bank 0 (`m_op_partition`) to a group's later candidate (`later_cand`). The memory port alone keeps the margin by 1.5 ps.
 - Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 0 ps and the memory port by 3 ps.
 - `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles and is listed in `dv/known_failures.txt`.
 - Bandwidth shares: four cases miss 5% and are listed in `dv/known_failures.txt`. Eight partitions with writes at one line every 3 cycles (`top_share_8p_rate3_write`, 8.6%): the share hold splits the excess in proportion to the MSHRs each partition recycles rather than equally. 64 partitions with one streaming tenant (`top_share_64p_stream`, 16.4%): the 2/256 partitions get more than their expected bytes. A partition that wrote alone and then reads (`top_share_owed_turns`, 6.2%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. `top_share_4p_rate5_mixed` passes at 3.9% and `top_share_8p_rate2` at 4.4%, and the first gave 3.4% to 6.4% at an earlier revision when only the testbench's random stream changed. Two partitions at 192 and 64 whose partial-write misses each write back a dirty line get B 97% above its share with four WBB entries a bank (`top_share_2p_write_backs_wbb4`, 67% before admission's weighted class took two orders): A's fills wait on a full WBB and leave the port idle, so A is not backlogged in the sense of section 8.6 and the specification gives no figure for such a partition. The forced-line charging fault reported for that case at the default build did not show in `top_share_2p_write_backs` (within 0.7% before the fix, 0.2% after), so no top-level test fails without the fix; `memport_forced_min0` does.
@@ -236,7 +240,8 @@ and left open.
 - Forced drain: a fill that needs two write-back entries is now passed over while only its own partition's entries are left, and the entry it held is freed, so such a fill can lose its progress more than once and is bounded only by its tokens.
 - A lone request on an ingress address channel waits one cycle for the registered turn. Its effect on throughput under mixed traffic was not measured.
 - Planted faults: M35 (the walker's set register reset to the last set) is waived, because every walk loads the register before its first op and no port shows the fault. M38 is proved equivalent at the two-partition build only. The sweeper has no planted fault of its own, since the draw over its file fell on operand registers.
-- Layout: miss handling, admission and ingress are laid out only at reduced sizes, so the miss unit's RAM macros are never placed, and the full top is not laid out. The thinnest margins are ingress's setup at WC (+46.7 ps) and the bank's hold at BC (+3.6 ps). The gate-level runs of the full top (`make gate`) were made at an earlier revision and not repeated at this one.
+- Layout: miss handling, admission and ingress are laid out only at reduced sizes, so the miss unit's RAM macros are never placed, and the full top is not laid out. The thinnest margins are ingress's setup at WC (+46.7 ps) and the bank's hold at BC (+3.6 ps).
+- Gate-level runs of the full top (`make gate`) cover one test (`top_smoke`, seed 1) and the start from X, on the flat netlist at the layout build rather than the default build that `make synth` times. The netlist run of `top_smoke` takes about 35 minutes and 11.7 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
 - The pool induction and the reserved-minimum proof took up to 507 s and 490 s on a loaded machine. Every proof task is limited to 1,200 s.
 - The reference model is exact up to its limits of serializations per line. Past them a line is checked read by read against the values section 6.3 of the specification allows, without holding all reads to one order or same-ID writes to their order, and bytes covered by more than five overlapping partial writes are not checked until written again. Two reads of one ID to one line are not held to their order.
 - The message protocol model runs with two request table entries, because three did not finish within five minutes. Neither model checks liveness beyond stuck states, and three rules of the specification (write merges into a pending MSHR, released writes merging into a non-installing MSHR, the match-again allocation) are not modelled.
