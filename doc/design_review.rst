@@ -33,7 +33,8 @@ charged as excess) were found at the ports. The charging rule that fixes
 DR-59 was reviewed as written, and the review found DR-60 to DR-64. The
 weighted class of admission was then made oldest first within a partition
 so that it follows section 7.1, and a review of the changed order found
-DR-65 to DR-69.
+DR-65 to DR-69. DR-70 was found by the run of the DR-59 case with four
+WBB entries a bank.
 
 2 Findings
 ==========
@@ -578,11 +579,18 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 | DR-59 | A (MIN 192) and B (MIN 64)         | share target | A forced line takes 64 bytes from  | ``top_share_2p_write_backs``   |
 |       | backlogged with partial-write      |              | both buckets while its minimum     | (within 0.7% before the fix    |
 |       | misses that each evict a dirty     |              | bucket has room (section 8.3). No  | and 0.2% after at the default  |
-|       | line. B's entries forced for A's   |              | excess pick is made on one channel | build, so it does not fail     |
-|       | fills while B's minimum bucket is  |              | in the cycle after the memory      | before the fix),               |
-|       | empty are charged as excess, cost  |              | refused an unforced guaranteed     | ``memport_forced_min0`` and    |
-|       | B none of its guaranteed bytes and |              | line on the other.                 | the forced-charge property of  |
-|       | go ahead of every other write.     |              |                                    | the memory port's checker      |
+|       | line. B's entries forced for A's   |              | excess pick is made on one channel | build) and its ``_shared``     |
+|       | fills while B's minimum bucket is  |              | in the cycle after the memory      | form, whose partitions share   |
+|       | empty are charged as excess, cost  |              | refused an unforced guaranteed     | their sets (within 2.4% before |
+|       | B none of its guaranteed bytes and |              | line on the other.                 | the fix and 0.7% after over    |
+|       | go ahead of every other write.     |              |                                    | nine seeds), so neither fails  |
+|       |                                    |              |                                    | before the fix,                |
+|       |                                    |              |                                    | ``memport_forced_min0`` and    |
+|       |                                    |              |                                    | the forced-charge property of  |
+|       |                                    |              |                                    | the memory port's checker. At  |
+|       |                                    |              |                                    | four WBB entries a bank the    |
+|       |                                    |              |                                    | case failed for the cause of   |
+|       |                                    |              |                                    | DR-70                          |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-60 | The fix of DR-59 as first written: | share target | A forced line whose partition has  | ``memport_forced_min0`` (544   |
 |       | Z (MIN 0) beside A (MIN 192). Z's  |              | less than four lines of minimum    | lines a window against 544,    |
@@ -608,8 +616,9 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | later shows two owed lines where   |              | Section 7.6 states how O_p departs |                                |
 |       | the bucket gives one, so Z takes   |              | from the bucket, by up to four     |                                |
 |       | the last free MSHRs of nearly full |              | lines until the refill repays the  |                                |
-|       | banks ahead of partitions further  |              | debt.                              |                                |
-|       | behind.                            |              |                                    |                                |
+|       | banks ahead of partitions further  |              | debt. The signed balance of        |                                |
+|       | behind.                            |              | section 7.7 is such a count and    |                                |
+|       |                                    |              | orders only the WBB entry grants.  |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-63 | Z (MIN 64) spends eight saved      | text         | Section 8.6 gives 2B + 1 lines and | text only, no test checks the  |
 |       | lines early in a window and has 16 |              | a threshold of 20 x (2B + 1)       | bound                          |
@@ -632,12 +641,15 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | oldest-first weighted order waited |              | against the partition after the    | partitions at one bank: 0.779  |
 |       | one cycle on every move of the     |              | pointer, instead of waiting. It    | lines per cycle before the     |
 |       | round-robin pointer, so the bank   |              | still waits when the pointer moves | change, 0.500 with the first   |
-|       | took one lookup every two cycles.  |              | further.                           | version, 0.889 now. No listed  |
-|       |                                    |              |                                    | test builds the case           |
+|       | took one lookup every two cycles.  |              | further.                           | version, 0.889 now. Its        |
+|       |                                    |              |                                    | ``_weighted_b1`` form, with    |
+|       |                                    |              |                                    | each partition in sets of its  |
+|       |                                    |              |                                    | own, is listed and gives 0.886 |
+|       |                                    |              |                                    | against 0.9, a known failure   |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-66 | Partition p at its maximum of two  | order        | A woken request stands back only   | none; no test builds the case  |
-|       | slots, R its oldest request,       |              | for a ready request that comes     |                                |
-|       | retried and woken for an MSHR that |              | before it in the order in use.     |                                |
+| DR-66 | Partition p at its maximum of two  | order        | A woken request stands back only   | ``admit_woken_oldest_*``,      |
+|       | slots, R its oldest request,       |              | for a ready request that comes     | passing. R takes the freed     |
+|       | retried and woken for an MSHR that |              | before it in the order in use.     | MSHR and allocates in F + 6    |
 |       | frees in cycle F, and Y a younger  |              |                                    |                                |
 |       | ready miss of p in R's group. R    |              |                                    |                                |
 |       | stands back for Y in F + 1, Y      |              |                                    |                                |
@@ -645,19 +657,19 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | loaded miss latency, again at      |              |                                    |                                |
 |       | every wake.                        |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-67 | Every minimum 0, q streams misses  | starvation   | Not fixed. The case predates the   | open, listed as a known issue  |
-|       | and holds all 16 MSHRs of a bank,  |              | change. Section 7.3 states it, and |                                |
-|       | and p has one retried miss R. At   |              | a fix needs a per-bank record of   |                                |
-|       | each free, q's fresh miss is       |              | retried requests waiting for the   |                                |
+| DR-67 | Every minimum 0, q streams misses  | starvation   | Not fixed. The case predates the   | ``admit_pool_retry_starve_*``, |
+|       | and holds all 16 MSHRs of a bank,  |              | change. Section 7.3 states it, and | a listed known failure. R has  |
+|       | and p has one retried miss R. At   |              | a fix needs a per-bank record of   | no MSHR after 64 allocations   |
+|       | each free, q's fresh miss is       |              | retried requests waiting for the   | of the streaming partition     |
 |       | picked in F + 1, before R reaches  |              | pool on the grant path.            |                                |
 |       | the pick in F + 2, and R never     |              |                                    |                                |
 |       | gets a grant, so the responses of  |              |                                    |                                |
 |       | its AXI ID wait behind it.         |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-68 | Section 7.1 did not say how the    | text,        | Section 7.1 states the pointer     | text only; the unbounded case  |
-|       | pointer moves when a partition's   | starvation   | rule as built, defines a           | is listed as a known issue     |
-|       | only request is held by the        |              | dispatchable request and lists the |                                |
-|       | same-set window or hidden, so a    |              | hidden stand-back case. A lone     |                                |
+| DR-68 | Section 7.1 did not say how the    | text,        | Section 7.1 states the pointer     | text only. The unbounded case  |
+|       | pointer moves when a partition's   | starvation   | rule as built, defines a           | is built by                    |
+|       | only request is held by the        |              | dispatchable request and lists the | ``admit_window_lone_*``, a     |
+|       | same-set window or hidden, so a    |              | hidden stand-back case. A lone     | listed known failure           |
 |       | lone request of p to a set that q  |              | request held by the window while   |                                |
 |       | streams could be read as starved   |              | another partition streams the set  |                                |
 |       | or as served.                      |              | stays unbounded.                   |                                |
@@ -668,6 +680,19 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | 7.3 gave a woken request only F +  |              |                                    |                                |
 |       | 2 at the earliest, with no later   |              |                                    |                                |
 |       | bound.                             |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-70 | The DR-59 case with four WBB       | share target | Free WBB entries go first to the   | the ``_wbb4`` run of           |
+|       | entries a bank, one line every     |              | fills of partitions owed two lines | ``top_share_2p_write_backs``   |
+|       | three cycles and a 60-cycle write  |              | by a signed balance, then one,     | (B 96.7% above its share       |
+|       | latency. Every entry is reserved   |              | and to the others only when no     | before the fix, 3.0% after)    |
+|       | or awaits its B while fills wait,  |              | owed fill of the bank has waited   |                                |
+|       | and free entries went to the       |              | for 16 cycles (section 7.7). A     |                                |
+|       | lowest MSHR. A's fills waited with |              | fill that waits for an entry makes |                                |
+|       | its minimum bucket full and no     |              | its partition backlogged (section  |                                |
+|       | candidate at the port, and B took  |              | 8.6).                              |                                |
+|       | the port as excess, up to 96.7%    |              |                                    |                                |
+|       | above its share. Forced lines were |              |                                    |                                |
+|       | 4 to 20 a window.                  |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 3 Status of the Covering Tests
@@ -744,13 +769,25 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 +--------------------------------------------+------------------------------------------------+
 | DR-59                                      | ``memport_forced_min0`` and the forced-charge  |
 |                                            | property pass. ``top_share_2p_write_backs``    |
-|                                            | passes but did not fail before the fix, and    |
-|                                            | ``top_share_2p_write_backs_wbb4`` is a listed  |
-|                                            | known failure of another cause                 |
+|                                            | and ``top_share_2p_write_backs_shared`` pass   |
+|                                            | but did not fail before the fix                |
 +--------------------------------------------+------------------------------------------------+
-| DR-61, DR-63, DR-64, DR-68, DR-69          | text only                                      |
+| DR-70                                      | ``top_share_2p_write_backs_wbb4`` built and    |
+|                                            | passing                                        |
 +--------------------------------------------+------------------------------------------------+
-| DR-62, DR-67                               | open, no covering test                         |
+| DR-61, DR-63, DR-64, DR-69                 | text only                                      |
 +--------------------------------------------+------------------------------------------------+
-| DR-65, DR-66                               | fixed, no covering test in the test lists      |
+| DR-62                                      | open, no covering test                         |
++--------------------------------------------+------------------------------------------------+
+| DR-65                                      | fixed. ``top_hit_throughput_weighted_b1``      |
+|                                            | builds it and is a listed known failure        |
++--------------------------------------------+------------------------------------------------+
+| DR-66                                      | ``admit_woken_oldest_*`` built and passing     |
++--------------------------------------------+------------------------------------------------+
+| DR-67                                      | open, ``admit_pool_retry_starve_b4_p64_e128``  |
+|                                            | built and a listed known failure               |
++--------------------------------------------+------------------------------------------------+
+| DR-68                                      | text only. The unbounded case is built by      |
+|                                            | ``admit_window_lone_b4_p64_e128``, a listed    |
+|                                            | known failure                                  |
 +--------------------------------------------+------------------------------------------------+

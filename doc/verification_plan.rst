@@ -73,6 +73,58 @@ new pick while an entry of the older request's group of 16 has been blocked
 by the window in the last two cycles, and a pick beside lookups of a
 partition that was urgent in the last three cycles.
 
+The admission tests are listed below. Section 7.3 of the Highworth-L2
+Specification gives no bound for a retried request that needs the pool,
+and section 7.1 none for a request whose set another partition keeps in
+the window, so ``admit_pool_retry_*`` and ``admit_window_lone_*`` apply
+a bound of their own of 64 competing allocations or lookups, more than four
+times the 15 takes that one turn of the round-robin can last. Both are
+listed known failures at this revision.
+
++------------------------------+------------------------------------------+------------------------------------------+
+| Test                         | Stimulus                                 | Checks                                   |
++==============================+==========================================+==========================================+
+| ``admit_directed_*``         | unloaded reads, both chains with memory  | presentation two cycles after the        |
+|                              | errors, retry and wake under a cap of    | request, chain order, grant rules, every |
+|                              | one, a pool emptied by reserved minima,  | request answered                         |
+|                              | quota rewrites while every MSHR is held  |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_wrr_b4_p64_e128``    | four backlogged partitions at weights 1, | each share of the weighted takes within  |
+|                              | 2, 3 and 6 in one bank                   | 15% of its weight                        |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_random_*``           | random traffic with hits, merges, waits, | reference model, grant rules, pick       |
+|                              | retries, memory errors, quota and class  | order, reserved-minimum bound            |
+|                              | rewrites and resets in mid-traffic       |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_quota_*``            | small caps, memory latency of 40 to 200  | as ``admit_random_*``                    |
+|                              | cycles, frequent quota rewrites          |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_stress_b4_p8_e128``  | stalls of every bank source, WBB waits   | as ``admit_random_*``                    |
+|                              | and retries, commit holds                |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_reset_*``            | eight resets in mid-traffic, a request   | outputs idle in reset, clean restart     |
+|                              | in the first cycle after each            |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_order_*``            | random traffic with reserved minima      | pick order of section 7.1                |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_woken_oldest_*``     | partition at a maximum of 2, its oldest  | R takes the freed MSHR, is picked in     |
+|                              | request R retried and woken, a younger   | F + 1 and allocates in F + 6 (section    |
+|                              | miss Y of R's group of 16 entries        | 7.3), and Y can be picked in F + 1 in at |
+|                              | reaching admission from F - 1 to F + 1   | least a quarter of the rounds            |
+|                              | around the free in cycle F, Y's entry    |                                          |
+|                              | below and above R's, 16 rounds           |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_pool_retry_*``       | every minimum 0, partition q holding     | R enters an MSHR before q has had 64     |
+|                              | all 16 MSHRs of a bank with a stream of  | more allocations in the bank             |
+|                              | misses whose frees are eight cycles      |                                          |
+|                              | apart, one retried miss R of partition p |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_window_lone_*``      | partition q streams hits to set S,       | the lone hit is taken before q has had   |
+|                              | partition q + 2 (``WEIGHT`` 8) to other  | 64 lookups of S taken                    |
+|                              | sets, a lone hit of partition q + 1 to   |                                          |
+|                              | S, four rounds                           |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+
 The ingress tests are listed below.
 
 +------------------------------+------------------------------------------+------------------------------------------+
@@ -336,7 +388,8 @@ array from its write ports.
 |                        |                | free MSHR, the sum of minima fits                                    |
 +------------------------+----------------+----------------------------------------------------------------------+
 | WBB                    | miss           | no two writes of one line in flight, no memory read of a line with a |
-|                        |                | valid WBB entry                                                      |
+|                        |                | valid WBB entry, free entries granted in the order of specification  |
+|                        |                | section 7.7 from the owed bits of the previous cycle                 |
 +------------------------+----------------+----------------------------------------------------------------------+
 | completion marks       | miss           | every WBB entry, victim record and dirty MSHR at the end of the walk |
 |                        |                | is marked, a mark moves with its record, a WBB mark sits on an entry |
@@ -634,7 +687,26 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | the port bytes, both by ``CNT_MEM_BYTES`` and by the lines    |
 |                                      |         | seen at the port, and the written lines are read back. The    |
 |                                      |         | ``_wbb4`` run has four WBB entries a bank, so that fills wait |
-|                                      |         | for forced drains                                             |
+|                                      |         | for entries and the grant order of specification section 7.7  |
+|                                      |         | sets the shares                                               |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_share_2p_write_backs_shared``  | DR-59   | the same shares and memory, both partitions writing to the    |
+|                                      |         | same eight sets of every bank, bank and set drawn at random   |
+|                                      |         | for each write, with the reset masks and from an empty cache, |
+|                                      |         | so that each partition's fills evict the other's dirty lines  |
+|                                      |         | and force its WBB entries. Every window must hold the         |
+|                                      |         | ``CNT_MEM_BYTES`` of A and B within 5% of 75% and 25% of the  |
+|                                      |         | port bytes. At the end each partition must have one memory    |
+|                                      |         | read per write, its lines written back plus its resident      |
+|                                      |         | lines must equal its writes, the two counters must sum to the |
+|                                      |         | port bytes, and the written lines are read back               |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_hit_throughput_weighted_b1``   | DR-65   | eight partitions at ``WEIGHT`` 1 in the weighted class read   |
+|                                      |         | resident lines of one bank (``NUM_BANKS`` 1,                  |
+|                                      |         | ``SETS_PER_BANK`` 64), each in sets of its own. R beats per   |
+|                                      |         | cycle over 20,000 cycles must reach 0.9, the figure that the  |
+|                                      |         | requirements give for hits spread over the banks, because the |
+|                                      |         | specification gives none for one bank                         |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_monitor_curve_*``              |         | loops, Zipf reuse and streams, each group bound to its own    |
 |                                      |         | partition, at the default build and at both ends of           |
@@ -1763,9 +1835,17 @@ tests, ``top_share_8p_rate3_write``, ``top_share_64p_stream`` and
 measured causes. So are the latency-class tail at two banks, the monitor
 curve under uneven traffic (``top_monitor_curve_uneven``), whose error is
 that of 1-in-128 set sampling, ``top_response_buffer_full``, whose cover
-point cannot be reached as written, and ``top_release_matrix``, which no
+point cannot be reached as written, ``top_release_matrix``, which no
 longer reaches two of its corners since the revision that joined the
-admission, share-hold and output-register changes.
+admission, share-hold and output-register changes, and
+``top_hit_throughput_weighted_b1``, whose eight weighted partitions at one
+bank get 0.886 lines per cycle against the 0.9 of hits spread over the
+banks, which it is held to for want of a one-bank figure.
+
+Of the admission review cases, ``admit_woken_oldest_*`` passes. The
+unbounded waits of DR-67 and DR-68 of the Highworth-L2 Design Review are
+built by ``admit_pool_retry_starve_b4_p64_e128`` and
+``admit_window_lone_b4_p64_e128``, which are listed known failures.
 
 ``make coverage`` is part of ``make ci``. It fails below 90% of lines or
 branches and on any unhit cover point that is not listed with its reason in
