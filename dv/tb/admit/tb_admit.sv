@@ -1797,6 +1797,110 @@ module tb_admit #(
     c_min[1] = 0;
   endtask
 
+  // Every minimum 0 and partition 4 streaming misses that hold every MSHR
+  // of bank 0. A miss of partition 5, retried on the empty pool, must enter
+  // an MSHR before partition 4 has had turn_limit more allocations there.
+  int turn_limit = 32;
+
+  // Stream misses to distinct lines, four beyond the MSHRs of the bank
+  task automatic stream_top_up(input int part, inout int tag);
+    int outstanding;
+    req_t r;
+    outstanding = script_q.size();
+    for (int e = 0; e < NE; e++) if (e_valid[e] && e_part[e] == part) outstanding++;
+    if (outstanding < NM + 4) begin
+      r = mk(part, 0, 1, 0, 2 * (tag % 256), tag);
+      tag++;
+      r.force_n = 4;
+      for (int k = 0; k < 4; k++) r.kinds[k] = F_MISS;
+      script_q.push_back(r);
+    end
+  endtask
+
+  task automatic seq_pool_turn();
+    int stream;
+    int other;
+    int tag;
+    int stream_allocs;
+    int x;
+    int retry_cyc;
+    int alloc_cyc;
+    int n;
+    longint ser;
+    req_t r;
+    stream = 4;
+    other = 5;
+
+    // Fixed memory latency and no random holds at the bank input, so that
+    // the frees keep the spacing of the stream's allocations
+    hold_pct = 0;
+    stall_pct = 0;
+    walk_pct = 0;
+    wbb_wait_pct = 0;
+    err_pct = 0;
+    fill_pct = 100;
+    port_max = 1;
+    done_delay = 0;
+    lat_min = 120;
+    lat_max = 120;
+    for (int p = 0; p < NP; p++) begin
+      c_min[p] = 0;
+      c_max[p] = NM;
+      c_lat[p] = 0;
+    end
+    wait_cycles(4);
+
+    // One stream miss every eight cycles until the bank is full, then four
+    // more waiting at all times
+    tag = 6000;
+    for (int i = 0; i < NM + 4; i++) begin
+      r = mk(stream, 0, 1, 0, 2 * (tag % 256), tag);
+      tag++;
+      r.force_n = 4;
+      for (int k = 0; k < 4; k++) r.kinds[k] = F_MISS;
+      script_q.push_back(r);
+      wait_cycles(8);
+    end
+    n = 0;
+    while (held[0][stream] < NM && n++ < 200) begin
+      stream_top_up(stream, tag);
+      @(posedge clk);
+    end
+    `CHECK(held[0][stream] == NM, ("partition %0d holds %0d of %0d MSHRs", stream, held[0][stream], NM))
+
+    ser = serial_next;
+    r = mk(other, 0, 2, 0, 1, 6900);
+    r.force_n = 4;
+    for (int k = 0; k < 4; k++) r.kinds[k] = F_MISS;
+    script_q.push_back(r);
+    x = -1;
+    retry_cyc = -1;
+    alloc_cyc = -1;
+    stream_allocs = 0;
+    n = 0;
+    while (alloc_cyc < 0 && n++ < 6000) begin
+      stream_top_up(stream, tag);
+      @(posedge clk);
+      #1;
+      if (x < 0) x = entry_of_serial(ser);
+      if (x >= 0 && retry_cyc < 0 && e_st[x] == ST_RETRY) retry_cyc = cyc;
+      if (s_out_valid[0] && int'(s_out_code[0+:OUT_W]) == OUT_ALLOC) begin
+        int y;
+        y = int'(s_out_entry[0+:ENTRY_W]);
+        if (y == x) alloc_cyc = cyc;
+        else if (retry_cyc >= 0 && e_valid[y] && e_part[y] == stream) stream_allocs++;
+      end
+    end
+    $display("pool turn: retried in cycle %0d, allocated in cycle %0d (%0d cycles), %0d allocations of partition %0d in between (limit %0d)",
+             retry_cyc, alloc_cyc, alloc_cyc - retry_cyc, stream_allocs, stream, turn_limit);
+    `CHECK(retry_cyc >= 0, ("miss of partition %0d was never retried", other))
+    `CHECK(alloc_cyc >= 0 && stream_allocs <= turn_limit,
+           ("miss of partition %0d retried in cycle %0d had no MSHR after %0d allocations of partition %0d (%0d cycles)",
+            other, retry_cyc, stream_allocs, stream, cyc - retry_cyc))
+    script_q.delete();
+    wait_idle(20000);
+  endtask
+
   // Quota rewrites while slots are held
   task automatic seq_quota_rewrite();
     req_t r;
@@ -1969,6 +2073,7 @@ module tb_admit #(
     void'($value$plusargs("force_hit=%d", force_hit));
     void'($value$plusargs("trace=%d", trace_serial));
     void'($value$plusargs("order_check=%d", order_check));
+    void'($value$plusargs("turn_limit=%d", turn_limit));
 
     // Reset values of the configuration registers
     for (int p = 0; p < NP; p++) begin
@@ -2032,6 +2137,7 @@ module tb_admit #(
     wait_cycles(init_cycles + 8);
 
     case (test_name)
+      "admit_pool_turn": seq_pool_turn();
       "admit_directed": begin
         seq_latency();
         seq_chains();
