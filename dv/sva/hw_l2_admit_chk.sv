@@ -47,7 +47,10 @@ module hw_l2_admit_chk #(
     input logic                                 newest_urgent,
     input logic [                   BANK_W-1:0] newest_bank,
     input logic [                NUM_BANKS-1:0] drop_valid,
-    input logic [        NUM_BANKS*ENTRY_W-1:0] drop_entry
+    input logic [        NUM_BANKS*ENTRY_W-1:0] drop_entry,
+    // Pool turns
+    input logic [                NUM_BANKS-1:0] turn_valid,
+    input logic [        NUM_BANKS*ENTRY_W-1:0] turn_entry
 );
 
   localparam logic [2:0] OP_READ = 3'd0;
@@ -427,6 +430,39 @@ module hw_l2_admit_chk #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Pool turns
+  // ---------------------------------------------------------------------------
+  // Turns go round the retried entries of a bank, so a retried entry waits
+  // for at most REQ_ENTRIES - 1 turns of other entries
+  logic [NUM_BANKS-1:0] turn_valid_q;
+  int turns_passed[REQ_ENTRIES];
+
+  always_ff @(posedge clk) turn_valid_q <= rst_n ? turn_valid : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < REQ_ENTRIES; e++) turns_passed[e] <= 0;
+    end else begin
+      for (int e = 0; e < REQ_ENTRIES; e++) begin
+        automatic int b = (NUM_BANKS == 1) ? 0 : int'(entries[e].bank);
+        automatic bit started = turn_valid[b] && !turn_valid_q[b];
+        automatic int owner = int'(turn_entry[b*ENTRY_W+:ENTRY_W]);
+        if (!entries[e].valid || !entry_retry[e] || (started && owner == e)) begin
+          turns_passed[e] <= 0;
+        end else if (started) begin
+          turns_passed[e] <= turns_passed[e] + 1;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < REQ_ENTRIES; e++) begin : g_turn
+    a_turn_bound :
+    assert property (@(posedge clk) disable iff (rules_off) turns_passed[e] < REQ_ENTRIES)
+    else $error("admit: retried entry %0d passed over by %0d pool turns", e, turns_passed[e]);
+  end
+
 endmodule
 
 
@@ -474,5 +510,7 @@ bind hw_l2_admit hw_l2_admit_chk #(
     .newest_urgent  (newest_urgent_reg),
     .newest_bank    (newest_bank_reg),
     .drop_valid     (drop_valid),
-    .drop_entry     (drop_entry)
+    .drop_entry     (drop_entry),
+    .turn_valid     (turn_valid_reg),
+    .turn_entry     (turn_entry_reg)
 );

@@ -29,8 +29,11 @@ module hw_l2_admit_quota_chk #(
     input logic        [               COUNT_W-1:0] total_reg,
     input logic signed [                POOL_W-1:0] pool_reg,
     input logic        [NUM_PARTITIONS*COUNT_W-1:0] used_reg,
-    input logic                                     pool_one_reg,
-    input logic                                     pool_two_reg,
+    input logic                                     turn_valid,
+    input logic        [                       5:0] turn_partition,
+    input logic                                     turn_blocked,
+    input logic        [        NUM_PARTITIONS-1:0] pool_open_reg,
+    input logic        [        NUM_PARTITIONS-1:0] pool_open_two_reg,
     input logic                                     total_free_reg,
     input logic                                     total_free_two_reg
 );
@@ -198,7 +201,6 @@ module hw_l2_admit_quota_chk #(
 
   a_pool_terms :
   assert property (@(posedge clk) disable iff (rules_off)
-      pool_one_reg == (pool_reg >= 1) && pool_two_reg == (pool_reg >= 2) &&
       total_free_reg == (int'(total_reg) < MSHRS_PER_BANK) &&
       total_free_two_reg == (int'(total_reg) + 1 < MSHRS_PER_BANK))
   else
@@ -207,6 +209,50 @@ module hw_l2_admit_quota_chk #(
         pool_reg,
         total_reg
     );
+
+  // Pool turn: the terms follow the turn kept after the previous cycle, and a
+  // take granted from the pool while another partition kept the turn two
+  // cycles before leaves a pool slot for that partition
+  logic       turn_q;
+  logic [5:0] turn_partition_q;
+  logic       turn_qq;
+  logic [5:0] turn_partition_qq;
+  always_ff @(posedge clk) begin
+    turn_q            <= turn_valid && !turn_blocked && rst_n;
+    turn_partition_q  <= turn_partition;
+    turn_qq           <= turn_q;
+    turn_partition_qq <= turn_partition_q;
+  end
+
+  logic [NUM_PARTITIONS-1:0] pool_open_expected;
+  logic [NUM_PARTITIONS-1:0] pool_open_two_expected;
+  always_comb begin
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      automatic logic other = turn_q && (int'(turn_partition_q) != p);
+      pool_open_expected[p]     = (pool_reg >= 1) && (!other || (pool_reg >= 2));
+      pool_open_two_expected[p] = (pool_reg >= 2) && (!other || (pool_reg >= 3));
+    end
+  end
+
+  a_pool_open_terms :
+  assert property (@(posedge clk) disable iff (rules_off)
+      pool_open_reg == pool_open_expected && pool_open_two_reg == pool_open_two_expected)
+  else
+    $error(
+        "admit: pool terms %b and %b, pool %0d and turn give %b and %b",
+        pool_open_reg,
+        pool_open_two_reg,
+        pool_reg,
+        pool_open_expected,
+        pool_open_two_expected
+    );
+
+  a_turn_hold :
+  assert property (@(posedge clk) disable iff (rules_off)
+      take_grant && !min_change_q && take_used >= take_min && turn_qq &&
+      turn_partition_qq != take_partition |-> pool_reg >= 2)
+  else $error("admit: pool grant to partition %0d took the slot held for partition %0d", take_partition,
+              turn_partition_qq);
 
   a_pool_definition :
   assert property (@(posedge clk) disable iff (rules_off) int'(pool_reg) == pool_expected)
@@ -254,8 +300,11 @@ bind hw_l2_admit_quota hw_l2_admit_quota_chk #(
     .total_reg         (total_reg),
     .pool_reg          (pool_reg),
     .used_reg          (used_reg),
-    .pool_one_reg      (pool_one_reg),
-    .pool_two_reg      (pool_two_reg),
+    .turn_valid        (turn_valid),
+    .turn_partition    (turn_partition),
+    .turn_blocked      (turn_blocked),
+    .pool_open_reg     (pool_open_reg),
+    .pool_open_two_reg (pool_open_two_reg),
     .total_free_reg    (total_free_reg),
     .total_free_two_reg(total_free_two_reg)
 );

@@ -213,6 +213,9 @@ module hw_l2_admit #(
   wire [   NUM_BANKS*NUM_PARTITIONS-1:0] grant_load;
   wire [   NUM_BANKS*NUM_PARTITIONS-1:0] urgent_vector;
   reg  [   NUM_BANKS*NUM_PARTITIONS-1:0] woken_reg;
+  reg  [                  NUM_BANKS-1:0] turn_valid_reg;
+  reg  [          NUM_BANKS*ENTRY_W-1:0] turn_entry_reg;
+  reg  [           NUM_BANKS*PART_W-1:0] turn_partition_reg;
 
   // Group winners and the newest request, per bank
   wire [       NUM_GROUPS*NUM_BANKS-1:0] group_urgent_valid;
@@ -664,6 +667,77 @@ module hw_l2_admit #(
       wire out_alloc = out_grant && (s_out_code[bank*OUT_W+:OUT_W] == `HW_L2_OUT_ALLOC);
       assign out_lookup[bank] = flight_head_valid && flight_head[FLIGHT_W-2];
 
+      // Pool turns of retried requests
+      // A retried request that reaches the pick through the request table
+      // comes one cycle after a fresh or woken op of another partition, so
+      // the bank's retried entries take turns at a held pool slot.
+      wire [REQ_ENTRIES-1:0] turn_request;
+      wire [REQ_ENTRIES-1:0] turn_select;
+      wire [ENTRY_W-1:0] turn_select_entry;
+      reg [PART_W-1:0] turn_select_partition;
+      wire [ENTRY_W-1:0] turn_entry = turn_entry_reg[bank*ENTRY_W+:ENTRY_W];
+      wire [PART_W-1:0] turn_partition = turn_partition_reg[bank*PART_W+:PART_W];
+      wire turn_blocked;
+
+      for (index = 0; index < REQ_ENTRIES; index = index + 1) begin : g_turn
+        assign turn_request[index] = entry_retry[index] &&
+            ((NUM_BANKS == 1) || (entry_bank[index*BANK_W+:BANK_W] == BANK));
+      end
+
+      hw_arb_rr #(
+          .N(REQ_ENTRIES)
+      ) u_turn_arb (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .request(turn_request),
+          .accept (!turn_valid_reg[bank]),
+          .grant  (turn_select)
+      );
+
+      hw_l2_admit_encode #(
+          .N(REQ_ENTRIES)
+      ) u_turn_encode (
+          .select(turn_select),
+          .index (turn_select_entry)
+      );
+
+      integer turn_index;
+      always @* begin
+        turn_select_partition = {PART_W{1'b0}};
+        for (turn_index = 0; turn_index < REQ_ENTRIES; turn_index = turn_index + 1) begin
+          if (turn_select[turn_index]) begin
+            turn_select_partition = turn_select_partition | entry_part[turn_index*PART_W+:PART_W];
+          end
+        end
+      end
+
+      // A turn ends when its partition takes a granted op here, when its
+      // entry leaves the retry state, or when its partition cannot be granted
+      // for a reason the pool does not cure. The pool terms drop the hold in
+      // the cycle of the end, so that the next pick is not held for a turn
+      // that has already ended.
+      wire turn_taken = taken[bank] && m_op_grant[bank] &&
+          (m_op_partition[bank*PART_W+:PART_W] == turn_partition);
+      wire turn_kept = turn_valid_reg[bank] && !turn_taken && entry_retry[turn_entry];
+      wire turn_end = !turn_kept || turn_blocked;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          turn_valid_reg[bank] <= 1'b0;
+        end else if (!turn_valid_reg[bank]) begin
+          turn_valid_reg[bank] <= |turn_request;
+        end else if (turn_end) begin
+          turn_valid_reg[bank] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!turn_valid_reg[bank]) begin
+          turn_entry_reg[bank*ENTRY_W+:ENTRY_W]   <= turn_select_entry;
+          turn_partition_reg[bank*PART_W+:PART_W] <= turn_select_partition;
+        end
+      end
+
       // Miss-slot accounting
       hw_l2_admit_quota #(
           .NUM_PARTITIONS(NUM_PARTITIONS),
@@ -688,6 +762,9 @@ module hw_l2_admit #(
           .cfg_mshr_max        (mshr_max_reg),
           .cfg_latency_class   (cfg_latency_class),
           .port_waiting        (s_port_waiting[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
+          .turn_valid          (turn_kept),
+          .turn_partition      (turn_partition),
+          .turn_blocked        (turn_blocked),
           .grant_now           (grant_now[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .grant_possible      (grant_possible[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .urgent              (urgent_vector[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),

@@ -35,6 +35,10 @@ module hw_l2_admit_quota #(
     input  wire [NUM_PARTITIONS*COUNT_W-1:0] cfg_mshr_max,
     input  wire [        NUM_PARTITIONS-1:0] cfg_latency_class,
     input  wire [        NUM_PARTITIONS-1:0] port_waiting,
+    // Pool turn of a retried request
+    input  wire                              turn_valid,
+    input  wire [                PART_W-1:0] turn_partition,
+    output wire                              turn_blocked,
     // Grants and classes
     output wire [        NUM_PARTITIONS-1:0] grant_now,
     output reg  [        NUM_PARTITIONS-1:0] grant_possible,
@@ -142,7 +146,10 @@ module hw_l2_admit_quota #(
   wire pool_base_one = (pool_base >= $signed(POOL_ONE));
   wire pool_base_two = (pool_base >= $signed(POOL_ONE + POOL_ONE));
   wire pool_base_three = (pool_base >= $signed(POOL_ONE + POOL_ONE + POOL_ONE));
+  wire pool_base_four = (pool_base >= $signed(POOL_ONE + POOL_ONE + POOL_ONE + POOL_ONE));
   wire pool_one_next = take_grows ? pool_base_two : pool_base_one;
+  wire pool_two_next = take_grows ? pool_base_three : pool_base_two;
+  wire pool_three_next = take_grows ? pool_base_four : pool_base_three;
 
   // Total before the take
   wire [COUNT_W:0] total_base = {1'b0, total_reg} - (out_return ? WIDE_ONE : {(COUNT_W + 1) {1'b0}}) -
@@ -157,8 +164,6 @@ module hw_l2_admit_quota #(
   // names with one take more. Frees, returns and minimum changes of a cycle
   // reach them at the end of the cycle, so the pick sees a release one cycle
   // late.
-  reg pool_one_reg;
-  reg pool_two_reg;
   reg total_free_reg;
   reg total_free_two_reg;
   reg [NUM_PARTITIONS-1:0] below_min_reg;
@@ -168,15 +173,11 @@ module hw_l2_admit_quota #(
     if (!rst_n) begin
       total_reg          <= {COUNT_W{1'b0}};
       pool_reg           <= POOL_RESET;
-      pool_one_reg       <= (MSHRS_PER_BANK >= 1);
-      pool_two_reg       <= (MSHRS_PER_BANK >= 2);
       total_free_reg     <= (MSHRS_PER_BANK >= 1);
       total_free_two_reg <= (MSHRS_PER_BANK >= 2);
     end else begin
       total_reg <= total_next;
       pool_reg <= pool_next;
-      pool_one_reg <= pool_one_next;
-      pool_two_reg <= take_grows ? pool_base_three : pool_base_two;
       total_free_reg <= total_free_next;
       total_free_two_reg <= take_grant ? (total_base + WIDE_TWO < MSHR_WIDE) :
           (total_base + WIDE_ONE < MSHR_WIDE);
@@ -186,8 +187,19 @@ module hw_l2_admit_quota #(
   // ---------------------------------------------------------------------------
   // Per-partition counts and terms
   // ---------------------------------------------------------------------------
+  // While a retried request holds the pool turn, the last pool slot is kept
+  // for its partition. Each partition's pool terms are registered with the
+  // turn that stays after the cycle, so the table and the pick see a new turn
+  // one cycle after it starts, both from the same registers.
+  reg [NUM_PARTITIONS-1:0] pool_open_reg;
+  reg [NUM_PARTITIONS-1:0] pool_open_two_reg;
+  wire [NUM_PARTITIONS-1:0] turn_stuck;
+
   wire take_below = part_bit(below_min_reg, take_partition);
-  wire pool_after_take = take_below ? pool_one_reg : pool_two_reg;
+
+  assign turn_blocked = |turn_stuck;
+
+  wire turn_hold = turn_valid && !turn_blocked;
 
   wire [NUM_PARTITIONS-1:0] grant_idle;
   wire [NUM_PARTITIONS-1:0] grant_self;
@@ -209,6 +221,12 @@ module hw_l2_admit_quota #(
       wire out_here = out_grant && (out_partition == PART);
       wire return_here = out_return && (out_partition == PART);
       wire change_here = min_change_valid && (min_change_partition == PART);
+      wire turn_here = turn_valid && (turn_partition == PART);
+      wire turn_other = turn_hold && (turn_partition != PART);
+
+      // Pool slots this partition may take, with no take and after one
+      wire pool_open_next = pool_one_next && (!turn_other || pool_two_next);
+      wire pool_open_two_next = pool_two_next && (!turn_other || pool_three_next);
 
       // The used count is taken again from held plus granted in every cycle,
       // so that it can never drift from them, and the compares read its copy.
@@ -236,6 +254,8 @@ module hw_l2_admit_quota #(
           below_min_one_reg[index]            <= 1'b0;
           urgent[index]                       <= 1'b0;
           grant_possible[index]               <= 1'b0;
+          pool_open_reg[index]                <= (MSHRS_PER_BANK >= 1);
+          pool_open_two_reg[index]            <= (MSHRS_PER_BANK >= 2);
         end else begin
           held_reg[index*COUNT_W+:COUNT_W] <= held_reg[index*COUNT_W+:COUNT_W] +
               (alloc_here ? COUNT_ONE : {COUNT_W{1'b0}}) - (free_here ? COUNT_ONE : {COUNT_W{1'b0}});
@@ -248,7 +268,9 @@ module hw_l2_admit_quota #(
               (base_wide + WIDE_ONE < min_next);
           urgent[index] <= cfg_latency_class[index] || below_min_next;
           grant_possible[index] <= total_free_next && below_max_next &&
-              (below_min_next || (pool_one_next && !port_waiting[index]));
+              (below_min_next || (pool_open_next && !port_waiting[index]));
+          pool_open_reg[index] <= pool_open_next;
+          pool_open_two_reg[index] <= pool_open_two_next;
         end
       end
 
@@ -256,10 +278,13 @@ module hw_l2_admit_quota #(
       // of another partition
       wire below_max = (used_wide < maximum);
       wire below_max_one = (used_wide + WIDE_ONE < maximum);
-      wire pool_after_self = below_min_reg[index] ? pool_one_reg : pool_two_reg;
+      wire pool_after_self = below_min_reg[index] ? pool_open_reg[index] : pool_open_two_reg[index];
+      wire pool_after_take = take_below ? pool_open_reg[index] : pool_open_two_reg[index];
+
+      assign turn_stuck[index] = turn_here && (!below_max || port_waiting[index]);
 
       assign grant_idle[index] = total_free_reg && below_max &&
-          (below_min_reg[index] || (pool_one_reg && !port_waiting[index]));
+          (below_min_reg[index] || (pool_open_reg[index] && !port_waiting[index]));
       assign grant_self[index] = total_free_two_reg && below_max_one &&
           (below_min_one_reg[index] || (pool_after_self && !port_waiting[index]));
       assign grant_other[index] = total_free_two_reg && below_max &&

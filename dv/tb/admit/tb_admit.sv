@@ -530,6 +530,15 @@ module tb_admit #(
     return e_st[e] == ST_PEND || (e_st[e] == ST_RETRY && is_lookup_code(e_code[e]));
   endfunction
 
+  // The last pool slot of bank b may be held for a retried request of
+  // another partition than p. The model does not follow the turn itself, so
+  // such a request of p is judged neither ready nor late.
+  function automatic bit turn_elsewhere(input int b, input int p);
+    if (hg(b, p) < c_min[p] || pool_of(b, 0) >= 2) return 0;
+    for (int u = 0; u < NE; u++) if (e_valid[u] && e_bank[u] == b && e_part[u] != p && e_st[u] == ST_RETRY) return 1;
+    return 0;
+  endfunction
+
   // Dispatchable in the model, window not considered
   function automatic bit dispatchable(input int e);
     int b;
@@ -541,7 +550,7 @@ module tb_admit #(
       ST_PEND: return ps_released(e) && li_released(e) && (!e_write[e] || e_wdata[e]);
       ST_RETRY:
       if (e_code[e] == OP_MOVE_WRITE) return 1;
-      else return grant_ok(b, p, 0, pw_cur[b][p]);
+      else return grant_ok(b, p, 0, pw_cur[b][p]) && !turn_elsewhere(b, p);
       ST_RETRY_WBB: return wbbf_cur[b];
       ST_REL: return 1;
       default: return 0;
