@@ -645,14 +645,14 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | loaded miss latency, again at      |              |                                    |                                |
 |       | every wake.                        |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-67 | Every minimum 0, q streams misses  | starvation   | Not fixed. The case predates the   | open, listed as a known issue  |
-|       | and holds all 16 MSHRs of a bank,  |              | change. Section 7.3 states it, and |                                |
-|       | and p has one retried miss R. At   |              | a fix needs a per-bank record of   |                                |
-|       | each free, q's fresh miss is       |              | retried requests waiting for the   |                                |
-|       | picked in F + 1, before R reaches  |              | pool on the grant path.            |                                |
-|       | the pick in F + 2, and R never     |              |                                    |                                |
-|       | gets a grant, so the responses of  |              |                                    |                                |
-|       | its AXI ID wait behind it.         |              |                                    |                                |
+| DR-67 | Every minimum 0, q streams misses  | starvation   | Fixed. The retried entries of each | ``admit_pool_turn_*`` at two   |
+|       | and holds all 16 MSHRs of a bank,  |              | bank take turns at the pool, in    | builds (the retried miss       |
+|       | and p has one retried miss R. At   |              | entry order, and while one holds   | starved before the fix and now |
+|       | each free, q's fresh miss is       |              | the turn the last pool slot is     | enters an MSHR within two of   |
+|       | picked in F + 1, before R reaches  |              | kept for its partition. Section    | the stream's allocations),     |
+|       | the pick in F + 2, and R never     |              | 7.3 states the rule and its bound  | ``a_turn_bound``,              |
+|       | gets a grant, so the responses of  |              | of REQ_ENTRIES - 1 turns.          | ``a_turn_hold`` and the pool   |
+|       | its AXI ID wait behind it.         |              |                                    | task of ``fv_admit_quota``     |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-68 | Section 7.1 did not say how the    | text,        | Section 7.1 states the pointer     | text only; the unbounded case  |
 |       | pointer moves when a partition's   | starvation   | rule as built, defines a           | is listed as a known issue     |
@@ -750,7 +750,9 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 +--------------------------------------------+------------------------------------------------+
 | DR-61, DR-63, DR-64, DR-68, DR-69          | text only                                      |
 +--------------------------------------------+------------------------------------------------+
-| DR-62, DR-67                               | open, no covering test                         |
+| DR-62                                      | open, no covering test                         |
++--------------------------------------------+------------------------------------------------+
+| DR-67                                      | ``admit_pool_turn_*`` built and passing        |
 +--------------------------------------------+------------------------------------------------+
 | DR-65, DR-66                               | fixed, no covering test in the test lists      |
 +--------------------------------------------+------------------------------------------------+

@@ -964,8 +964,9 @@ partition p in bank b needs every condition below:
 * an MSHR of the bank is free after all outstanding grants;
 * held plus granted of p is below its maximum (``PART_MSHR.MAX``);
 * held plus granted of p is below its minimum (``PART_MSHR.MIN``), or
-  the bank's unreserved pool is positive and the share hold of p in the
-  bank is clear (section 7.6).
+  the bank's unreserved pool is positive, the share hold of p in the bank
+  is clear (section 7.6) and the pool turn of the bank leaves p a slot
+  (section 7.3).
 
 The pool is the free MSHRs, less outstanding grants, less the unused
 reservation max(0, minimum - held - granted) of every partition, kept as a
@@ -1016,19 +1017,33 @@ picked in cycle F + 1, taken at the bank input in cycle F + 2 at the
 earliest and allocates in cycle F + 6. When a ready request of its group of
 16 entries comes before it in the weighted order, the woken request stands
 back for it (section 7.1) and is picked in cycle F + 2 at the earliest.
-No later bound is given, because the pick follows the order of section 7.1
-and only the misses of section 7.4 are bounded.
+No later bound in cycles is given, because the pick follows the order of
+section 7.1.
 
-A retried request that needs the pool is not preferred to fresh requests.
-Only a partition's own MSHRs wake its requests early, so a request of a
-partition that holds no MSHR in the bank reaches the pick through the
-request table, two cycles after the free (section 7.5). A fresh miss of
-another partition picked in the cycle after the free takes the pool slot
-first, and the retried request then loses its grant at the take. While
-such misses keep coming at every free, the retried request is never
-granted, and responses that share its AXI ID wait behind it (section 6.4).
-Software that needs a bound for such a partition gives it a reserved
-minimum.
+A retried request that needs the pool reaches the pick through the request
+table two cycles after the free (section 7.5), one cycle after a fresh or
+woken op of another partition can be picked for the same slot. The retried
+requests of each bank therefore take turns at the pool. The turn goes round
+the request table entries that are retried in that bank, in entry order from
+the entry after the last holder. While an entry holds the turn, the last
+slot of the pool is kept for its partition, and another partition gets a
+grant from the pool only while the pool is two or more. The turn passes on
+when any of the following happens:
+
+* the holder's partition has an op with a grant taken at the bank input;
+* the holder leaves the retry state;
+* the holder's partition is at its maximum in the bank or held by the share
+  hold (section 7.6).
+
+The grant terms follow the turn that stays after each cycle, so a new turn
+keeps the slot from the second pick after it starts, and a turn that ends
+frees the slot for the next pick. A retried request gets the turn after at
+most ``REQ_ENTRIES`` - 1 turns of other entries of its bank. The bound is
+given in turns rather than cycles, because the holder is still picked in
+the weighted order of section 7.1 and the slot is kept until it is used. A
+younger request of the holder's partition can take the kept slot first,
+which also ends the turn, so the turn bounds the wait behind other
+partitions only.
 
 7.4 Reserved-Minimum Bound
 --------------------------

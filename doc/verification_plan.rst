@@ -73,6 +73,18 @@ new pick while an entry of the older request's group of 16 has been blocked
 by the window in the last two cycles, and a pick beside lookups of a
 partition that was urgent in the last three cycles.
 
+The testbench does not follow the pool turn of Specification section 7.3.
+A retried request that needs the pool is therefore not judged eligible
+while the pool of its bank is below two and a retried request of another
+partition waits there, so the order checks skip such a request. The turn
+is checked by the admission checker instead: a retried entry is passed
+over by fewer than ``REQ_ENTRIES`` turns (``a_turn_bound``), and a pool
+grant leaves the last slot to the partition that keeps the turn
+(``a_turn_hold`` in the miss-slot checker). ``admit_pool_turn_*`` streams
+misses of one partition into every MSHR of bank 0 with a fixed memory
+latency and requires a retried miss of another partition to enter an MSHR
+within 32 allocations of the stream.
+
 The ingress tests are listed below.
 
 +------------------------------+------------------------------------------+------------------------------------------+
@@ -395,8 +407,9 @@ reset, and passes only when the rule fires.
 The top-level tests are listed below. The finding column names the row of
 the Highworth-L2 Design Review that the test covers. Every row of that
 table has a directed test here, except DR-23, covered by
-``memport_late_start``, and DR-30, covered by the same-set window property
-of section 10. The corner cases named in the requirements are
+``memport_late_start``, DR-30, covered by the same-set window property
+of section 10, and DR-67, covered by the admission tests
+``admit_pool_turn_*``. The corner cases named in the requirements are
 ``top_shrink_sweep``, ``top_wbb_victim_read``, ``top_one_way_conflict``,
 ``top_umon_rebind`` and ``top_clean_min_hold``. Every counterexample of
 Highworth-L2 Protocol Models becomes one more directed test, named
@@ -1381,7 +1394,9 @@ their results are listed below.
 +------------------------+--------------+------------------------------------------------------+----------+------------------+
 | pool                   | admit        | the pool equals ``MSHRS_PER_BANK`` less the sum of   | complete | proved           |
 |                        |              | max(held plus granted, minimum), and a grant above   |          | (k-induction)    |
-|                        |              | the minimum needs a positive pool and port room      |          |                  |
+|                        |              | the minimum needs a positive pool and port room and  |          |                  |
+|                        |              | leaves the last pool slot to another partition that  |          |                  |
+|                        |              | keeps the pool turn                                  |          |                  |
 +------------------------+--------------+------------------------------------------------------+----------+------------------+
 | occupancy              | bank, umon   | every occupancy counter equals the valid ways it     | 18       | bounded pass     |
 |                        |              | owns, one cycle behind the tag writes                |          |                  |
@@ -1423,8 +1438,8 @@ are listed below.
 +------------------------+-----------------------+---------------------------------------------+----------------------------------------------+
 | quota, reserved grant, | ``fv_admit_quota``    | see below                                   | ``a_grant_slot``, ``a_grant_max``,           |
 | pool                   |                       |                                             | ``a_grant_pool``, ``a_pool_definition``,     |
-|                        |                       |                                             | ``a_urgent_class``, ``a_reserved_grant``     |
-|                        |                       |                                             | (miss-slot checker)                          |
+|                        |                       |                                             | ``a_urgent_class``, ``a_reserved_grant``,    |
+|                        |                       |                                             | ``a_turn_hold`` (miss-slot checker)          |
 +------------------------+-----------------------+---------------------------------------------+----------------------------------------------+
 | occupancy              | ``fv_occupancy``      | none beyond reset. The counters are         | ``a_occ_event_exact``, ``a_occ_event_quiet`` |
 |                        |                       | compared once the init walk has cleared     | (bank checker)                               |
@@ -1487,7 +1502,9 @@ a separate task that assumes the proved quota properties. The pool row is
 proved by k-induction (smtbmc with yices, depth 4) in a third task that
 assumes the same properties, with no invariant beyond them. Depth 4 took
 365 and 452 seconds in two runs, and depth 3 passed in 514 seconds, all on
-the machine loaded five to ten times over its cores.
+the machine loaded five to ten times over its cores. With the pool turn
+property the task took 828 seconds of its 1,200-second limit in one run on
+the shared machine.
 Strengthening invariants were also tried, checked as assertions in the
 pool task: the reset state in the first cycle after a reset, the four
 registered comparisons of each partition's used count against its applied

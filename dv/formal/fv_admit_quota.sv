@@ -26,6 +26,9 @@ module fv_admit_quota #(
     input logic        [NUM_PARTITIONS*COUNT_W-1:0] cfg_mshr_max,
     input logic        [        NUM_PARTITIONS-1:0] cfg_latency_class,
     input logic        [        NUM_PARTITIONS-1:0] port_waiting,
+    input logic                                     turn_valid,
+    input logic        [                PART_W-1:0] turn_partition,
+    input logic                                     turn_blocked,
     input logic        [        NUM_PARTITIONS-1:0] grant_now,
     input logic        [        NUM_PARTITIONS-1:0] urgent,
     input logic        [NUM_PARTITIONS*COUNT_W-1:0] held_reg,
@@ -178,6 +181,22 @@ module fv_admit_quota #(
   wire grant_pool_ok = !take_grant || take_used < take_min || min_change_reg ||
       (pool_ref > 0 && !waiting_reg[take_index]);
 
+  // A pool grant while another partition kept the turn two cycles before
+  // leaves the last pool slot to that partition
+  logic              turn_reg = 1'b0;
+  logic [PART_W-1:0] turn_partition_reg;
+  logic              turn_old_reg = 1'b0;
+  logic [PART_W-1:0] turn_partition_old_reg;
+  always_ff @(posedge clk) begin
+    turn_reg               <= turn_valid && !turn_blocked && rst_n;
+    turn_partition_reg     <= turn_partition;
+    turn_old_reg           <= turn_reg;
+    turn_partition_old_reg <= turn_partition_reg;
+  end
+
+  wire turn_hold_ok = !take_grant || take_used < take_min || min_change_reg || !turn_old_reg ||
+      turn_partition_old_reg == take_partition || pool_ref >= 2;
+
   always_ff @(posedge clk) begin
     if (live) begin
       if (COUNTS_ASSUMED) begin
@@ -192,6 +211,7 @@ module fv_admit_quota #(
       if (POOL_CHECKED) begin
         a_pool : assert (pool_ok);
         a_grant_pool : assert (grant_pool_ok);
+        a_turn_hold : assert (turn_hold_ok);
       end
     end
   end
@@ -230,6 +250,7 @@ module fv_admit_quota #(
       cover (out_grant && !out_alloc && free_valid && take_grant && take_partition == out_partition);
       c_negative : cover (pool_reg < 0);
       c_reserved_empty_pool : cover (quiet && g_part[1].reserved_room && pool_ref == 0);
+      c_turn_hold : cover (turn_old_reg && pool_ref == 1 && take_grant && take_partition == turn_partition_old_reg);
     end
   end
 
@@ -258,6 +279,9 @@ bind hw_l2_admit_quota fv_admit_quota #(
     .cfg_mshr_max        (cfg_mshr_max),
     .cfg_latency_class   (cfg_latency_class),
     .port_waiting        (port_waiting),
+    .turn_valid          (turn_valid),
+    .turn_partition      (turn_partition),
+    .turn_blocked        (turn_blocked),
     .grant_now           (grant_now),
     .urgent              (urgent),
     .held_reg            (held_reg),
