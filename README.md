@@ -112,7 +112,7 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 | Latency-class hits, other partitions saturating every bank, 99th percentile | 16 cycles | 15 cycles over 10,017 hits; 17 at two banks (missed, see known issues) | `make test` (`top_latency_class`, `top_latency_class_b2`) |
 | Miss streams at 64, 128, 256 and 1,024-byte strides, clean victims, memory port busy | 85% | 86.6%, 86.4%, 86.3%, 85.6% | `make test` (`top_miss_stride_*_clean`) |
 | The same streams with dirty victims, R plus W beats per cycle | 85% | 100.0% at every stride, the regulator's cap at its reset shares | `make test` (`top_miss_stride_*_dirty`) |
-| Miss within its partition's reserved minimum, handshake to MSHR entry | 16 cycles | worst 13 cycles, 13 with fills and quota pressure, 13 with every bank saturated and a streaming tenant holding the spare MSHRs; with every condition of the specification judged from port events under a latency-class and a streaming tenant, 251 of 300 misses qualify and the slowest enters in 13 cycles; two admission unit tests break the bound in Verilator (see known issues) | `make test` (`top_min_entry`, `top_min_entry_stress`, `top_min_entry_loaded`, `top_min_entry_bound`) |
+| Miss within its partition's reserved minimum, handshake to MSHR entry | 16 cycles | worst 13 cycles, 12 with fills and quota pressure, 12 with every bank saturated and a streaming tenant holding the spare MSHRs; with every condition of the specification judged from port events under a latency-class and a streaming tenant, 234 of 300 misses qualify and the slowest enters in 13 cycles; two admission unit tests break the bound in Verilator (see known issues) | `make test` (`top_min_entry`, `top_min_entry_stress`, `top_min_entry_loaded`, `top_min_entry_bound`) |
 | Bandwidth shares, memory oversubscribed, worst 8,192-cycle window against the expected share | 5% | 0.4% (90/10, DR-12), 0.1% (two partitions, one line every 3 cycles), 0.3% (two, dirty victims, every 5 cycles), 2.4% (four, every 2 cycles, writes), 0.5% (four, MIN below MAX), 3.9% (four, every 5 cycles, mixed), 1.7% (eight, every 5 cycles), 4.4% (eight, every 2 cycles), 4.0% (eight, one partition alone and then joined, after the join), 0.1% (two, partial-write misses over dirty lines, every 3 cycles); four cases missed, see known issues | `make test` (`top_share_*`) |
 | Monitor miss curves against the full-cache LRU figure, every way count with 1,000 misses | 10% | 0.0% for loops, Zipf reuse and streams at 1 in 128, 16 and 4 sampling, with traffic that repeats every set; 33.2% worst with Zipf reuse over lines on random sets at 1 in 128 (missed, see known issues) | `make test` (`top_monitor_curve_*`) |
 | Address-range clean with other partitions' reserved minima holding every miss slot | | done in 811 cycles | `make test` (`top_clean_min_hold`) |
