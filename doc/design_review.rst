@@ -658,14 +658,16 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | loaded miss latency, again at      |              |                                    |                                |
 |       | every wake.                        |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-67 | Every minimum 0, q streams misses  | starvation   | Not fixed. The case predates the   | ``admit_pool_retry_starve_*``, |
-|       | and holds all 16 MSHRs of a bank,  |              | change. Section 7.3 states it, and | a listed known failure. R has  |
-|       | and p has one retried miss R. At   |              | a fix needs a per-bank record of   | no MSHR after 64 allocations   |
-|       | each free, q's fresh miss is       |              | retried requests waiting for the   | of the streaming partition     |
-|       | picked in F + 1, before R reaches  |              | pool on the grant path.            |                                |
-|       | the pick in F + 2, and R never     |              |                                    |                                |
-|       | gets a grant, so the responses of  |              |                                    |                                |
-|       | its AXI ID wait behind it.         |              |                                    |                                |
+| DR-67 | Every minimum 0, q streams misses  | starvation   | Fixed. The retried entries of each | ``admit_pool_turn_*`` at two   |
+|       | and holds all 16 MSHRs of a bank,  |              | bank take turns at the pool, in    | builds and                     |
+|       | and p has one retried miss R. At   |              | entry order, and while one holds   | ``admit_pool_retry_starve_*``  |
+|       | each free, q's fresh miss is       |              | the turn the last pool slot is     | (the retried miss starved      |
+|       | picked in F + 1, before R reaches  |              | kept for its partition. Section    | before the fix and now enters  |
+|       | the pick in F + 2, and R never     |              | 7.3 states the rule and its bound  | an MSHR within two of the      |
+|       | gets a grant, so the responses of  |              | of REQ_ENTRIES - 1 turns.          | stream's allocations),         |
+|       | its AXI ID wait behind it.         |              |                                    | ``a_turn_bound``,              |
+|       |                                    |              |                                    | ``a_turn_hold`` and the pool   |
+|       |                                    |              |                                    | task of ``fv_admit_quota``     |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-68 | Section 7.1 did not say how the    | text,        | Section 7.1 states the pointer     | text only. The unbounded case  |
 |       | pointer moves when a partition's   | starvation   | rule as built, defines a           | is built by                    |
@@ -829,8 +831,9 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 +--------------------------------------------+------------------------------------------------+
 | DR-66                                      | ``admit_woken_oldest_*`` built and passing     |
 +--------------------------------------------+------------------------------------------------+
-| DR-67                                      | open, ``admit_pool_retry_starve_b4_p64_e128``  |
-|                                            | built and a listed known failure               |
+| DR-67                                      | ``admit_pool_turn_*`` and                      |
+|                                            | ``admit_pool_retry_starve_*`` built and        |
+|                                            | passing                                        |
 +--------------------------------------------+------------------------------------------------+
 | DR-68                                      | text only. The unbounded case is built by      |
 |                                            | ``admit_window_lone_b4_p64_e128``, a listed    |
