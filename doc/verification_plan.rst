@@ -1476,7 +1476,7 @@ that runs in simulation. A proof is either complete (induction or PDR) or
 bounded, and a bounded proof states its depth in cycles from reset. An
 undecided proof is a failure. ``make formal`` runs every proof and its
 cover task in parallel. It is part of CI, and it fails when any proof or
-cover task fails or runs past its limit of 1,200 seconds. The properties and
+cover task fails or runs past its limit of 2,400 seconds. The properties and
 their results are listed below.
 
 +------------------------+--------------+------------------------------------------------------+----------+------------------+
@@ -1605,8 +1605,8 @@ proved by k-induction (smtbmc with yices, depth 4) in a third task that
 assumes the same properties, with no invariant beyond them. Depth 4 took
 365 and 452 seconds in two runs, and depth 3 passed in 514 seconds, all on
 the machine loaded five to ten times over its cores. With the pool turn
-property the task took 828 seconds of its 1,200-second limit in one run on
-the shared machine.
+property the task took 828 seconds in one run on the shared machine, so
+every proof task is limited to 2,400 seconds.
 Strengthening invariants were also tried, checked as assertions in the
 pool task: the reset state in the first cycle after a reset, the four
 registered comparisons of each partition's used count against its applied

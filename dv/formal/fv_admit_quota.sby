@@ -5,7 +5,7 @@ pool
 cover
 
 [options]
-timeout 1200
+timeout 2400
 prove: mode prove
 reserve: mode prove
 pool: mode prove

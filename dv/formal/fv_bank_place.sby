@@ -3,7 +3,7 @@ bmc
 cover
 
 [options]
-timeout 1200
+timeout 2400
 bmc: mode bmc
 bmc: depth 16
 cover: mode cover

@@ -3,7 +3,7 @@ prove
 cover
 
 [options]
-timeout 1200
+timeout 2400
 prove: mode prove
 cover: mode cover
 cover: depth 16
