@@ -773,7 +773,9 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 |                                            | but did not fail before the fix                |
 +--------------------------------------------+------------------------------------------------+
 | DR-70                                      | ``top_share_2p_write_backs_wbb4`` built and    |
-|                                            | passing                                        |
+|                                            | passing, and                                   |
+|                                            | ``top_share_2p_write_backs_shared_wbb4`` is a  |
+|                                            | listed known failure                           |
 +--------------------------------------------+------------------------------------------------+
 | DR-61, DR-63, DR-64, DR-68, DR-69          | text only                                      |
 +--------------------------------------------+------------------------------------------------+

@@ -647,7 +647,9 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | port bytes. At the end each partition must have one memory    |
 |                                      |         | read per write, its lines written back plus its resident      |
 |                                      |         | lines must equal its writes, the two counters must sum to the |
-|                                      |         | port bytes, and the written lines are read back               |
+|                                      |         | port bytes, and the written lines are read back. The          |
+|                                      |         | ``_wbb4`` run has four WBB entries a bank and is a listed     |
+|                                      |         | known failure                                                 |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_hit_throughput_weighted_b1``   | DR-65   | eight partitions at ``WEIGHT`` 1 in the weighted class read   |
 |                                      |         | resident lines of one bank (``NUM_BANKS`` 1,                  |
