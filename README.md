@@ -219,7 +219,7 @@ and left open.
 - Timing of the full top: admission alone keeps the 235 ps margin (+55 ps, 461,402 cells, 13% more than before its weighted class kept two orders), but the full top synthesized with its units kept whole missed the margin by 150 ps (the clock itself met by 85 ps) at an earlier revision. The full top was not synthesized at this revision. The memory port keeps the margin by 1.5 ps. Its worst paths run from a miss unit's selected fill MSHR through the bank's input arbitration to `m_op_ready`, and from there through admission's write slot into another bank's second pick stage and held rank. Meeting the margin needs an earlier ready from the bank or a pick evaluated for both outcomes of the take.
 - Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 0 ps and the memory port by 3 ps.
 - `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles and is listed in `dv/known_failures.txt`.
-- Bandwidth shares: four cases miss 5% and are listed in `dv/known_failures.txt`. Eight partitions with writes at one line every 3 cycles (`top_share_8p_rate3_write`, 8.6%): the share hold splits the excess in proportion to the MSHRs each partition recycles rather than equally. 64 partitions with one streaming tenant (`top_share_64p_stream`, 16.4%): the 2/256 partitions get more than their expected bytes. A partition that wrote alone and then reads (`top_share_owed_turns`, 6.2%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. `top_share_4p_rate5_mixed` passes at 3.9% and `top_share_8p_rate2` at 4.4%, and the first gave 3.4% to 6.4% at an earlier revision when only the testbench's random stream changed. With four WBB entries a bank (`top_share_2p_write_backs_wbb4`, 3.0%) the port carries about 2,360 lines a window against 2,730, because every entry of a bank is reserved or waits for its B while fills wait; the grant order of the specification's section 7.7 keeps the shares but not the rate. When both partitions also share their sets (`top_share_2p_write_backs_shared_wbb4`), B is 46.9% above its share at seed 2 and 17.7% to 46.9% over three seeds. The grant order holds there. With bank and set drawn at random, A's requests pile up in partition-and-set chains behind lookups that are retried for want of an MSHR, so two of the banks see few of A's misses, its fills seldom wait and the free entries go to B. The same sets in a fixed order give 5.7% and 4.7%. The forced-line charging fault of DR-59 did not show in `top_share_2p_write_backs` (within 0.7% before the fix, 0.2% after), so no top-level test fails without that fix; `memport_forced_min0` does.
+- Bandwidth shares: four cases miss 5% and are listed in `dv/known_failures.txt`. Eight partitions with writes at one line every 3 cycles (`top_share_8p_rate3_write`, 8.6%): the share hold splits the excess in proportion to the MSHRs each partition recycles rather than equally. 64 partitions with one streaming tenant (`top_share_64p_stream`, 16.4%): the 2/256 partitions get more than their expected bytes. A partition that wrote alone and then reads (`top_share_owed_turns`, 6.2%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. `top_share_4p_rate5_mixed` passes at 3.9% and `top_share_8p_rate2` at 4.4%, and the first gave 3.4% to 6.4% at an earlier revision when only the testbench's random stream changed. With four WBB entries a bank (`top_share_2p_write_backs_wbb4`, 3.0%) the port carries about 2,360 lines a window against 2,730, because every entry of a bank is reserved or waits for its B while fills wait; the grant order of the specification's section 7.7 keeps the shares but not the rate. When both partitions also share their sets (`top_share_2p_write_backs_shared_wbb4`), B is 46.9% above its share at seed 2 and 17.7% to 46.9% over three seeds. The grant order holds there. With bank and set drawn at random, A's requests pile up in partition-and-set chains behind lookups that are retried for want of an MSHR, so two of the banks see few of A's misses, its fills seldom wait and the free entries go to B. The same sets in a fixed order give B 4.0% to 5.7% above its share. The forced-line charging fault of DR-59 did not show in `top_share_2p_write_backs` (within 0.7% before the fix, 0.2% after), so no top-level test fails without that fix; `memport_forced_min0` does.
 - The share hold (Specification, section 7.6) was changed after its design review, and the changed rule was not reviewed again. A partition refused a grant for its own reason (at its `PART_MSHR.MAX`) still counts as having demand and can keep the last quarter of nearly full banks from the others, priority by whole lines owed favours large shares, and no test runs a `PART_BW.MIN` 0 or lightly loaded partition beside a guaranteed one. Minima that reserve every MSHR of a bank hang requests of other partitions that share an AXI ID with a partition that has no minimum (DR-46), which is documented and not refused by the registers. A lowered maximum's first cycle in force is not defined (DR-50).
 - Admission: a retried miss can be starved by its own partition's younger hits, which take every returned grant first (DR-53), and a partition below its minimum makes all its lookups urgent, which can hold back latency-class and non-urgent requests of the bank (DR-54). A retried miss that needs the pool is never granted while another partition streams fresh misses into that bank (DR-67), so the responses of its AXI ID wait behind it, and a lone weighted request held by the same-set window while another partition streams that set has no bound (DR-68). None of these is fixed or covered by a test.
 - Admission order: every admission test now runs the order checks of section 7.1. The weighted class keeps two orders, for the current pointer and the next partition, and still idles one cycle when the pointer moves on by more than one partition or when the second order's winner is the op at the bank input. Three departures are stated in section 7.1 (a group winner blocked by the window hides its group for one cycle, a partition that leaves the urgent class is in neither class for one pick, a held op stays while the replacing write has no write slot), and the testbench excuses them over windows of two to four cycles, which could hide a real fault inside them. No test builds the stand-back case of DR-66, and weighted throughput at one bank with eight partitions (0.889 lines per cycle) was measured only on a scratch copy of `top_hit_throughput`.
