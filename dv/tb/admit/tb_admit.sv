@@ -1855,14 +1855,7 @@ module tb_admit #(
 
     // Fixed memory latency and no random holds at the bank input, so that
     // the frees keep the spacing of the stream's allocations
-    hold_pct = 0;
-    stall_pct = 0;
-    walk_pct = 0;
-    wbb_wait_pct = 0;
-    err_pct = 0;
-    fill_pct = 100;
-    port_max = 1;
-    done_delay = 0;
+    quiet_banks();
     lat_min = 120;
     lat_max = 120;
     for (int p = 0; p < NP; p++) begin
