@@ -1880,21 +1880,23 @@ forced waits of DR-22, both forced-drain corners
 (``top_drain_waround_overwrite``, ``top_drain_fill_two_entries``) and the
 share tests ``top_share_8p_rate2``, ``top_share_8p_join`` and
 ``top_share_8p_rate3_write``. Of the share tests, ``top_share_64p_stream``,
-``top_share_owed_turns`` and the memory port's ``memport_hold_split_mixed``
-miss the 5% figure and are listed with their measured causes. So are the latency-class tail at two banks, the monitor
-curve under uneven traffic (``top_monitor_curve_uneven``), whose error is
-that of 1-in-128 set sampling, ``top_response_buffer_full``, whose cover
-point cannot be reached as written, ``top_release_matrix``, which no
-longer reaches two of its corners since the revision that joined the
-admission, share-hold and output-register changes, and
-``top_hit_throughput_weighted_b1``, whose eight weighted partitions at one
-bank get 0.886 lines per cycle against the 0.9 of hits spread over the
-banks, which it is held to for want of a one-bank figure.
+``top_share_owed_turns``, ``top_share_2p_write_backs_shared_wbb4`` and the
+memory port's ``memport_reg_small_share`` and ``memport_hold_split_mixed``
+miss the 5% figure and are listed with their measured causes. So are the
+latency-class tail at two banks, the monitor curve under uneven traffic
+(``top_monitor_curve_uneven``), whose error is that of 1-in-128 set
+sampling, ``top_response_buffer_full``, whose cover point cannot be reached
+as written, ``top_release_matrix``, which no longer reaches two of its
+corners since the revision that joined the admission, share-hold and
+output-register changes, and ``top_hit_throughput_weighted_b1``, whose
+eight weighted partitions at one bank get 0.886 lines per cycle against
+the 0.9 of hits spread over the banks, which it is held to for want of a
+one-bank figure.
 
-Of the admission review cases, ``admit_woken_oldest_*`` passes. The
-unbounded waits of DR-67 and DR-68 of the Highworth-L2 Design Review are
-built by ``admit_pool_retry_starve_b4_p64_e128`` and
-``admit_window_lone_b4_p64_e128``, which are listed known failures.
+Of the admission review cases, ``admit_woken_oldest_*`` and
+``admit_pool_retry_starve_b4_p64_e128`` pass. The unbounded wait of DR-68
+of the Highworth-L2 Design Review is built by
+``admit_window_lone_b4_p64_e128``, which is a listed known failure.
 
 ``make coverage`` is part of ``make ci``. It fails below 90% of lines or
 branches and on any unhit cover point that is not listed with its reason in

@@ -224,13 +224,13 @@ Each line below is a check not yet run, a missed target or a weakness found
 and left open.
 
 - Timing of the full top: admission alone keeps the 235 ps margin by 6 ps (467,110 cells), 49 ps less than before the pool turn of retried requests, with its worst path from one bank's dispatch register through the pick to another bank's held rank, but the full top synthesized with its units kept whole misses it by 48 ps (the clock itself met by 187 ps) at revision d3b6155 (`make synth`). Its four latest paths all start at the entry that admission's pick presents to bank 3 (`m_op_entry`) and end at the held rank of bank 1's pick stage (`held_rank_reg`), 33 to 48 ps short. The estimate gives no instance or net names along the path, so its route between the two was not traced. The latest paths from the ports keep 211 ps (`m_axi_bid` into the memory port's write line buffer) and to the ports 494 ps (`m_axi_awid`). Synthesized flat at the layout build (`make gate`), the top misses the margin by 179 ps, from the partition of the op that admission presents to bank 0 (`m_op_partition`) to a group's later candidate (`later_cand`). The memory port alone keeps the margin by 1.5 ps.
-- Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 0 ps and the memory port by 3 ps.
+- Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 4 ps and the memory port by 6.3 ps.
 - `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles and is listed in `dv/known_failures.txt`.
 - Bandwidth shares: four cases miss 5% and are listed in `dv/known_failures.txt`. Eight partitions with writes at one line every 3 cycles (`top_share_8p_rate3_write`, 8.6%): the share hold splits the excess in proportion to the MSHRs each partition recycles rather than equally. 64 partitions with one streaming tenant (`top_share_64p_stream`, 16.4%): the 2/256 partitions get more than their expected bytes. A partition that wrote alone and then reads (`top_share_owed_turns`, 6.2%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. `top_share_4p_rate5_mixed` passes at 3.9% and `top_share_8p_rate2` at 4.4%, and the first gave 3.4% to 6.4% at an earlier revision when only the testbench's random stream changed. With four WBB entries a bank (`top_share_2p_write_backs_wbb4`, 3.0%) the port carries about 2,360 lines a window against 2,730, because every entry of a bank is reserved or waits for its B while fills wait; the grant order of the specification's section 7.7 keeps the shares but not the rate. When both partitions also share their sets (`top_share_2p_write_backs_shared_wbb4`), B is 46.9% above its share at seed 2 and 17.7% to 46.9% over three seeds. The grant order holds there. With bank and set drawn at random, A's requests pile up in partition-and-set chains behind lookups that are retried for want of an MSHR, so two of the banks see few of A's misses, its fills seldom wait and the free entries go to B. The same sets in a fixed order give B 4.0% to 5.7% above its share. The forced-line charging fault of DR-59 did not show in `top_share_2p_write_backs` (within 0.7% before the fix, 0.2% after), so no top-level test fails without that fix; `memport_forced_min0` does.
 - The share hold (Specification, section 7.6) was changed after its design review, and the changed rule was not reviewed again. A partition refused a grant for its own reason (at its `PART_MSHR.MAX`) still counts as having demand and can keep the last quarter of nearly full banks from the others, priority by whole lines owed favours large shares, and no test runs a `PART_BW.MIN` 0 or lightly loaded partition beside a guaranteed one. Minima that reserve every MSHR of a bank hang requests of other partitions that share an AXI ID with a partition that has no minimum (DR-46), which is documented and not refused by the registers. A lowered maximum's first cycle in force is not defined (DR-50).
 - Admission: a retried miss can be starved by its own partition's younger hits, which take every returned grant first (DR-53), and a partition below its minimum makes all its lookups urgent, which can hold back latency-class and non-urgent requests of the bank (DR-54). Neither is fixed or has a test. A lone weighted request held by the same-set window while another partition streams that set has no bound (DR-68); `admit_window_lone_b4_p64_e128` builds it and is listed in `dv/known_failures.txt`. Retried requests that need the pool take turns in each bank (DR-67), which bounds their wait behind other partitions in turns rather than cycles, and the admission testbench does not follow the turn, so its order checks skip such a request while the pool is below two.
-- Admission order: every admission test now runs the order checks of section 7.1. The weighted class keeps two orders, for the current pointer and the next partition, and still idles one cycle when the pointer moves on by more than one partition or when the second order's winner is the op at the bank input. Three departures are stated in section 7.1 (a group winner blocked by the window hides its group for one cycle, a partition that leaves the urgent class is in neither class for one pick, a held op stays while the replacing write has no write slot), and the testbench excuses them over windows of two to four cycles, which could hide a real fault inside them. No test builds the stand-back case of DR-66, and weighted throughput at one bank with eight partitions (0.889 lines per cycle) was measured only on a scratch copy of `top_hit_throughput`.
-- The share unit's owed count O_p departs from the minimum bucket after a forced line taken from a bucket below one line, by up to four lines until the refill repays the debt (Specification, section 7.6, DR-62). An exact signed count was built and made four share tests worse, so it is not used. The excess hold of section 8.3 (no excess pick or issue while an unforced guaranteed line of the other channel is in AxVALID) costs 2.1% to 4.2% of the port's lines on a memory that takes AR and AW in one cycle, and it still leaves the equal split of the excess missed in that case (`memport_hold_split_mixed`, DR-70). The read-wait bound of section 8.5 holds only while the requester's forced lines stay below its share of the issues (DR-61), and no test covers DR-61 or DR-63.
+- Admission order: every admission test now runs the order checks of section 7.1. The weighted class keeps two orders, for the current pointer and the next partition, and still idles one cycle when the pointer moves on by more than one partition or when the second order's winner is the op at the bank input. Three departures are stated in section 7.1 (a group winner blocked by the window hides its group for one cycle, a partition that leaves the urgent class is in neither class for one pick, a held op stays while the replacing write has no write slot), and the testbench excuses them over windows of two to four cycles, which could hide a real fault inside them. Eight weighted partitions at one bank take 0.886 lines per cycle (`top_hit_throughput_weighted_b1`), against the 0.9 that the requirements set for hits spread over the banks, and the test is listed in `dv/known_failures.txt`.
+- The share unit's owed count O_p departs from the minimum bucket after a forced line taken from a bucket below one line, by up to four lines until the refill repays the debt (Specification, section 7.6, DR-62). An exact signed count was built and made four share tests worse, so it is not used. The excess hold of section 8.3 (no excess pick or issue while an unforced guaranteed line of the other channel is in AxVALID) costs 2.1% to 4.2% of the port's lines on a memory that takes AR and AW in one cycle, and it still leaves the equal split of the excess missed in that case (`memport_hold_split_mixed`, DR-71). The read-wait bound of section 8.5 holds only while the requester's forced lines stay below its share of the issues (DR-61), and no test covers DR-61 or DR-63.
 - Maintenance completion under traffic: at 16 sets with random traffic, two of six seeds of a scratch run took about 60,000 cycles to complete a clean, because marked MSHRs with high numbers wait long for fill reservations while the WBB is full and the fill grant favours the lowest MSHR. The design before the walk-end mark fix shows the same timing at those seeds.
 - `top_release_matrix` no longer reaches two of its corners (a released write-around, a retried write) after the admission, share-hold and output-register changes, and fails before it writes coverage. The eight cover points that it alone reaches are listed as unhit in `dv/coverage/known_unhit.txt`, with `cov_response_buffer_full`, which cannot be reached as written because up to five entries are held outside the response buffer (Unit Interfaces, section 2.3). `make coverage` reports these and fails on any other unhit point. `top_response_buffer_full` is listed in `dv/known_failures.txt`.
 - Tests that fail in Verilator write no coverage, so the points they reach are counted only through other tests.
@@ -245,5 +245,4 @@ and left open.
 - The reference model is exact up to its limits of serializations per line. Past them a line is checked read by read against the values section 6.3 of the specification allows, without holding all reads to one order or same-ID writes to their order, and bytes covered by more than five overlapping partial writes are not checked until written again. Two reads of one ID to one line are not held to their order.
 - The message protocol model runs with two request table entries, because three did not finish within five minutes. Neither model checks liveness beyond stuck states, and three rules of the specification (write merges into a pending MSHR, released writes merging into a non-installing MSHR, the match-again allocation) are not modelled.
 - The reference model and the testbench handle only 40-bit addresses.
-- The synthesis summary counts only the first copy of a module that synthesis names with a numbered suffix, so per-module figures of a hierarchical run were added by hand.
 - `duplicates` reports repeated port lists between units, checkers, formal harnesses and gate-level testbenches, per-channel check code in the testbenches, repeated cover-property shapes and small helper functions; they are left as they are.
