@@ -136,11 +136,9 @@ path for wire delay, so a slack of 0 ps or more keeps that margin. The
 slack is the synthesis tool's estimate before placement. Each unit was
 synthesized alone on the revision of its own last RTL change, one unit at a
 time with one or two threads. Admission, miss handling and the memory port
-changed at this revision. The full top was synthesized alone at revision
-d3b6155, before the latest changes to miss handling and the memory port, by
-`make synth` with `SYNTH_UNITS` naming only `hw_l2_top`, on two threads in
-952 s with a peak of 3.5 GiB of memory. It misses the margin (see known
-issues).
+changed at this revision. The full top was synthesized alone at this
+revision by `make synth` with `SYNTH_UNITS` naming only `hw_l2_top`, on two
+threads in 726 s. It misses the margin (see known issues).
 
 | Unit | Cells | Registers | Macros | Worst setup slack after the 235 ps margin | Make target |
 |------|-------|-----------|--------|-------------------------------------------|-------------|
@@ -149,11 +147,11 @@ issues).
 | `hw_l2_bank` (one bank) | 48,615 | 12,307 | 136 | +6 ps | `make synth` |
 | `hw_l2_miss` (one bank) | 94,303 | 20,242 | 24 | +4 ps | `make synth` |
 | `hw_l2_miss_share` | 16,762 | 2,348 | 0 | +72 ps | `make synth` |
-| `hw_l2_memport` | 66,385 | 10,214 | 0 | +1.5 ps | `make synth` |
+| `hw_l2_memport` | 66,255 | 10,212 | 0 | +6.3 ps | `make synth` |
 | `hw_l2_umon` | 63,396 | 14,347 | 7 | +68 ps | `make synth` |
 | `hw_l2_alloc` | 16,605 | 3,280 | 0 | +278 ps | `make synth` |
 | `hw_l2_ctrl` | 25,670 | 6,267 | 0 | +244 ps | `make synth` |
-| `hw_l2_top`, default build, units kept whole, revision d3b6155 | 1,311,798 | 201,400 | 664 | -48 ps (the clock itself met by 187 ps) | `make synth` |
+| `hw_l2_top`, default build, units kept whole | 1,316,967 | 203,441 | 664 | -174 ps (the clock itself met by 61 ps) | `make synth` |
 
 ### Layout
 
@@ -168,7 +166,7 @@ Three units are laid out at reduced sizes, because at the layout build they
 synthesize far above the 60,000 cells that one layout run is held to:
 ingress with 64 request-table entries (93,000 cells at 128), miss handling
 with 4 MSHRs, 4 WBB entries, 8 partitions and 32 request-table entries
-(92,000 cells at the layout build, and its RAMs fall below the macro size
+(92,000 cells at the layout build at an earlier revision, and its RAMs fall below the macro size
 at the reduced build and are built from flops), and admission with 8
 partitions and 32 request-table entries over four banks (387,000 cells at default). Each
 block is timed at 2,353 ps at the slow (WC) and fast (BC) corners from
@@ -192,10 +190,10 @@ setup or hold slack at either corner.
 | Block | Build | Revision | Cells, synthesis | Cells, routed | Macros | Setup slack WC | Hold slack WC | Setup slack BC | Hold slack BC | DRC | Equivalence | Make target |
 |-------|-------|----------|------------------|---------------|--------|----------------|---------------|----------------|---------------|-----|-------------|-------------|
 | `hw_l2_ingress` | layout, 64 request-table entries | this revision | 50,309 | 80,920 | 17 | +46.7 ps | +25.2 ps | +1,026.0 ps | +13.2 ps | 0 | proved | `make pnr` |
-| `hw_l2_admit` | 8 partitions, 32 request-table entries | before the pool turn of retried requests | 77,579 | 95,664 | 0 | +175.9 ps | +45.1 ps | +1,096.7 ps | +9.2 ps | 0 | proved | `make pnr` |
+| `hw_l2_admit` | 8 partitions, 32 request-table entries | this revision | 79,491 | 98,444 | 0 | +182.5 ps | +45.5 ps | +1,089.3 ps | +10.2 ps | 0 | proved | `make pnr` |
 | `hw_l2_bank` (one bank) | layout | this revision | 54,513 | 117,712 | 15 | +116.7 ps | +42.2 ps | +914.4 ps | +3.6 ps | 0 | proved | `make pnr` |
-| `hw_l2_miss` (one bank) | 4 MSHRs, 4 WBB entries, 8 partitions, 32 request-table entries | this revision | 54,255 | 90,490 | 0 | +539.6 ps | +42.0 ps | +1,171.4 ps | +8.4 ps | 0 | proved | `make pnr` |
-| `hw_l2_memport` | layout | this revision | 66,385 | 113,939 | 0 | +292.1 ps | +52.7 ps | +1,075.4 ps | +12.5 ps | 0 | proved | `make pnr` |
+| `hw_l2_miss` (one bank) | 4 MSHRs, 4 WBB entries, 8 partitions, 32 request-table entries | this revision | 56,342 | 91,700 | 0 | +841.0 ps | +42.0 ps | +1,239.4 ps | +7.8 ps | 0 | proved | `make pnr` |
+| `hw_l2_memport` | layout | this revision | 66,255 | 114,905 | 0 | +287.1 ps | +49.8 ps | +1,068.1 ps | +10.7 ps | 0 | proved | `make pnr` |
 | `hw_l2_umon` | layout | this revision | 63,629 | 87,183 | 8 | +828.3 ps | +23.9 ps | +1,421.7 ps | +10.1 ps | 0 | proved | `make pnr` |
 | `hw_l2_alloc` | layout | this revision | 16,605 | 32,118 | 0 | +1,070.0 ps | +49.1 ps | +1,387.2 ps | +11.8 ps | 0 | proved | `make pnr` |
 | `hw_l2_ctrl` | layout | this revision | 25,507 | 41,660 | 0 | +1,026.5 ps | +46.2 ps | +1,296.0 ps | +9.3 ps | 0 | proved | `make pnr` |
@@ -223,7 +221,7 @@ reset).
 Each line below is a check not yet run, a missed target or a weakness found
 and left open.
 
-- Timing of the full top: admission alone keeps the 235 ps margin by 6 ps (467,110 cells), 49 ps less than before the pool turn of retried requests, with its worst path from one bank's dispatch register through the pick to another bank's held rank, but the full top synthesized with its units kept whole misses it by 48 ps (the clock itself met by 187 ps) at revision d3b6155 (`make synth`). Its four latest paths all start at the entry that admission's pick presents to bank 3 (`m_op_entry`) and end at the held rank of bank 1's pick stage (`held_rank_reg`), 33 to 48 ps short. The estimate gives no instance or net names along the path, so its route between the two was not traced. The latest paths from the ports keep 211 ps (`m_axi_bid` into the memory port's write line buffer) and to the ports 494 ps (`m_axi_awid`). Synthesized flat at the layout build (`make gate`), the top misses the margin by 179 ps, from the partition of the op that admission presents to bank 0 (`m_op_partition`) to a group's later candidate (`later_cand`). The memory port alone keeps the margin by 1.5 ps.
+- Timing of the full top: every unit synthesized alone keeps the 235 ps margin (admission by 6 ps, 467,110 cells, 49 ps less than before the pool turn of retried requests; the miss unit by 4 ps; the memory port by 6.3 ps), but the full top synthesized with its units kept whole misses it by 174 ps (the clock itself met by 61 ps) at this revision (`make synth`), against 48 ps before this revision's changes to miss handling, admission and the memory port. Its four latest paths all start at bank 3's selected MSHR register in miss handling (`select_mshr_reg`) and end at a group's later candidate in admission (`later_cand`), 134 to 174 ps short, and run through the bank's input arbitration and the take of admission's pick. The estimate gives no instance or net names along the path, so its route between the two was not traced. The latest paths from the ports keep 41 ps (`s_axi_awvalid` into ingress's request-table flags) and to the ports 465 ps (`m_axi_awaddr`). Meeting the margin needs an earlier ready from the bank or a pick evaluated for both outcomes of the take.
 - Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 4 ps and the memory port by 6.3 ps.
 - `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles and is listed in `dv/known_failures.txt`.
 - Bandwidth shares: four cases miss 5% and are listed in `dv/known_failures.txt`. Eight partitions with writes at one line every 3 cycles (`top_share_8p_rate3_write`, 8.6%): the share hold splits the excess in proportion to the MSHRs each partition recycles rather than equally. 64 partitions with one streaming tenant (`top_share_64p_stream`, 16.4%): the 2/256 partitions get more than their expected bytes. A partition that wrote alone and then reads (`top_share_owed_turns`, 6.2%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. `top_share_4p_rate5_mixed` passes at 3.9% and `top_share_8p_rate2` at 4.4%, and the first gave 3.4% to 6.4% at an earlier revision when only the testbench's random stream changed. With four WBB entries a bank (`top_share_2p_write_backs_wbb4`, 3.0%) the port carries about 2,360 lines a window against 2,730, because every entry of a bank is reserved or waits for its B while fills wait; the grant order of the specification's section 7.7 keeps the shares but not the rate. When both partitions also share their sets (`top_share_2p_write_backs_shared_wbb4`), B is 46.9% above its share at seed 2 and 17.7% to 46.9% over three seeds. The grant order holds there. With bank and set drawn at random, A's requests pile up in partition-and-set chains behind lookups that are retried for want of an MSHR, so two of the banks see few of A's misses, its fills seldom wait and the free entries go to B. The same sets in a fixed order give B 4.0% to 5.7% above its share. The forced-line charging fault of DR-59 did not show in `top_share_2p_write_backs` (within 0.7% before the fix, 0.2% after), so no top-level test fails without that fix; `memport_forced_min0` does.
