@@ -78,9 +78,9 @@ work over `JOBS` processes, which is `nproc` unless set. The tools each
 target uses, with their versions, are listed in `tools/README.rst`.
 
 A clean clone of this revision's RTL and tests ran `.ci/run`, which calls
-`make ci`, with an empty `HOME` in 42 minutes on this eight-core machine,
-while layout runs took about six of its cores; an earlier revision took
-30 minutes 32 seconds with no other load. The
+`make ci`, with an empty `HOME` in 44 minutes on this eight-core machine,
+while a gate-level run and layout runs took about three of its cores; an
+earlier revision took 30 minutes 32 seconds with no other load. The
 longest steps are the Verilator build of the default top and the
 planted-fault runs. From the processor time of each target, a machine with
 two cores is expected to take about 90 minutes, within CI's two-hour limit;
@@ -113,14 +113,14 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 | Miss streams at 64, 128, 256 and 1,024-byte strides, clean victims, memory port busy | 85% | 86.6%, 86.4%, 86.3%, 85.6% | `make test` (`top_miss_stride_*_clean`) |
 | The same streams with dirty victims, R plus W beats per cycle | 85% | 100.0% at every stride, the regulator's cap at its reset shares | `make test` (`top_miss_stride_*_dirty`) |
 | Miss within its partition's reserved minimum, handshake to MSHR entry | 16 cycles | worst 13 cycles, 12 with fills and quota pressure, 12 with every bank saturated and a streaming tenant holding the spare MSHRs; with every condition of the specification judged from port events under a latency-class and a streaming tenant, 234 of 300 misses qualify and the slowest enters in 13 cycles | `make test` (`top_min_entry`, `top_min_entry_stress`, `top_min_entry_loaded`, `top_min_entry_bound`) |
-| Bandwidth shares, memory oversubscribed, worst 8,192-cycle window against the expected share | 5% | 0.4% (90/10, DR-12), 0.1% (two partitions, one line every 3 cycles), 0.3% (two, dirty victims, every 5 cycles), 2.4% (four, every 2 cycles, writes), 0.5% (four, MIN below MAX), 3.9% (four, every 5 cycles, mixed), 1.7% (eight, every 5 cycles), 4.4% (eight, every 2 cycles), 4.0% (eight, one partition alone and then joined, after the join), 0.1% (two, partial-write misses over dirty lines, every 3 cycles), 3.0% (the same with four WBB entries a bank); three cases missed, see known issues | `make test` (`top_share_*`) |
+| Bandwidth shares, memory oversubscribed, worst 8,192-cycle window against the expected share | 5% | 0.5% (90/10, DR-12), 0.1% (two partitions, one line every 3 cycles), 0.3% (two, dirty victims, every 5 cycles), 0.2% (four, every 2 cycles, writes), 0.5% (four, MIN below MAX), 0.4% (four, every 5 cycles, mixed), 0.6% (eight, every 5 cycles), 4.8% (eight, every 2 cycles), 1.4% (eight, writes, every 3 cycles), 4.5% (eight, one partition alone and then joined, after the join), 0.2% (two, partial-write misses over dirty lines, every 3 cycles), 2.2% (the same with four WBB entries a bank), 0.3% (the same with shared sets); five cases missed, see known issues | `make test` (`top_share_*`) |
 | Monitor miss curves against the full-cache LRU figure, every way count with 1,000 misses | 10% | 0.0% for loops, Zipf reuse and streams at 1 in 128, 16 and 4 sampling, with traffic that repeats every set; 33.2% worst with Zipf reuse over lines on random sets at 1 in 128 (missed, see known issues) | `make test` (`top_monitor_curve_*`) |
 | Address-range clean with other partitions' reserved minima holding every miss slot | | done in 811 cycles | `make test` (`top_clean_min_hold`) |
 | Memory port alone, 64 MSHRs recycling, 128-cycle latency | | 88.9% busy | `make test` (`memport_busy_b4_p64`) |
-| Unit and top-level tests | | 290 tests: 279 passed, 0 failed, 11 listed known failures (139 in the simulator and 140 in the Verilator coverage runs passed) | `make test`, `make coverage` |
+| Unit and top-level tests | | 305 tests: 294 passed, 0 failed, 11 listed known failures (148 in the simulator and 146 in the Verilator coverage runs passed) | `make test`, `make coverage` |
 | Planted faults (deliberate test bugs), 36 over the eight units | | 36 in the table: 33 killed, 2 proved equivalent with eqy (M09, M38), 1 waived (M35, see known issues) | `make mutants` |
 | Formal properties of the formal build | | proved by PDR: allocator masks disjoint, miss-slot quotas and reserved grants, request table limits at the flags; by k-induction (depth 4): the pool count; bounded: whole-ingress table limits (10), ingress per-ID order with no loss or duplicate (11), bank placement and same-set window (16), exact occupancy (18), a miss below its reserved minimum entering an MSHR within the bound of the specification, over admission, one bank and its miss unit (24) | `make formal` |
-| Line and branch coverage of the RTL, cover points of the verification plan | 90%, every point | 99.6% of lines (3,818 of 3,832), 99.6% of branches (1,396 of 1,402), 38 of 42 cover-point rows (nine points listed as unhit, see known issues) | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the verification plan | 90%, every point | 99.6% of lines (3,860 of 3,874), 99.6% of branches (1,414 of 1,420), 38 of 42 cover-point rows (nine points listed as unhit, see known issues) | `make coverage` |
 | Message protocol model (two request entries, one set, two ways, three lines, two partitions, two MSHRs, one WBB entry) | | no error, 8,306,157 states | `make model` |
 | Bank pipeline protocol model, cycle by cycle | | no error, 3,561,672 states | `make model` |
 
@@ -200,13 +200,14 @@ setup or hold slack at either corner.
 
 `make gate`, also part of `make pnr`, synthesizes the full top flat at the
 layout build, because the netlist of `make synth` keeps the units whole at
-the default build. At revision d3b6155 that netlist has 1,255,547 cells,
-209,449 registers and 181 macros (763 s on two threads, a peak of 3.4 GiB).
-In the top testbench, with the ASAP7 cell models, timing checks off and
-behavioral models of the macro cells, it passes `top_smoke` (seed 1, 45
-checks, 2,129 s, a peak of 11.7 GiB). It leaves reset with every control
-output known when every register starts at X (256 cycles checked, 9 s). The
-two simulations were measured by `make gate GATE_RESYNTH=0` on that netlist.
+the default build. At this revision that netlist has 1,307,070 cells,
+211,501 registers and 181 macros (935 s on two threads). In the top
+testbench, with the ASAP7 cell models, timing checks off and behavioral
+models of the macro cells, it passes `top_smoke` (seed 1, 45 checks,
+2,572 s, a peak of 11.8 GiB). It fails the start from X: when every
+register starts at X, the control outputs stay known until the banks'
+initialization ends and then go unknown (see known issues). At revision
+d3b6155 the same netlist build passed both runs.
 
 The allocation engine is also run at gate level in the simulator, with the
 ASAP7 cell models and their timing checks off. Its synthesized and routed
@@ -224,7 +225,7 @@ and left open.
 - Timing of the full top: every unit synthesized alone keeps the 235 ps margin (admission by 6 ps, 467,110 cells, 49 ps less than before the pool turn of retried requests; the miss unit by 4 ps; the memory port by 6.3 ps), but the full top synthesized with its units kept whole misses it by 174 ps (the clock itself met by 61 ps) at this revision (`make synth`), against 48 ps before this revision's changes to miss handling, admission and the memory port. Its four latest paths all start at bank 3's selected MSHR register in miss handling (`select_mshr_reg`) and end at a group's later candidate in admission (`later_cand`), 134 to 174 ps short, and run through the bank's input arbitration and the take of admission's pick. The estimate gives no instance or net names along the path, so its route between the two was not traced. The latest paths from the ports keep 41 ps (`s_axi_awvalid` into ingress's request-table flags) and to the ports 465 ps (`m_axi_awaddr`). Meeting the margin needs an earlier ready from the bank or a pick evaluated for both outcomes of the take.
 - Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 4 ps and the memory port by 6.3 ps.
 - `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles and is listed in `dv/known_failures.txt`.
-- Bandwidth shares: four cases miss 5% and are listed in `dv/known_failures.txt`. Eight partitions with writes at one line every 3 cycles (`top_share_8p_rate3_write`, 8.6%): the share hold splits the excess in proportion to the MSHRs each partition recycles rather than equally. 64 partitions with one streaming tenant (`top_share_64p_stream`, 16.4%): the 2/256 partitions get more than their expected bytes. A partition that wrote alone and then reads (`top_share_owed_turns`, 6.2%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. `top_share_4p_rate5_mixed` passes at 3.9% and `top_share_8p_rate2` at 4.4%, and the first gave 3.4% to 6.4% at an earlier revision when only the testbench's random stream changed. With four WBB entries a bank (`top_share_2p_write_backs_wbb4`, 3.0%) the port carries about 2,360 lines a window against 2,730, because every entry of a bank is reserved or waits for its B while fills wait; the grant order of the specification's section 7.7 keeps the shares but not the rate. When both partitions also share their sets (`top_share_2p_write_backs_shared_wbb4`), B is 46.9% above its share at seed 2 and 17.7% to 46.9% over three seeds. The grant order holds there. With bank and set drawn at random, A's requests pile up in partition-and-set chains behind lookups that are retried for want of an MSHR, so two of the banks see few of A's misses, its fills seldom wait and the free entries go to B. The same sets in a fixed order give B 4.0% to 5.7% above its share. The forced-line charging fault of DR-59 did not show in `top_share_2p_write_backs` (within 0.7% before the fix, 0.2% after), so no top-level test fails without that fix; `memport_forced_min0` does.
+- Bandwidth shares: five cases miss 5% and are listed in `dv/known_failures.txt`. 64 partitions with one streaming tenant (`top_share_64p_stream`, 19.9%): the 2/256 partitions get up to 35 lines of a window against about 29, and one line is 3.4% of such a partition's window. A partition that wrote alone and then reads (`top_share_owed_turns`, 5.9%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. On a memory that takes AR and AW in one cycle, a reader at MIN 192 beside a MIN 0 partition that half reads and half writes keeps its guaranteed bytes but gets almost none of the excess (`memport_hold_split_mixed`, 74.6% to 75.7% against 87.5%). Two partitions at 192 and 64 whose partial-write misses share their sets, with four WBB entries a bank and bank and set drawn at random (`top_share_2p_write_backs_shared_wbb4`, B 18.2% above its share): A's requests pile up in partition-and-set chains behind lookups retried for want of an MSHR, so two of the banks see few of A's misses and the free entries go to B; the same sets in a fixed order give B 4.0% to 5.7% above at the revision before the pool turn. With four WBB entries and sets of their own (`top_share_2p_write_backs_wbb4`, 2.2%) the port carries about 2,360 lines a window against 2,730, because every entry of a bank is reserved or waits for its B while fills wait; the grant order of section 7.7 keeps the shares but not the rate. `top_share_8p_rate2` passes at 4.8% and `top_share_8p_join` at 4.5%, close to the target. The forced-line charging fault of DR-59 did not show at the default build in `top_share_2p_write_backs` or its shared-set form, so no default-build top-level test fails without that fix; `memport_forced_min0` does.
 - The share hold (Specification, section 7.6) was changed after its design review, and the changed rule was not reviewed again. A partition refused a grant for its own reason (at its `PART_MSHR.MAX`) still counts as having demand and can keep the last quarter of nearly full banks from the others, priority by whole lines owed favours large shares, and no test runs a `PART_BW.MIN` 0 or lightly loaded partition beside a guaranteed one. Minima that reserve every MSHR of a bank hang requests of other partitions that share an AXI ID with a partition that has no minimum (DR-46), which is documented and not refused by the registers. A lowered maximum's first cycle in force is not defined (DR-50).
 - Admission: a retried miss can be starved by its own partition's younger hits, which take every returned grant first (DR-53), and a partition below its minimum makes all its lookups urgent, which can hold back latency-class and non-urgent requests of the bank (DR-54). Neither is fixed or has a test. A lone weighted request held by the same-set window while another partition streams that set has no bound (DR-68); `admit_window_lone_b4_p64_e128` builds it and is listed in `dv/known_failures.txt`. Retried requests that need the pool take turns in each bank (DR-67), which bounds their wait behind other partitions in turns rather than cycles, and the admission testbench does not follow the turn, so its order checks skip such a request while the pool is below two.
 - Admission order: every admission test now runs the order checks of section 7.1. The weighted class keeps two orders, for the current pointer and the next partition, and still idles one cycle when the pointer moves on by more than one partition or when the second order's winner is the op at the bank input. Three departures are stated in section 7.1 (a group winner blocked by the window hides its group for one cycle, a partition that leaves the urgent class is in neither class for one pick, a held op stays while the replacing write has no write slot), and the testbench excuses them over windows of two to four cycles, which could hide a real fault inside them. Eight weighted partitions at one bank take 0.886 lines per cycle (`top_hit_throughput_weighted_b1`), against the 0.9 that the requirements set for hits spread over the banks, and the test is listed in `dv/known_failures.txt`.
@@ -238,7 +239,7 @@ and left open.
 - A lone request on an ingress address channel waits one cycle for the registered turn. Its effect on throughput under mixed traffic was not measured.
 - Planted faults: M35 (the walker's set register reset to the last set) is waived, because every walk loads the register before its first op and no port shows the fault. M38 is proved equivalent at the two-partition build only. The sweeper has no planted fault of its own, since the draw over its file fell on operand registers.
 - Layout: miss handling, admission and ingress are laid out only at reduced sizes, so the miss unit's RAM macros are never placed, and the full top is not laid out. The thinnest margins are ingress's setup at WC (+46.7 ps) and the bank's hold at BC (+3.6 ps).
-- Gate-level runs of the full top (`make gate`) cover one test (`top_smoke`, seed 1) and the start from X, on the flat netlist at the layout build rather than the default build that `make synth` times. The netlist run of `top_smoke` takes about 35 minutes and 11.7 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
+- Gate-level start from X fails at this revision (`make gate`, layout build): with every register of the flat netlist starting at X, the control outputs stay known for 72 cycles after reset, then `s_axi_bvalid`, `s_axi_rvalid`, `m_axi_arvalid` and `s_axi_part_full` go unknown, in 184 of the 256 cycles checked. The first control registers to go unknown are admission's picked flags of request-table entries 0, 32, 64 and 96, in the cycle after the banks' initialization ends. The RTL started from X in the simulator keeps every control output known over the same cycles, and the netlist of revision d3b6155 passed, so the cause lies in this revision's changes to admission, miss handling or the memory port, either an unknown that the netlist spreads and the RTL does not, or a register that a real start would leave unset. It was not found. The gate-level runs also cover only one test (`top_smoke`, seed 1), on the flat netlist at the layout build rather than the default build that `make synth` times. The netlist run of `top_smoke` takes about 43 minutes and 11.8 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
 - The pool induction took 828 s on a loaded machine with the pool turn property, and the reserved-minimum proof up to 490 s. Every proof task is limited to 2,400 s.
 - The reference model is exact up to its limits of serializations per line. Past them a line is checked read by read against the values section 6.3 of the specification allows, without holding all reads to one order or same-ID writes to their order, and bytes covered by more than five overlapping partial writes are not checked until written again. Two reads of one ID to one line are not held to their order.
 - The message protocol model runs with two request table entries, because three did not finish within five minutes. Neither model checks liveness beyond stuck states, and three rules of the specification (write merges into a pending MSHR, released writes merging into a non-installing MSHR, the match-again allocation) are not modelled.
