@@ -230,6 +230,7 @@ and left open.
 - Admission: a retried miss can be starved by its own partition's younger hits, which take every returned grant first (DR-53), and a partition below its minimum makes all its lookups urgent, which can hold back latency-class and non-urgent requests of the bank (DR-54). Neither is fixed or has a test. A lone weighted request held by the same-set window while another partition streams that set has no bound (DR-68); `admit_window_lone_b4_p64_e128` builds it and is listed in `dv/known_failures.txt`. Retried requests that need the pool take turns in each bank (DR-67), which bounds their wait behind other partitions in turns rather than cycles, and the admission testbench does not follow the turn, so its order checks skip such a request while the pool is below two.
 - Admission order: every admission test now runs the order checks of section 7.1. The weighted class keeps two orders, for the current pointer and the next partition, and still idles one cycle when the pointer moves on by more than one partition or when the second order's winner is the op at the bank input. Three departures are stated in section 7.1 (a group winner blocked by the window hides its group for one cycle, a partition that leaves the urgent class is in neither class for one pick, a held op stays while the replacing write has no write slot), and the testbench excuses them over windows of two to four cycles, which could hide a real fault inside them. Eight weighted partitions at one bank take 0.886 lines per cycle (`top_hit_throughput_weighted_b1`), against the 0.9 that the requirements set for hits spread over the banks, and the test is listed in `dv/known_failures.txt`.
 - The share unit's owed count O_p departs from the minimum bucket after a forced line taken from a bucket below one line, by up to four lines until the refill repays the debt (Specification, section 7.6, DR-62). An exact signed count was built and made four share tests worse, so it is not used. The excess hold of section 8.3 (no excess pick or issue while an unforced guaranteed line of the other channel is in AxVALID) costs 2.1% to 4.2% of the port's lines on a memory that takes AR and AW in one cycle, and it still leaves the equal split of the excess missed in that case (`memport_hold_split_mixed`, DR-71). The read-wait bound of section 8.5 holds only while the requester's forced lines stay below its share of the issues (DR-61), and no test covers DR-61 or DR-63.
+- The write-back entry grant order of section 7.7 of the specification and the pool turn of section 7.3 were not reviewed after they were built. Under the grant order a fill of a partition with `PART_BW.MIN` 0 takes a free entry only when no owed fill of its bank has been left waiting for 16 cycles, and otherwise waits for a forced drain; no test measures that wait. A pool turn ends whenever its partition is at its maximum or held by the share hold, so a partition whose hold keeps toggling can lose its turns.
 - Maintenance completion under traffic: at 16 sets with random traffic, two of six seeds of a scratch run took about 60,000 cycles to complete a clean, because marked MSHRs with high numbers wait long for fill reservations while the WBB is full and the fill grant favours the lowest MSHR. The design before the walk-end mark fix shows the same timing at those seeds.
 - `top_release_matrix` no longer reaches two of its corners (a released write-around, a retried write) after the admission, share-hold and output-register changes, and fails before it writes coverage. The eight cover points that it alone reaches are listed as unhit in `dv/coverage/known_unhit.txt`, with `cov_response_buffer_full`, which cannot be reached as written because up to five entries are held outside the response buffer (Unit Interfaces, section 2.3). `make coverage` reports these and fails on any other unhit point. `top_response_buffer_full` is listed in `dv/known_failures.txt`.
 - Tests that fail in Verilator write no coverage, so the points they reach are counted only through other tests.
