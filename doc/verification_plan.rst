@@ -1838,22 +1838,43 @@ The default of ``GATE_BUILD`` is the layout build (``SETS_PER_BANK`` 64,
 ``GATE_RESYNTH=0`` reruns the simulations on the last netlist, which must
 have been synthesized at the same ``GATE_BUILD``.
 
-The table below gives the results at revision d3b6155, on two synthesis
-threads and a machine shared with other runs. The smallest build was
-measured by ``make gate`` from synthesis on. The layout build was
-synthesized by ``make gate``, and its simulations were measured by
-``make gate GATE_RESYNTH=0`` on that netlist.
+The table below gives the results on two synthesis threads and a machine
+shared with other runs, at this revision and at revision d3b6155. At this
+revision the layout build was measured by ``make gate`` from synthesis on.
+The smallest build was synthesized by ``make gate`` and its start from X
+was run by hand on that netlist with the command of ``make gate``; its
+``top_smoke`` run was stopped and not repeated. At revision d3b6155 the
+smallest build was measured by ``make gate`` from synthesis on, and the
+layout build's simulations by ``make gate GATE_RESYNTH=0``.
 
 +-------------------------------+----------------------------------------+---------------------------------+
 | Step                          | Smallest build                         | Layout build                    |
 +===============================+========================================+=================================+
-| synthesis                     | 383,838 cells, 67,166 registers,       | 1,255,547 cells, 209,449        |
+| synthesis, this revision      | 390,053 cells, 67,463 registers,       | 1,307,070 cells, 211,501        |
+|                               | 51 macros, 133 s                       | registers, 181 macros, 935 s    |
++-------------------------------+----------------------------------------+---------------------------------+
+| ``top_smoke``, seed 1, this   | not run                                | pass, 45 checks, 2,572 s        |
+| revision                      |                                        |                                 |
++-------------------------------+----------------------------------------+---------------------------------+
+| start from X, this revision   | pass                                   | FAIL, 184 of 256 cycles with an |
+|                               |                                        | unknown control output          |
++-------------------------------+----------------------------------------+---------------------------------+
+| synthesis, d3b6155            | 383,838 cells, 67,166 registers,       | 1,255,547 cells, 209,449        |
 |                               | 51 macros, 141 s                       | registers, 181 macros, 763 s    |
 +-------------------------------+----------------------------------------+---------------------------------+
-| ``top_smoke``, seed 1         | pass, 45 checks, 400 s                 | pass, 45 checks, 2,129 s        |
+| ``top_smoke``, seed 1,        | pass, 45 checks, 400 s                 | pass, 45 checks, 2,129 s        |
+| d3b6155                       |                                        |                                 |
 +-------------------------------+----------------------------------------+---------------------------------+
-| start from X                  | pass, 1 s                              | pass, 9 s                       |
+| start from X, d3b6155         | pass, 1 s                              | pass, 9 s                       |
 +-------------------------------+----------------------------------------+---------------------------------+
+
+At this revision the layout build's netlist keeps every control output
+known for 72 cycles after reset. Then admission's picked flags of
+request-table entries 0, 32, 64 and 96 go unknown in the cycle after the
+banks' initialization ends, and ``s_axi_bvalid``, ``s_axi_rvalid``,
+``m_axi_arvalid`` and ``s_axi_part_full`` follow. The RTL of the same build
+started from X in the simulator keeps every control output known over the
+same cycles. The cause was not found and the failure is a known issue.
 
 The netlist run of ``top_smoke`` makes 45 checks, one fewer than the RTL
 run, because the count of events seen by the bound bank checkers is left
