@@ -1874,7 +1874,10 @@ request-table entries 0, 32, 64 and 96 go unknown in the cycle after the
 banks' initialization ends, and ``s_axi_bvalid``, ``s_axi_rvalid``,
 ``m_axi_arvalid`` and ``s_axi_part_full`` follow. The RTL of the same build
 started from X in the simulator keeps every control output known over the
-same cycles. The cause was not found and the failure is a known issue.
+same cycles. The layout build's netlist with admission's RTL of revision
+d3b6155 and the rest of this revision passes, so the cause is in the pool
+turn of retried requests. It was not found further, and the failure is a
+known issue.
 
 The netlist run of ``top_smoke`` makes 45 checks, one fewer than the RTL
 run, because the count of events seen by the bound bank checkers is left
