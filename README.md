@@ -222,6 +222,7 @@ reset).
 Each line below is a check not yet run, a missed target or a weakness found
 and left open.
 
+- Gate-level start from X fails at this revision (`make gate`, layout build): with every register of the flat netlist starting at X, the control outputs stay known for 72 cycles after reset, then `s_axi_bvalid`, `s_axi_rvalid`, `m_axi_arvalid` and `s_axi_part_full` go unknown, in 184 of the 256 cycles checked. The first control registers to go unknown are admission's picked flags of request-table entries 0, 32, 64 and 96, in the cycle after the banks' initialization ends. The RTL started from X in the simulator keeps every control output known over the same cycles, and the netlist of revision d3b6155 passed, The same netlist build with admission's RTL of revision d3b6155 and the rest of this revision passes, so the cause is in the pool turn of retried requests that this revision added to admission: either an unknown that the netlist spreads and the RTL does not, or a register that a real start would leave unset. It was not found further. The gate-level runs also cover only one test (`top_smoke`, seed 1), on the flat netlist at the layout build rather than the default build that `make synth` times. The netlist run of `top_smoke` takes about 43 minutes and 11.8 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
 - Timing of the full top: every unit synthesized alone keeps the 235 ps margin (admission by 6 ps, 467,110 cells, 49 ps less than before the pool turn of retried requests; the miss unit by 4 ps; the memory port by 6.3 ps), but the full top synthesized with its units kept whole misses it by 174 ps (the clock itself met by 61 ps) at this revision (`make synth`), against 48 ps before this revision's changes to miss handling, admission and the memory port. Its four latest paths all start at bank 3's selected MSHR register in miss handling (`select_mshr_reg`) and end at a group's later candidate in admission (`later_cand`), 134 to 174 ps short, and run through the bank's input arbitration and the take of admission's pick. The estimate gives no instance or net names along the path, so its route between the two was not traced. The latest paths from the ports keep 41 ps (`s_axi_awvalid` into ingress's request-table flags) and to the ports 465 ps (`m_axi_awaddr`). Meeting the margin needs an earlier ready from the bank or a pick evaluated for both outcomes of the take.
 - Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 4 ps and the memory port by 6.3 ps.
 - `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles and is listed in `dv/known_failures.txt`.
@@ -240,7 +241,6 @@ and left open.
 - A lone request on an ingress address channel waits one cycle for the registered turn. Its effect on throughput under mixed traffic was not measured.
 - Planted faults: M35 (the walker's set register reset to the last set) is waived, because every walk loads the register before its first op and no port shows the fault. M38 is proved equivalent at the two-partition build only. The sweeper has no planted fault of its own, since the draw over its file fell on operand registers.
 - Layout: miss handling, admission and ingress are laid out only at reduced sizes, so the miss unit's RAM macros are never placed, and the full top is not laid out. The thinnest margins are ingress's setup at WC (+46.7 ps) and the bank's hold at BC (+3.6 ps).
-- Gate-level start from X fails at this revision (`make gate`, layout build): with every register of the flat netlist starting at X, the control outputs stay known for 72 cycles after reset, then `s_axi_bvalid`, `s_axi_rvalid`, `m_axi_arvalid` and `s_axi_part_full` go unknown, in 184 of the 256 cycles checked. The first control registers to go unknown are admission's picked flags of request-table entries 0, 32, 64 and 96, in the cycle after the banks' initialization ends. The RTL started from X in the simulator keeps every control output known over the same cycles, and the netlist of revision d3b6155 passed, The same netlist build with admission's RTL of revision d3b6155 and the rest of this revision passes, so the cause is in the pool turn of retried requests that this revision added to admission: either an unknown that the netlist spreads and the RTL does not, or a register that a real start would leave unset. It was not found further. The gate-level runs also cover only one test (`top_smoke`, seed 1), on the flat netlist at the layout build rather than the default build that `make synth` times. The netlist run of `top_smoke` takes about 43 minutes and 11.8 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
 - The pool induction took 828 s on a loaded machine with the pool turn property, and the reserved-minimum proof up to 490 s. Every proof task is limited to 2,400 s.
 - The reference model is exact up to its limits of serializations per line. Past them a line is checked read by read against the values section 6.3 of the specification allows, without holding all reads to one order or same-ID writes to their order, and bytes covered by more than five overlapping partial writes are not checked until written again. Two reads of one ID to one line are not held to their order.
 - The message protocol model runs with two request table entries, because three did not finish within five minutes. Neither model checks liveness beyond stuck states, and three rules of the specification (write merges into a pending MSHR, released writes merging into a non-installing MSHR, the match-again allocation) are not modelled.
