@@ -732,7 +732,10 @@ module hw_l2_admit #(
       end
 
       always @(posedge clk) begin
-        if (!turn_valid_reg[bank]) begin
+        if (!rst_n) begin
+          turn_entry_reg[bank*ENTRY_W+:ENTRY_W]   <= {ENTRY_W{1'b0}};
+          turn_partition_reg[bank*PART_W+:PART_W] <= {PART_W{1'b0}};
+        end else if (!turn_valid_reg[bank]) begin
           turn_entry_reg[bank*ENTRY_W+:ENTRY_W]   <= turn_select_entry;
           turn_partition_reg[bank*PART_W+:PART_W] <= turn_select_partition;
         end
