@@ -1839,24 +1839,28 @@ The default of ``GATE_BUILD`` is the layout build (``SETS_PER_BANK`` 64,
 have been synthesized at the same ``GATE_BUILD``.
 
 The table below gives the results on two synthesis threads and a machine
-shared with other runs, at this revision and at revision d3b6155. At this
-revision the layout build was measured by ``make gate`` from synthesis on.
-The smallest build was synthesized by ``make gate`` and its start from X
-was run by hand on that netlist with the command of ``make gate``; its
-``top_smoke`` run was stopped and not repeated. At revision d3b6155 the
-smallest build was measured by ``make gate`` from synthesis on, and the
-layout build's simulations by ``make gate GATE_RESYNTH=0``.
+shared with other runs. The layout build of revision 414308f, whose pool
+turn registers in admission had no reset, was measured by ``make gate``
+from synthesis on. At this revision, which resets them, the layout build
+was synthesized by ``make gate`` and its start from X run by hand with the
+command of ``make gate``, and ``top_smoke`` was not repeated. The smallest
+build of revision 414308f was synthesized by ``make gate`` and its start
+from X run the same way. At revision d3b6155 the smallest build was
+measured by ``make gate`` from synthesis on, and the layout build's
+simulations by ``make gate GATE_RESYNTH=0``.
 
 +-------------------------------+----------------------------------------+---------------------------------+
 | Step                          | Smallest build                         | Layout build                    |
 +===============================+========================================+=================================+
-| synthesis, this revision      | 390,053 cells, 67,463 registers,       | 1,307,070 cells, 211,501        |
+| start from X, this revision   | not run                                | pass                            |
++-------------------------------+----------------------------------------+---------------------------------+
+| synthesis, 414308f            | 390,053 cells, 67,463 registers,       | 1,307,070 cells, 211,501        |
 |                               | 51 macros, 133 s                       | registers, 181 macros, 935 s    |
 +-------------------------------+----------------------------------------+---------------------------------+
-| ``top_smoke``, seed 1, this   | not run                                | pass, 45 checks, 2,572 s        |
-| revision                      |                                        |                                 |
+| ``top_smoke``, seed 1,        | not run                                | pass, 45 checks, 2,572 s        |
+| 414308f                       |                                        |                                 |
 +-------------------------------+----------------------------------------+---------------------------------+
-| start from X, this revision   | pass                                   | FAIL, 184 of 256 cycles with an |
+| start from X, 414308f         | pass                                   | FAIL, 184 of 256 cycles with an |
 |                               |                                        | unknown control output          |
 +-------------------------------+----------------------------------------+---------------------------------+
 | synthesis, d3b6155            | 383,838 cells, 67,166 registers,       | 1,255,547 cells, 209,449        |
@@ -1868,16 +1872,14 @@ layout build's simulations by ``make gate GATE_RESYNTH=0``.
 | start from X, d3b6155         | pass, 1 s                              | pass, 9 s                       |
 +-------------------------------+----------------------------------------+---------------------------------+
 
-At this revision the layout build's netlist keeps every control output
+At revision 414308f the layout build's netlist kept every control output
 known for 72 cycles after reset. Then admission's picked flags of
-request-table entries 0, 32, 64 and 96 go unknown in the cycle after the
-banks' initialization ends, and ``s_axi_bvalid``, ``s_axi_rvalid``,
-``m_axi_arvalid`` and ``s_axi_part_full`` follow. The RTL of the same build
-started from X in the simulator keeps every control output known over the
-same cycles. The layout build's netlist with admission's RTL of revision
-d3b6155 and the rest of this revision passes, so the cause is in the pool
-turn of retried requests. It was not found further, and the failure is a
-known issue.
+request-table entries 0, 32, 64 and 96 went unknown in the cycle after the
+banks' initialization ended, and ``s_axi_bvalid``, ``s_axi_rvalid``,
+``m_axi_arvalid`` and ``s_axi_part_full`` followed, while the RTL of the
+same build started from X stayed known. The pool turn's entry and
+partition registers, loaded only while no turn is held, had no reset. With
+a reset on them the netlist keeps every control output known.
 
 The netlist run of ``top_smoke`` makes 45 checks, one fewer than the RTL
 run, because the count of events seen by the bound bank checkers is left

@@ -137,8 +137,10 @@ slack is the synthesis tool's estimate before placement. Each unit was
 synthesized alone on the revision of its own last RTL change, one unit at a
 time with one or two threads. Admission, miss handling and the memory port
 changed at this revision. The full top was synthesized alone at this
-revision by `make synth` with `SYNTH_UNITS` naming only `hw_l2_top`, on two
-threads in 726 s. It misses the margin (see known issues).
+revision, before the pool turn's entry and partition registers in admission
+were given a reset, by `make synth` with `SYNTH_UNITS` naming only
+`hw_l2_top`, on two threads in 726 s. It misses the margin (see known
+issues). Admission's own figure is of that revision too.
 
 | Unit | Cells | Registers | Macros | Worst setup slack after the 235 ps margin | Make target |
 |------|-------|-----------|--------|-------------------------------------------|-------------|
@@ -200,14 +202,17 @@ setup or hold slack at either corner.
 
 `make gate`, also part of `make pnr`, synthesizes the full top flat at the
 layout build, because the netlist of `make synth` keeps the units whole at
-the default build. At this revision that netlist has 1,307,070 cells,
+the default build. On the revision before the pool turn's entry and
+partition registers were given a reset, that netlist has 1,307,070 cells,
 211,501 registers and 181 macros (935 s on two threads). In the top
 testbench, with the ASAP7 cell models, timing checks off and behavioral
 models of the macro cells, it passes `top_smoke` (seed 1, 45 checks,
-2,572 s, a peak of 11.8 GiB). It fails the start from X: when every
-register starts at X, the control outputs stay known until the banks'
-initialization ends and then go unknown (see known issues). At revision
-d3b6155 the same netlist build passed both runs.
+2,572 s, a peak of 11.8 GiB), and it failed the start from X: the control
+outputs went unknown once the banks' initialization ended, because those
+two registers started at X. With the reset, the netlist synthesized by
+`make gate` at this revision leaves reset with every control output known
+when every register starts at X (256 cycles checked), run with the
+command of `make gate`. `top_smoke` was not repeated on that netlist.
 
 The allocation engine is also run at gate level in the simulator, with the
 ASAP7 cell models and their timing checks off. Its synthesized and routed
@@ -222,8 +227,8 @@ reset).
 Each line below is a check not yet run, a missed target or a weakness found
 and left open.
 
-- Gate-level start from X fails at this revision (`make gate`, layout build): with every register of the flat netlist starting at X, the control outputs stay known for 72 cycles after reset, then `s_axi_bvalid`, `s_axi_rvalid`, `m_axi_arvalid` and `s_axi_part_full` go unknown, in 184 of the 256 cycles checked. The first control registers to go unknown are admission's picked flags of request-table entries 0, 32, 64 and 96, in the cycle after the banks' initialization ends. The RTL started from X in the simulator keeps every control output known over the same cycles, and the netlist of revision d3b6155 passed, The same netlist build with admission's RTL of revision d3b6155 and the rest of this revision passes, so the cause is in the pool turn of retried requests that this revision added to admission: either an unknown that the netlist spreads and the RTL does not, or a register that a real start would leave unset. It was not found further. The gate-level runs also cover only one test (`top_smoke`, seed 1), on the flat netlist at the layout build rather than the default build that `make synth` times. The netlist run of `top_smoke` takes about 43 minutes and 11.8 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
-- Timing of the full top: every unit synthesized alone keeps the 235 ps margin (admission by 6 ps, 467,110 cells, 49 ps less than before the pool turn of retried requests; the miss unit by 4 ps; the memory port by 6.3 ps), but the full top synthesized with its units kept whole misses it by 174 ps (the clock itself met by 61 ps) at this revision (`make synth`), against 48 ps before this revision's changes to miss handling, admission and the memory port. Its four latest paths all start at bank 3's selected MSHR register in miss handling (`select_mshr_reg`) and end at a group's later candidate in admission (`later_cand`), 134 to 174 ps short, and run through the bank's input arbitration and the take of admission's pick. The estimate gives no instance or net names along the path, so its route between the two was not traced. The latest paths from the ports keep 41 ps (`s_axi_awvalid` into ingress's request-table flags) and to the ports 465 ps (`m_axi_awaddr`). Meeting the margin needs an earlier ready from the bank or a pick evaluated for both outcomes of the take.
+- Gate-level runs of the full top (`make gate`) cover one test (`top_smoke`, seed 1), on the flat netlist at the layout build rather than the default build that `make synth` times, and at this revision only the start from X was run; `top_smoke` passed on the netlist of the revision before the pool turn's registers were given a reset. The netlist run of `top_smoke` takes about 43 minutes and 11.8 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
+- Timing of the full top: every unit synthesized alone keeps the 235 ps margin (admission by 6 ps, 467,110 cells, 49 ps less than before the pool turn of retried requests; the miss unit by 4 ps; the memory port by 6.3 ps), but the full top synthesized with its units kept whole misses it by 174 ps (the clock itself met by 61 ps) on the revision before the reset of the pool turn's two registers (`make synth`), against 48 ps before this revision's changes to miss handling, admission and the memory port. Its four latest paths all start at bank 3's selected MSHR register in miss handling (`select_mshr_reg`) and end at a group's later candidate in admission (`later_cand`), 134 to 174 ps short, and run through the bank's input arbitration and the take of admission's pick. The estimate gives no instance or net names along the path, so its route between the two was not traced. The latest paths from the ports keep 41 ps (`s_axi_awvalid` into ingress's request-table flags) and to the ports 465 ps (`m_axi_awaddr`). Meeting the margin needs an earlier ready from the bank or a pick evaluated for both outcomes of the take.
 - Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 4 ps and the memory port by 6.3 ps.
 - `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles and is listed in `dv/known_failures.txt`.
 - Bandwidth shares: five cases miss 5% and are listed in `dv/known_failures.txt`. 64 partitions with one streaming tenant (`top_share_64p_stream`, 19.9%): the 2/256 partitions get up to 35 lines of a window against about 29, and one line is 3.4% of such a partition's window. A partition that wrote alone and then reads (`top_share_owed_turns`, 5.9%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. On a memory that takes AR and AW in one cycle, a reader at MIN 192 beside a MIN 0 partition that half reads and half writes keeps its guaranteed bytes but gets almost none of the excess (`memport_hold_split_mixed`, 74.6% to 75.7% against 87.5%). Two partitions at 192 and 64 whose partial-write misses share their sets, with four WBB entries a bank and bank and set drawn at random (`top_share_2p_write_backs_shared_wbb4`, B 18.2% above its share): A's requests pile up in partition-and-set chains behind lookups retried for want of an MSHR, so two of the banks see few of A's misses and the free entries go to B; the same sets in a fixed order give B 4.0% to 5.7% above at the revision before the pool turn. With four WBB entries and sets of their own (`top_share_2p_write_backs_wbb4`, 2.2%) the port carries about 2,360 lines a window against 2,730, because every entry of a bank is reserved or waits for its B while fills wait; the grant order of section 7.7 keeps the shares but not the rate. `top_share_8p_rate2` passes at 4.8% and `top_share_8p_join` at 4.5%, close to the target. The forced-line charging fault of DR-59 did not show at the default build in `top_share_2p_write_backs` or its shared-set form, so no default-build top-level test fails without that fix; `memport_forced_min0` does.
