@@ -192,7 +192,7 @@ setup or hold slack at either corner.
 | Block | Build | Revision | Cells, synthesis | Cells, routed | Macros | Setup slack WC | Hold slack WC | Setup slack BC | Hold slack BC | DRC | Equivalence | Make target |
 |-------|-------|----------|------------------|---------------|--------|----------------|---------------|----------------|---------------|-----|-------------|-------------|
 | `hw_l2_ingress` | layout, 64 request-table entries | this revision | 50,309 | 80,920 | 17 | +46.7 ps | +25.2 ps | +1,026.0 ps | +13.2 ps | 0 | proved | `make pnr` |
-| `hw_l2_admit` | 8 partitions, 32 request-table entries | this revision | 79,491 | 98,444 | 0 | +182.5 ps | +45.5 ps | +1,089.3 ps | +10.2 ps | 0 | proved | `make pnr` |
+| `hw_l2_admit` | 8 partitions, 32 request-table entries | this revision | 82,549 | 102,804 | 0 | +190.1 ps | +46.4 ps | +1,091.1 ps | +10.5 ps | 0 | proved | `make pnr` |
 | `hw_l2_bank` (one bank) | layout | this revision | 54,513 | 117,712 | 15 | +116.7 ps | +42.2 ps | +914.4 ps | +3.6 ps | 0 | proved | `make pnr` |
 | `hw_l2_miss` (one bank) | 4 MSHRs, 4 WBB entries, 8 partitions, 32 request-table entries | this revision | 56,342 | 91,700 | 0 | +841.0 ps | +42.0 ps | +1,239.4 ps | +7.8 ps | 0 | proved | `make pnr` |
 | `hw_l2_memport` | layout | this revision | 66,255 | 114,905 | 0 | +287.1 ps | +49.8 ps | +1,068.1 ps | +10.7 ps | 0 | proved | `make pnr` |
