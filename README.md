@@ -120,7 +120,7 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 | Unit and top-level tests | | 305 tests: 294 passed, 0 failed, 11 listed known failures (148 in the simulator and 146 in the Verilator coverage runs passed) | `make test`, `make coverage` |
 | Planted faults (deliberate test bugs), 36 over the eight units | | 36 in the table: 33 killed, 2 proved equivalent with eqy (M09, M38), 1 waived (M35, see known issues) | `make mutants` |
 | Formal properties of the formal build | | proved by PDR: allocator masks disjoint, miss-slot quotas and reserved grants, request table limits at the flags; by k-induction (depth 4): the pool count; bounded: whole-ingress table limits (10), ingress per-ID order with no loss or duplicate (11), bank placement and same-set window (16), exact occupancy (18), a miss below its reserved minimum entering an MSHR within the bound of the specification, over admission, one bank and its miss unit (24) | `make formal` |
-| Line and branch coverage of the RTL, cover points of the verification plan | 90%, every point | 99.6% of lines (3,860 of 3,874), 99.6% of branches (1,414 of 1,420), 38 of 42 cover-point rows (nine points listed as unhit, see known issues) | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the verification plan | 90%, every point | 99.6% of lines (3,863 of 3,877), 99.6% of branches (1,414 of 1,420), 38 of 42 cover-point rows (nine points listed as unhit, see known issues) | `make coverage` |
 | Message protocol model (two request entries, one set, two ways, three lines, two partitions, two MSHRs, one WBB entry) | | no error, 8,306,157 states | `make model` |
 | Bank pipeline protocol model, cycle by cycle | | no error, 3,561,672 states | `make model` |
 
