@@ -12,6 +12,9 @@ module hw_l2_miss_chk #(
     parameter integer REQ_ENTRIES    = 128,
     parameter integer LINE_W         = 34,
     parameter integer ENTRY_W        = 7,
+    parameter integer SET_W          = 10,
+    parameter integer TAG_W          = 22,
+    parameter integer WAY_W          = 4,
     parameter integer PART_W         = `HW_L2_PART_W,
     parameter integer MSHR_W         = `HW_L2_M_INDEX_W,
     parameter integer WBB_W          = `HW_L2_M_INDEX_W,
@@ -65,8 +68,17 @@ module hw_l2_miss_chk #(
     input logic                             m_fill_op_valid,
     input logic                             m_fill_op_ready,
     input logic [               MSHR_W-1:0] m_fill_op_mshr,
+    input logic [                SET_W-1:0] m_fill_op_set,
+    input logic [                TAG_W-1:0] m_fill_op_tag,
+    input logic [               PART_W-1:0] m_fill_op_partition,
+    input logic                             m_fill_op_has_way,
+    input logic [                WAY_W-1:0] m_fill_op_way,
+    input logic                             m_fill_op_error,
     input logic                             m_fill_op_dirty,
     input logic                             m_fill_op_clean,
+    input logic                             m_fill_op_victim_valid,
+    input logic [                TAG_W-1:0] m_fill_op_victim_tag,
+    input logic                             m_fill_op_victim_dirty,
     input logic [         `HW_L2_SRC_W-1:0] s_alloc_source,
     input logic [               MSHR_W-1:0] s_alloc_copy_mshr,
     input logic [        `HW_L2_PUSH_W-1:0] s_wbb_push_kind,
@@ -101,6 +113,11 @@ module hw_l2_miss_chk #(
     input logic [       MSHRS_PER_BANK-1:0] mshr_clean,
     input logic [       MSHRS_PER_BANK-1:0] victim_valid,
     input logic [       MSHRS_PER_BANK-1:0] victim_mark,
+    input logic [       MSHRS_PER_BANK-1:0] victim_dirty,
+    input logic [       MSHRS_PER_BANK-1:0] mshr_error,
+    input logic [          SET_W+TAG_W-1:0] selected_key,
+    input logic [                WAY_W-1:0] selected_way,
+    input logic [                TAG_W-1:0] selected_victim_tag,
     input logic                             super_hands_victim,
     input logic [            MSHR_BITS-1:0] super_index,
     input logic [          WBB_ENTRIES-1:0] wbb_mark
@@ -335,6 +352,28 @@ module hw_l2_miss_chk #(
   ))))
   else $error("miss: fill op taken twice");
 
+  // The fill op's registered fields agree with its MSHR
+  logic [MSHR_BITS-1:0] op_owner;
+  logic                 op_fields_match;
+
+  always_comb begin
+    op_owner = m_fill_op_mshr[MSHR_BITS-1:0];
+    op_fields_match = (m_fill_op_set == selected_key[SET_W-1:0]) &&
+        (m_fill_op_tag == selected_key[SET_W+TAG_W-1:SET_W]) &&
+        (m_fill_op_partition == m_rd_partition[op_owner*PART_W+:PART_W]) &&
+        (m_fill_op_has_way == mshr_way_valid[op_owner]) && (m_fill_op_way == selected_way) &&
+        (m_fill_op_error == mshr_error[op_owner]) && (m_fill_op_dirty == mshr_dirty[op_owner]) &&
+        (m_fill_op_clean == ((mshr_mark[op_owner] && mshr_clean[op_owner]) ||
+                             (s_mark_valid && s_mark_clean))) &&
+        (m_fill_op_victim_valid == victim_valid[op_owner]) &&
+        (m_fill_op_victim_tag == selected_victim_tag) &&
+        (m_fill_op_victim_dirty == (victim_valid[op_owner] && victim_dirty[op_owner]));
+  end
+
+  a_fill_op_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) m_fill_op_valid |-> op_fields_match)
+  else $error("miss: fill op fields differ from those of MSHR %0d", $sampled(op_owner));
+
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow)
   else $error("miss: line buffer write queue overflow");
@@ -534,7 +573,10 @@ bind hw_l2_miss hw_l2_miss_chk #(
     .NUM_PARTITIONS(NUM_PARTITIONS),
     .REQ_ENTRIES   (REQ_ENTRIES),
     .LINE_W        (LINE_W),
-    .ENTRY_W       (ENTRY_W)
+    .ENTRY_W       (ENTRY_W),
+    .SET_W         (SET_W),
+    .TAG_W         (TAG_W),
+    .WAY_W         (WAY_W)
 ) u_miss_chk (
     .*,
     .mshr_valid        (u_mshr.valid_reg),
@@ -562,6 +604,11 @@ bind hw_l2_miss hw_l2_miss_chk #(
     .mshr_clean        (u_mshr.clean_reg),
     .victim_valid      (u_mshr.vic_valid_reg),
     .victim_mark       (u_mshr.vic_mark_reg),
+    .victim_dirty      (u_mshr.vic_dirty_reg),
+    .mshr_error        (u_mshr.err_reg),
+    .selected_key      (u_mshr.key_reg[u_mshr.select_mshr_reg]),
+    .selected_way      (u_mshr.way_reg[u_mshr.select_mshr_reg]),
+    .selected_victim_tag(u_mshr.vic_tag_reg[u_mshr.select_mshr_reg]),
     .super_hands_victim(u_mshr.super_hands_victim),
     .super_index       (u_mshr.super_index),
     .wbb_mark          (u_wbb.mark_reg)

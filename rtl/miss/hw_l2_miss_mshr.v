@@ -556,20 +556,79 @@ module hw_l2_miss_mshr #(
     end
   end
 
+  // Fill op fields, registered
+  // The fields are loaded in every cycle from the MSHR selected for the next
+  // cycle, so the bank decides its take from flops. A change to a candidate
+  // drops the fill op for a cycle, which hides the lag. Only a bypass can come
+  // with a change, the error of its own high beat, which is folded in.
+  reg  [ SET_W-1:0] fill_set_reg;
+  reg  [ TAG_W-1:0] fill_tag_reg;
+  reg  [PART_W-1:0] fill_partition_reg;
+  reg               fill_has_way_reg;
+  reg  [ WAY_W-1:0] fill_way_reg;
+  reg               fill_error_reg;
+  reg               fill_dirty_reg;
+  reg               fill_marked_clean_reg;
+  reg               fill_victim_valid_reg;
+  reg  [ TAG_W-1:0] fill_victim_tag_reg;
+  reg               fill_victim_dirty_reg;
+  wire              row_error;
+
+  assign row_error = err_reg[row_mshr] || (beat_resp != RESP_OKAY);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_set_reg          <= {SET_W{1'b0}};
+      fill_tag_reg          <= {TAG_W{1'b0}};
+      fill_partition_reg    <= {PART_W{1'b0}};
+      fill_has_way_reg      <= 1'b0;
+      fill_way_reg          <= {WAY_W{1'b0}};
+      fill_error_reg        <= 1'b0;
+      fill_dirty_reg        <= 1'b0;
+      fill_marked_clean_reg <= 1'b0;
+      fill_victim_valid_reg <= 1'b0;
+      fill_victim_tag_reg   <= {TAG_W{1'b0}};
+      fill_victim_dirty_reg <= 1'b0;
+    end else if (fill_bypass) begin
+      fill_set_reg          <= key_reg[row_mshr][SET_W-1:0];
+      fill_tag_reg          <= key_reg[row_mshr][KEY_W-1:SET_W];
+      fill_partition_reg    <= part_reg[row_mshr];
+      fill_has_way_reg      <= way_valid_reg[row_mshr];
+      fill_way_reg          <= way_reg[row_mshr];
+      fill_error_reg        <= row_error;
+      fill_dirty_reg        <= dirty_reg[row_mshr];
+      fill_marked_clean_reg <= mark_reg[row_mshr] && clean_reg[row_mshr];
+      fill_victim_valid_reg <= vic_valid_reg[row_mshr];
+      fill_victim_tag_reg   <= vic_tag_reg[row_mshr];
+      fill_victim_dirty_reg <= vic_valid_reg[row_mshr] && vic_dirty_reg[row_mshr];
+    end else begin
+      fill_set_reg          <= key_reg[select_mshr_reg][SET_W-1:0];
+      fill_tag_reg          <= key_reg[select_mshr_reg][KEY_W-1:SET_W];
+      fill_partition_reg    <= part_reg[select_mshr_reg];
+      fill_has_way_reg      <= way_valid_reg[select_mshr_reg];
+      fill_way_reg          <= way_reg[select_mshr_reg];
+      fill_error_reg        <= err_reg[select_mshr_reg];
+      fill_dirty_reg        <= dirty_reg[select_mshr_reg];
+      fill_marked_clean_reg <= mark_reg[select_mshr_reg] && clean_reg[select_mshr_reg];
+      fill_victim_valid_reg <= vic_valid_reg[select_mshr_reg];
+      fill_victim_tag_reg   <= vic_tag_reg[select_mshr_reg];
+      fill_victim_dirty_reg <= vic_valid_reg[select_mshr_reg] && vic_dirty_reg[select_mshr_reg];
+    end
+  end
+
   assign fill_op_mshr = select_mshr_reg;
-  assign fill_op_set = key_reg[select_mshr_reg][SET_W-1:0];
-  assign fill_op_tag = key_reg[select_mshr_reg][KEY_W-1:SET_W];
-  assign fill_op_partition = part_reg[select_mshr_reg];
-  assign fill_op_has_way = way_valid_reg[select_mshr_reg];
-  assign fill_op_way = way_reg[select_mshr_reg];
-  assign fill_op_error = err_reg[select_mshr_reg];
-  assign fill_op_dirty = dirty_reg[select_mshr_reg];
+  assign fill_op_set = fill_set_reg;
+  assign fill_op_tag = fill_tag_reg;
+  assign fill_op_partition = fill_partition_reg;
+  assign fill_op_has_way = fill_has_way_reg;
+  assign fill_op_way = fill_way_reg;
+  assign fill_op_error = fill_error_reg;
+  assign fill_op_dirty = fill_dirty_reg;
   // A fill op taken in the marking cycle is cleaned as well
-  assign fill_op_clean = (mark_reg[select_mshr_reg] && clean_reg[select_mshr_reg]) ||
-      (mark_valid && mark_clean);
-  assign fill_op_victim_valid = vic_valid_reg[select_mshr_reg];
-  assign fill_op_victim_tag = vic_tag_reg[select_mshr_reg];
-  assign fill_op_victim_dirty = vic_valid_reg[select_mshr_reg] && vic_dirty_reg[select_mshr_reg];
+  assign fill_op_clean = fill_marked_clean_reg || (mark_valid && mark_clean);
+  assign fill_op_victim_valid = fill_victim_valid_reg;
+  assign fill_op_victim_tag = fill_victim_tag_reg;
+  assign fill_op_victim_dirty = fill_victim_dirty_reg;
 
   // ===========================================================================
   // Pushes
