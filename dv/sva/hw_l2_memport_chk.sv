@@ -112,7 +112,17 @@ module hw_l2_memport_chk #(
     input logic                                       rd_load_guaranteed,
     input logic                                       wr_load,
     input logic                                       wr_load_forced,
-    input logic                                       wr_load_guaranteed
+    input logic                                       wr_load_guaranteed,
+    // Bucket classes and recent candidates of every partition
+    input logic [                 NUM_PARTITIONS-1:0] min_ok,
+    input logic [                 NUM_PARTITIONS-1:0] max_ok,
+    input logic [               9*NUM_PARTITIONS-1:0] cfg_bw_min,
+    input logic                                       rd_win_valid,
+    input logic                                       rd_win_guaranteed,
+    input logic                                       wr_win_valid,
+    input logic                                       wr_win_guaranteed,
+    input logic [             NUM_BANKS*MSHRS_PER_BANK-1:0] rd_busy,
+    input logic [                NUM_BANKS*WBB_ENTRIES-1:0] wr_busy
 );
 
   localparam int READS = NUM_BANKS * MSHRS_PER_BANK;
@@ -638,46 +648,121 @@ module hw_l2_memport_chk #(
 
   // An unforced line charged to the minimum bucket is guaranteed, and while
   // one waits in AxVALID the other channel neither picks nor issues excess.
-  logic ar_guaranteed_line;
-  logic aw_guaranteed_line;
+  // While partitions with and without a minimum both had candidates in the
+  // previous cycle, an excess line waits for one in AxVALID on the other
+  // channel, and a channel whose turn it is not waits while the other has
+  // excess candidates. The turn passes to the other channel with every line
+  // that is not guaranteed, starting with AR.
+  logic                      ar_guaranteed_line;
+  logic                      aw_guaranteed_line;
+  logic                      ar_excess_line;
+  logic                      aw_excess_line;
+  logic                      excess_shared;
+  logic                      turn_aw;
+  logic [NUM_PARTITIONS-1:0] rd_candidate_before;
+  logic [NUM_PARTITIONS-1:0] wr_candidate_before;
+  logic                      rd_excess_candidates;
+  logic                      wr_excess_candidates;
+  logic                      rd_hold_expected;
+  logic                      wr_hold_expected;
+
+  always @(posedge clk) begin
+    rd_candidate_before <= '0;
+    wr_candidate_before <= '0;
+    for (int c = 0; c < READS; c++)
+      if (s_rd_pending[c] && !rd_busy[c])
+        rd_candidate_before[s_rd_partition[c*PART_W+:PART_W]] <= 1'b1;
+    for (int c = 0; c < WRITES; c++)
+      if (s_wr_pending[c] && !wr_busy[c])
+        wr_candidate_before[s_wr_partition[c*PART_W+:PART_W]] <= 1'b1;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ar_guaranteed_line <= 1'b0;
       aw_guaranteed_line <= 1'b0;
+      ar_excess_line     <= 1'b0;
+      aw_excess_line     <= 1'b0;
+      excess_shared      <= 1'b0;
+      turn_aw            <= 1'b0;
     end else begin
-      if (rd_issue) ar_guaranteed_line <= rd_pick_charge_min;
-      if (wr_issue) aw_guaranteed_line <= !wr_win_forced && wr_pick_charge_min;
+      if (rd_issue) begin
+        ar_guaranteed_line <= rd_pick_charge_min;
+        ar_excess_line     <= !rd_pick_charge_min;
+      end
+      if (wr_issue) begin
+        aw_guaranteed_line <= !wr_win_forced && wr_pick_charge_min;
+        aw_excess_line     <= !wr_win_forced && !wr_pick_charge_min;
+      end
+      begin
+        logic with_minimum;
+        logic without_minimum;
+        with_minimum    = 1'b0;
+        without_minimum = 1'b0;
+        for (int p = 0; p < NUM_PARTITIONS; p++) begin
+          if (rd_candidate_before[p] || wr_candidate_before[p]) begin
+            if (cfg_bw_min[p*9+:9] != 9'd0) with_minimum = 1'b1;
+            else without_minimum = 1'b1;
+          end
+        end
+        excess_shared <= with_minimum && without_minimum;
+      end
+      if (rd_issue && !rd_pick_charge_min) turn_aw <= 1'b1;
+      else if (wr_issue && (wr_win_forced || !wr_pick_charge_min)) turn_aw <= 1'b0;
     end
   end
 
+  assign rd_excess_candidates = |(rd_candidate_before & ~min_ok & max_ok) ||
+      (rd_win_valid && !rd_win_guaranteed);
+  assign wr_excess_candidates = |(wr_candidate_before & ~min_ok & max_ok) ||
+      (wr_win_valid && !wr_win_guaranteed && !wr_win_forced);
+
+  assign rd_hold_expected = (m_axi_awvalid && aw_guaranteed_line) || (excess_shared &&
+      ((m_axi_awvalid && aw_excess_line) || (wr_excess_candidates && turn_aw)));
+  assign wr_hold_expected = (m_axi_arvalid && ar_guaranteed_line) || (excess_shared &&
+      ((m_axi_arvalid && ar_excess_line) || (rd_excess_candidates && !turn_aw)));
+
   a_rd_hold_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_excess_hold == (m_axi_awvalid && aw_guaranteed_line))
+  assert property (@(posedge clk) disable iff (!rst_n) rd_excess_hold == rd_hold_expected)
   else
     $error(
-        "memport: AR excess hold %0b, guaranteed write in AWVALID %0b",
+        "memport: AR excess hold %0b, the hold rule gives %0b",
         $sampled(
             rd_excess_hold
         ),
         $sampled(
-            m_axi_awvalid && aw_guaranteed_line
+            rd_hold_expected
         )
     );
 
   a_wr_hold_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_excess_hold == (m_axi_arvalid && ar_guaranteed_line))
+  assert property (@(posedge clk) disable iff (!rst_n) wr_excess_hold == wr_hold_expected)
   else
     $error(
-        "memport: AW excess hold %0b, guaranteed read in ARVALID %0b",
+        "memport: AW excess hold %0b, the hold rule gives %0b",
         $sampled(
             wr_excess_hold
         ),
         $sampled(
-            m_axi_arvalid && ar_guaranteed_line
+            wr_hold_expected
         )
     );
+
+  // While partitions with and without a minimum have candidates, an excess
+  // line never issues beside an excess line of the other channel in AxVALID,
+  // and the two channels never issue excess lines in one cycle
+  a_excess_single_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      excess_shared && rd_issue && !rd_pick_charge_min |->
+      !(wr_issue && !wr_win_forced && !wr_pick_charge_min) &&
+      !(m_axi_awvalid && aw_excess_line))
+  else $error("memport: excess read issued beside an excess write");
+
+  a_excess_single_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      excess_shared && wr_issue && !wr_win_forced && !wr_pick_charge_min |->
+      !(m_axi_arvalid && ar_excess_line))
+  else $error("memport: excess write issued beside an excess read");
 
   a_rd_hold_load :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -766,5 +851,11 @@ bind hw_l2_memport hw_l2_memport_chk #(
     .wr_load           (u_wr_select.load),
     .wr_load_forced    (u_wr_select.forced_any),
     .wr_load_guaranteed(u_wr_select.guaranteed_any),
-    .wr_win_forced     (u_wr_select.win_forced_reg)
+    .wr_win_forced     (u_wr_select.win_forced_reg),
+    .rd_win_valid      (u_rd_select.win_valid_reg),
+    .rd_win_guaranteed (u_rd_select.win_guaranteed_reg),
+    .wr_win_valid      (u_wr_select.win_valid_reg),
+    .wr_win_guaranteed (u_wr_select.win_guaranteed_reg),
+    .rd_busy           (u_rd_select.busy_reg),
+    .wr_busy           (u_wr_select.busy_reg)
 );

@@ -189,6 +189,7 @@ module hw_l2_memport #(
   wire [        LINE_W-1:0] rd_pick_line;
   wire                      rd_pick_charge_min;
   wire                      rd_pick_guaranteed;
+  wire                      rd_pick_excess_waiting;
   wire                      rd_issue;
 
   hw_l2_memport_select #(
@@ -200,28 +201,29 @@ module hw_l2_memport #(
       .PART_W        (PART_W),
       .PAYLOAD_W     (LINE_W)
   ) u_rd_select (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_pending    (s_rd_pending),
-      .s_partition  (s_rd_partition),
-      .s_payload    (s_rd_line),
-      .s_forced     ({READS{1'b0}}),
-      .s_min_ok     (min_ok),
-      .s_max_ok     (max_ok),
-      .s_min_full   (min_full),
-      .s_min_room   (min_room),
-      .s_owed       (rd_owed),
-      .s_excess_hold(rd_excess_hold),
-      .m_valid      (rd_pick_valid),
-      .m_ready      (rd_pick_ready),
-      .m_bank       (rd_pick_bank),
-      .m_index      (rd_pick_mshr),
-      .m_partition  (rd_pick_partition),
-      .m_payload    (rd_pick_line),
-      .m_charge_min (rd_pick_charge_min),
-      .m_guaranteed (rd_pick_guaranteed),
-      .m_owed_paid  (rd_owed_paid),
-      .m_backlog    (rd_backlog)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_pending       (s_rd_pending),
+      .s_partition     (s_rd_partition),
+      .s_payload       (s_rd_line),
+      .s_forced        ({READS{1'b0}}),
+      .s_min_ok        (min_ok),
+      .s_max_ok        (max_ok),
+      .s_min_full      (min_full),
+      .s_min_room      (min_room),
+      .s_owed          (rd_owed),
+      .s_excess_hold   (rd_excess_hold),
+      .m_valid         (rd_pick_valid),
+      .m_ready         (rd_pick_ready),
+      .m_bank          (rd_pick_bank),
+      .m_index         (rd_pick_mshr),
+      .m_partition     (rd_pick_partition),
+      .m_payload       (rd_pick_line),
+      .m_charge_min    (rd_pick_charge_min),
+      .m_guaranteed    (rd_pick_guaranteed),
+      .m_excess_waiting(rd_pick_excess_waiting),
+      .m_owed_paid     (rd_owed_paid),
+      .m_backlog       (rd_backlog)
   );
 
   reg                  arvalid_reg;
@@ -287,6 +289,7 @@ module hw_l2_memport #(
   wire    [LINE_W-1:0] wr_pick_line;
   wire                 wr_pick_charge_min;
   wire                 wr_pick_guaranteed;
+  wire                 wr_pick_excess_waiting;
   wire                 wr_issue;
   wire                 wdata_slot_ready;
   reg     [WRITES-1:0] wr_forced;
@@ -315,28 +318,29 @@ module hw_l2_memport #(
       .PART_W        (PART_W),
       .PAYLOAD_W     (LINE_W)
   ) u_wr_select (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_pending    (s_wr_pending),
-      .s_partition  (s_wr_partition),
-      .s_payload    (s_wr_line),
-      .s_forced     (wr_forced),
-      .s_min_ok     (min_ok),
-      .s_max_ok     (max_ok),
-      .s_min_full   (min_full),
-      .s_min_room   (min_room),
-      .s_owed       ({NUM_PARTITIONS{1'b0}}),
-      .s_excess_hold(wr_excess_hold),
-      .m_valid      (wr_pick_valid),
-      .m_ready      (wr_pick_ready),
-      .m_bank       (wr_pick_bank),
-      .m_index      (wr_pick_entry),
-      .m_partition  (wr_pick_partition),
-      .m_payload    (wr_pick_line),
-      .m_charge_min (wr_pick_charge_min),
-      .m_guaranteed (wr_pick_guaranteed),
-      .m_owed_paid  (wr_owed_paid),
-      .m_backlog    (wr_backlog)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_pending       (s_wr_pending),
+      .s_partition     (s_wr_partition),
+      .s_payload       (s_wr_line),
+      .s_forced        (wr_forced),
+      .s_min_ok        (min_ok),
+      .s_max_ok        (max_ok),
+      .s_min_full      (min_full),
+      .s_min_room      (min_room),
+      .s_owed          ({NUM_PARTITIONS{1'b0}}),
+      .s_excess_hold   (wr_excess_hold),
+      .m_valid         (wr_pick_valid),
+      .m_ready         (wr_pick_ready),
+      .m_bank          (wr_pick_bank),
+      .m_index         (wr_pick_entry),
+      .m_partition     (wr_pick_partition),
+      .m_payload       (wr_pick_line),
+      .m_charge_min    (wr_pick_charge_min),
+      .m_guaranteed    (wr_pick_guaranteed),
+      .m_excess_waiting(wr_pick_excess_waiting),
+      .m_owed_paid     (wr_owed_paid),
+      .m_backlog       (wr_backlog)
   );
 
   reg                  awvalid_reg;
@@ -398,22 +402,71 @@ module hw_l2_memport #(
   // channel, picked or already won. Holding only after a refused cycle let an
   // excess line reach AxVALID beside the next guaranteed line, and a memory
   // that takes both channels at once then split its bandwidth evenly.
+  reg                          ar_excess_reg;
+  reg                          aw_excess_reg;
+  reg                          excess_turn_reg;
+  reg                          excess_shared_reg;
+  wire                         rd_excess_backlog;
+  wire                         wr_excess_backlog;
+  reg     [NUM_PARTITIONS-1:0] minimum_set;
+  integer                      share_part;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ar_guaranteed_reg <= 1'b0;
       aw_guaranteed_reg <= 1'b0;
+      ar_excess_reg     <= 1'b0;
+      aw_excess_reg     <= 1'b0;
     end else begin
       if (rd_issue) begin
         ar_guaranteed_reg <= rd_pick_guaranteed;
+        ar_excess_reg     <= rd_pick_excess_waiting;
       end
       if (wr_issue) begin
         aw_guaranteed_reg <= wr_pick_guaranteed;
+        aw_excess_reg     <= wr_pick_excess_waiting;
       end
     end
   end
 
-  assign rd_excess_hold = awvalid_reg && aw_guaranteed_reg;
-  assign wr_excess_hold = arvalid_reg && ar_guaranteed_reg;
+  // While partitions with and without a minimum both have candidates, an
+  // excess line waits for one in AxVALID on the other channel, and the
+  // channels take turns while both have excess candidates. A memory that
+  // prefers one channel would otherwise give the excess of the other channel
+  // to the gaps between guaranteed lines, and a partition without a minimum
+  // would take two excess lines at once.
+  always @* begin
+    for (share_part = 0; share_part < NUM_PARTITIONS; share_part = share_part + 1) begin
+      minimum_set[share_part] = |cfg_bw_min[share_part*SHARE_W+:SHARE_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      excess_shared_reg <= 1'b0;
+      excess_turn_reg   <= 1'b0;
+    end else begin
+      excess_shared_reg <= (|(minimum_set & (rd_backlog | wr_backlog))) &&
+          (|(~minimum_set & (rd_backlog | wr_backlog)));
+      if (rd_issue && !rd_pick_guaranteed) begin
+        excess_turn_reg <= 1'b1;
+      end else if (wr_issue && !wr_pick_guaranteed) begin
+        excess_turn_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Excess candidates of each channel, from the registered backlog, or an
+  // excess winner picked before its partition's class changed
+  assign rd_excess_backlog = (|(rd_backlog & ~min_ok & max_ok)) || rd_pick_excess_waiting;
+  assign wr_excess_backlog = (|(wr_backlog & ~min_ok & max_ok)) || wr_pick_excess_waiting;
+
+  assign rd_excess_hold = (awvalid_reg && aw_guaranteed_reg) ||
+      (excess_shared_reg && ((awvalid_reg && aw_excess_reg) ||
+                             (wr_excess_backlog && excess_turn_reg)));
+  assign wr_excess_hold = (arvalid_reg && ar_guaranteed_reg) ||
+      (excess_shared_reg && ((arvalid_reg && ar_excess_reg) ||
+                             (rd_excess_backlog && !excess_turn_reg)));
 
   // ===========================================================================
   // Excess turns owed on AR

@@ -34,6 +34,7 @@ module hw_l2_memport_select #(
     output reg  [                  PAYLOAD_W-1:0] m_payload,
     output wire                                   m_charge_min,
     output wire                                   m_guaranteed,
+    output wire                                   m_excess_waiting,
     output wire [             NUM_PARTITIONS-1:0] m_owed_paid,
     // Partitions with a candidate left to issue
     output wire [             NUM_PARTITIONS-1:0] m_backlog
@@ -304,20 +305,23 @@ module hw_l2_memport_select #(
   // A winner keeps the class it was picked in, so each class round robin
   // spends its own turns. The buckets are read again at issue, and a winner
   // that has since lost the tokens of its class is dropped and picked afresh.
-  assign min_ok_now   = |(s_min_ok & partition_onehot(win_partition_reg));
-  assign max_ok_now   = |(s_max_ok & partition_onehot(win_partition_reg));
-  assign min_room_now = |(s_min_room & partition_onehot(win_partition_reg));
-  assign class_ok     = (min_ok_now || !win_guaranteed_reg) && !excess_held;
-  assign allowed      = win_forced_reg || (max_ok_now && class_ok);
+  assign min_ok_now       = |(s_min_ok & partition_onehot(win_partition_reg));
+  assign max_ok_now       = |(s_max_ok & partition_onehot(win_partition_reg));
+  assign min_room_now     = |(s_min_room & partition_onehot(win_partition_reg));
+  assign class_ok         = (min_ok_now || !win_guaranteed_reg) && !excess_held;
+  assign allowed          = win_forced_reg || (max_ok_now && class_ok);
 
-  assign m_valid      = win_valid_reg && found && allowed;
-  assign issue        = m_valid && m_ready;
-  assign m_partition  = win_partition_reg;
+  assign m_valid          = win_valid_reg && found && allowed;
+  assign issue            = m_valid && m_ready;
+  assign m_partition      = win_partition_reg;
 
   // A forced line with no room left in its minimum bucket is charged as
   // excess, so it owes an AR turn instead of being forgiven at the bottom.
-  assign m_charge_min = win_forced_reg ? min_room_now : win_guaranteed_reg;
-  assign m_guaranteed = win_guaranteed_reg && !win_forced_reg;
+  assign m_charge_min     = win_forced_reg ? min_room_now : win_guaranteed_reg;
+  assign m_guaranteed     = win_guaranteed_reg && !win_forced_reg;
+
+  // An unforced excess winner still waiting for the port
+  assign m_excess_waiting = win_valid_reg && !win_guaranteed_reg && !win_forced_reg;
 
   integer bank;
   integer entry;
