@@ -16,7 +16,8 @@ module hw_l2_miss_chk #(
     parameter integer MSHR_W         = `HW_L2_M_INDEX_W,
     parameter integer WBB_W          = `HW_L2_M_INDEX_W,
     parameter integer MSHR_BITS      = $clog2(MSHRS_PER_BANK),
-    parameter integer ENTRY_BITS     = $clog2(WBB_ENTRIES)
+    parameter integer ENTRY_BITS     = $clog2(WBB_ENTRIES),
+    parameter integer WAIT_W         = $clog2(MSHRS_PER_BANK + 1)
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -103,7 +104,11 @@ module hw_l2_miss_chk #(
     input logic [       MSHRS_PER_BANK-1:0] victim_mark,
     input logic                             super_hands_victim,
     input logic [            MSHR_BITS-1:0] super_index,
-    input logic [          WBB_ENTRIES-1:0] wbb_mark
+    input logic [          WBB_ENTRIES-1:0] wbb_mark,
+    // MSHRs that wait for the memory port, counted per partition
+    input logic [       MSHRS_PER_BANK-1:0] mshr_port_wait,
+    input logic [       MSHRS_PER_BANK-1:0] mshr_fill_ended,
+    input logic [NUM_PARTITIONS*WAIT_W-1:0] m_wait_count
 );
 
   localparam int MSHRS = MSHRS_PER_BANK;
@@ -525,6 +530,31 @@ module hw_l2_miss_chk #(
                       (|(mshr_mark & mshr_dirty & mshr_active)) || (|(wbb_mark & entry_live))))
   else $error("miss: mark busy disagrees with the marked items left");
 
+  // ===========================================================================
+  // Waiting MSHRs
+  // ===========================================================================
+  // An MSHR waits for the port from its allocation until its read issues or
+  // it takes its line from a copy, and one that installs nothing and holds
+  // dirty data also waits until its fill has handed the line to the WBB.
+  logic [NUM_PARTITIONS*WAIT_W-1:0] wait_expected;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      int count;
+      count = 0;
+      for (int m = 0; m < MSHRS_PER_BANK; m++) begin
+        if (mshr_valid[m] && int'(m_rd_partition[m*PART_W+:PART_W]) == p &&
+            (mshr_port_wait[m] || (!mshr_way_valid[m] && mshr_dirty[m] && !mshr_fill_ended[m])))
+          count++;
+      end
+      wait_expected[p*WAIT_W+:WAIT_W] <= WAIT_W'(count);
+    end
+  end
+
+  a_wait_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_wait_count == wait_expected)
+  else $error("miss: waiting MSHR counts disagree with the MSHR states");
+
 endmodule
 
 bind hw_l2_miss hw_l2_miss_chk #(
@@ -564,5 +594,7 @@ bind hw_l2_miss hw_l2_miss_chk #(
     .victim_mark       (u_mshr.vic_mark_reg),
     .super_hands_victim(u_mshr.super_hands_victim),
     .super_index       (u_mshr.super_index),
-    .wbb_mark          (u_wbb.mark_reg)
+    .wbb_mark          (u_wbb.mark_reg),
+    .mshr_port_wait    (u_mshr.port_wait_reg),
+    .mshr_fill_ended   (u_mshr.fill_ended_reg)
 );

@@ -823,12 +823,23 @@ module hw_l2_miss_mshr #(
     nearly_full = (unallocated < HEADROOM);
   end
 
+  // An MSHR that installs nothing and holds dirty data keeps its slot until
+  // the WBB takes its line, so it waits for the port like a read does.
+  reg [MSHRS-1:0] port_bound;
+
+  always @* begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      port_bound[i] = valid_reg[i] && (port_wait_reg[i] ||
+          (!way_valid_reg[i] && dirty_reg[i] && !fill_ended_reg[i]));
+    end
+  end
+
   // Two waiting MSHRs hold a partition in the bank. The share hold keeps
   // the last free MSHRs for the partitions furthest behind their share.
   always @* begin
     for (j = 0; j < NUM_PARTITIONS; j = j + 1) begin
       for (i = 0; i < MSHRS; i = i + 1) begin
-        partition_bits[i] = valid_reg[i] && port_wait_reg[i] && (part_reg[i] == j[PART_W-1:0]);
+        partition_bits[i] = port_bound[i] && (part_reg[i] == j[PART_W-1:0]);
       end
       wait_count_next[j*WAIT_W+:WAIT_W] = {WAIT_W{1'b0}};
       for (i = 0; i < MSHRS; i = i + 1) begin
