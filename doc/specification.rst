@@ -1296,7 +1296,10 @@ partitions furthest behind their share.
 
 An MSHR waits for the memory port from its allocation until its AR is
 issued or it has taken its line from a copy or the write data. MSHRs that
-wait on a non-installing MSHR or on a WBB entry's B are counted. The slots
+wait on a non-installing MSHR or on a WBB entry's B are counted. An MSHR
+that installs nothing and holds dirty data (a write in bypass mode, for
+example) also waits until its fill has handed the line to the WBB, because
+its slot is held until then and its line still has to leave on AW. The slots
 S_p of partition p are its MSHRs that wait, over every bank, plus its
 lookups taken with a grant in the last six cycles, whose MSHRs are not yet
 counted.
@@ -1350,6 +1353,10 @@ Several consequences follow from the rule:
   partition with demand is behind its share, as the regulator gives it
   excess only. At the reset settings every partition is alike and slots
   above the minima go round-robin.
+* Writes in bypass mode hold their MSHRs while their fills wait for WBB
+  entries, which wait for the port in turn. They count as waiting, so two
+  of them hold their partition in the bank like two waiting reads, and a
+  partition whose writes queue at the port cannot fill a bank with them.
 * A share rewritten under traffic applies to the refill of the next issued
   line and to the counts of the next cycle. O_p is kept, so after
   ``PART_BW.MIN`` is lowered to 0 the partition keeps its owed lines until
@@ -1534,7 +1541,15 @@ issued only when it is forced. While an unforced guaranteed line is in
 AxVALID on one channel, the other channel is under an excess hold. It picks
 no excess candidate and issues no excess winner picked earlier, and such a
 winner is kept until the hold ends unless a forced or guaranteed pick
-replaces it. Among
+replaces it. While a partition with a nonzero ``MIN`` and a partition with
+``MIN`` 0 both had a candidate in the previous cycle, a channel is also
+under the excess hold when an unforced excess line is in AxVALID on the
+other channel, or when the other channel has the excess turn and has
+excess candidates. These are the partitions with a candidate in the
+previous cycle whose class is now excess, and an unforced excess winner
+that waits for the port. The turn passes to the other channel with every
+issued line that is not guaranteed, forced lines included, and is at AR
+after reset. Among
 the guaranteed candidates, those of partitions whose minimum bucket is more
 than B less one line go first, round-robin among themselves. A write that
 leaves the minimum bucket unchanged (table below) makes its partition owe
@@ -1603,6 +1618,21 @@ other address channel. Every write that an operation of the L2 waits on is
 forced (section 8.5), and a forced line neither sets the hold nor waits for
 it. At the reset settings every line is excess or forced, so the two
 channels are picked independently.
+
+The turns exist because a memory that prefers one channel would otherwise
+decide the split of the excess. A memory that takes AR first gives AW every
+cycle in which ARVALID is low, and the excess writes of a partition without
+a minimum then fill every gap between the guaranteed reads of another
+partition. With one excess line in AxVALID at a time and the channels
+taking turns, an excess line of one channel is followed by one of the other
+whenever both have excess candidates, and the owed AR turns split the AR
+excess among partitions. Neither condition outlasts the traffic of the
+other channel: an excess line in AxVALID leaves when the memory takes it,
+and the turn passes when its channel issues a line that is not guaranteed,
+so a channel waits for the turn only while the other has excess candidates
+and is busy with guaranteed lines. Where every partition with candidates
+has a minimum, or none has, the channels stay independent, so the port's
+rate at the reset settings is unchanged.
 
 The class of a candidate is taken when it is picked, from bucket values at
 most one cycle old, and an unforced line is charged by that class. A forced
@@ -1764,10 +1794,12 @@ c = ``PART_BW.MAX`` x T / 8 bytes is the refill of its maximum bucket.
 Step 2 splits the excess equally because the excess class is served
 round-robin, and every write that leaves the minimum bucket unchanged,
 forced or not, takes its partition's next excess turn on AR (section 8.3).
-It is exact when every backlogged partition has a read candidate in every
-cycle. When some backlogged partitions have writes alone, the excess of AW
-goes to those, and each partition is then checked only to lie between g and
-c.
+While partitions with and without a minimum have candidates, the two
+channels also take the excess in turns, so the split does not depend on the
+order in which the memory takes AR and AW. It is exact when every
+backlogged partition has a read candidate in every cycle. When some
+backlogged partitions have writes alone, the excess of AW goes to those,
+and each partition is then checked only to lie between g and c.
 
 The outcome of the rule in the cases that verification must cover is
 listed in the next table. The examples use a memory that accepts one line
@@ -1806,7 +1838,11 @@ every three cycles (21.3 bytes per cycle) unless they say otherwise.
 |                               | equally up to each cap. A partition with ``MIN`` 0 gets      |
 |                               | excess only. With A at 64 and 256, B at 64 and 64, C (128)   |
 |                               | idle and one line every two cycles, A gets 24 and B 8 bytes  |
-|                               | per cycle.                                                   |
+|                               | per cycle. G (192) reading beside X (0), which in bypass     |
+|                               | mode half reads and half writes full lines, both at ``MAX``  |
+|                               | 256, get 87.5% and 12.5% on a memory that takes one line     |
+|                               | every two cycles, whether it takes AR first or picks AR or   |
+|                               | AW at random.                                                |
 +-------------------------------+--------------------------------------------------------------+
 | MSHRs short                   | the shares still hold. With eight partitions at 56, 48, 40,  |
 |                               | 32, 24, 20, 18 and 18 (``MIN`` equal to ``MAX``), one line   |

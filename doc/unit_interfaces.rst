@@ -515,7 +515,10 @@ guaranteed candidates, a partition whose minimum bucket is above B - 512
 goes first, read from the same bucket values as the class. Held candidates
 that are not forced wait. While an unforced guaranteed line is in AWVALID,
 no excess candidate is picked or issued on AR, and the same holds on AW
-while such a line is in ARVALID. Reads and writes are
+while such a line is in ARVALID. While partitions with and without a
+minimum both have candidates, the two channels also take the excess one
+line at a time and in turns (Highworth-L2 Specification, section 8.3).
+Reads and writes are
 selected separately and draw on the same buckets. Each write that leaves
 the minimum bucket unchanged adds one to an owed count of its partition
 (at most 15).
