@@ -35,7 +35,8 @@ weighted class of admission was then made oldest first within a partition
 so that it follows section 7.1, and a review of the changed order found
 DR-65 to DR-69. DR-70 was found by the run of the DR-59 case with four
 WBB entries a bank, and a review of the memory port's excess hold found
-DR-71 to DR-73.
+DR-71 to DR-73. DR-77 to DR-80 come from a share case measured at the
+ports, a reader with a minimum beside a partition without one that writes.
 
 2 Findings
 ==========
@@ -741,6 +742,53 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | top-level share test that passed   |              | A backpressure test runs with      |                                |
 |       | before still passed.               |              | every partition at MIN 4.          |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-77 | G (MIN 192, MAX 256) reads new     | share target | While partitions with and without  | ``top_share_min0_writer`` and  |
+|       | lines and X (MIN 0, MAX 256) reads |              | a minimum both have candidates, an | its ``_random`` form           |
+|       | or writes full new lines in bypass |              | excess line waits for an unforced  |                                |
+|       | mode, half each, on a memory that  |              | excess line in AxVALID on the      |                                |
+|       | takes one line per credit, gains a |              | other channel, and the channels    |                                |
+|       | credit every two cycles, keeps two |              | take the excess in turns (section  |                                |
+|       | and takes AR first. ARVALID was    |              | 8.3). G gets 87.4% of the lines in |                                |
+|       | low in 1,759 of 8,192 cycles, and  |              | both windows at seed 195, X 12.6%, |                                |
+|       | X's excess writes took those       |              | and 87.2% to 87.4% with AR or AW   |                                |
+|       | cycles, because the hold covered   |              | drawn at random at seed 196.       |                                |
+|       | only a guaranteed line in AxVALID. |              |                                    |                                |
+|       | G got 72.2% to 74.0% of the lines  |              |                                    |                                |
+|       | against 87.5%.                     |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-78 | The same G and X in the memory     | share target | The turns of DR-77 keep two excess | ``memport_hold_split_mixed``,  |
+|       | port alone, on a memory that takes |              | lines from issuing together, and G | a listed known failure         |
+|       | AR and AW in one cycle at one line |              | gets 77.0% to 78.0%. Not fixed     |                                |
+|       | every two cycles. X's excess read  |              | further: G's 32 MSHRs at a 20- to  |                                |
+|       | and write could issue together,    |              | 120-cycle latency leave it without |                                |
+|       | and its writes filled the cycles   |              | a read candidate in 5,079 of the   |                                |
+|       | without a guaranteed read in       |              | 40,960 window cycles, X's excess   |                                |
+|       | ARVALID. G got 74.6% to 75.7%      |              | fills them, and section 8.6 is     |                                |
+|       | against 87.5%.                     |              | exact only for partitions with a   |                                |
+|       |                                    |              | candidate in every cycle.          |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-79 | X's bypass writes held their MSHRs | share target | An MSHR that installs nothing and  | the wait count assertion of    |
+|       | while their fills waited for WBB   |              | holds dirty data counts as waiting | the miss checker in every top- |
+|       | entries, which waited for the port |              | until its fill has handed the line | level test, and                |
+|       | behind G's reads. They did not     |              | to the WBB (section 7.6). An       | ``top_share_min0_writer``      |
+|       | count as waiting, so neither the   |              | earlier form of the fix of DR-77   |                                |
+|       | first share hold condition nor the |              | alone also brought that case       |                                |
+|       | slots S_p saw them. X held 1.8 to  |              | within 0.4% of its expected        |                                |
+|       | 6.6 MSHRs of a bank on average,    |              | figures, so no test is known to    |                                |
+|       | and 34% of G's lookups were        |              | fail without this change.          |                                |
+|       | refused.                           |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-80 | Nothing checked the changed rules. | verification | The memory port checker asserts    | every ``memport_*`` test and   |
+|       | The hold assertions of the memory  |              | each channel's hold against the    | every top-level test. The new  |
+|       | port checker stated the old hold,  |              | rule of section 8.3, that two      | assertions were not run        |
+|       | and no assertion compared the      |              | excess lines never issue in one    | against a planted fault        |
+|       | waiting MSHR counts with the MSHR  |              | cycle under it, and that none      |                                |
+|       | states.                            |              | issues beside an excess line of    |                                |
+|       |                                    |              | the other channel in AxVALID. The  |                                |
+|       |                                    |              | miss checker asserts every         |                                |
+|       |                                    |              | partition's wait count.            |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+
 
 3 Status of the Covering Tests
 ==============================
@@ -851,4 +899,11 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 |                                            | ``memport_backpressure_min`` and the hold      |
 |                                            | properties of the memory port checker built    |
 |                                            | and passing                                    |
++--------------------------------------------+------------------------------------------------+
+| DR-77, DR-79, DR-80                        | ``top_share_min0_writer``, its ``_random``     |
+|                                            | form and the checker assertions built and      |
+|                                            | passing                                        |
++--------------------------------------------+------------------------------------------------+
+| DR-78                                      | ``memport_hold_split_mixed`` is a listed known |
+|                                            | failure                                        |
 +--------------------------------------------+------------------------------------------------+
