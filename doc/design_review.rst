@@ -768,8 +768,8 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       |                                    |              | candidate in every cycle.          |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-79 | X's bypass writes held their MSHRs | share target | An MSHR that installs nothing and  | the wait count assertion of    |
-|       | while their fills waited for WBB   |              | holds dirty data counts as waiting | the miss checker in every top- |
-|       | entries, which waited for the port |              | until its fill has handed the line | level test, and                |
+|       | while their fills waited for WBB   |              | holds dirty data counts as waiting | the miss checker in every      |
+|       | entries, which waited for the port |              | until its fill has handed the line | top-level test, and            |
 |       | behind G's reads. They did not     |              | to the WBB (section 7.6). An       | ``top_share_min0_writer``      |
 |       | count as waiting, so neither the   |              | earlier form of the fix of DR-77   |                                |
 |       | first share hold condition nor the |              | alone also brought that case       |                                |
@@ -778,12 +778,12 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | and 34% of G's lookups were        |              | fail without this change.          |                                |
 |       | refused.                           |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-80 | Nothing checked the changed rules. | verification | The memory port checker asserts    | every ``memport_*`` test and   |
-|       | The hold assertions of the memory  |              | each channel's hold against the    | every top-level test. The new  |
-|       | port checker stated the old hold,  |              | rule of section 8.3, that two      | assertions were not run        |
-|       | and no assertion compared the      |              | excess lines never issue in one    | against a planted fault        |
-|       | waiting MSHR counts with the MSHR  |              | cycle under it, and that none      |                                |
-|       | states.                            |              | issues beside an excess line of    |                                |
+| DR-80 | Nothing checked the changed rules. | verification | The memory port checker asserts    | every ``memport_*`` and        |
+|       | The hold assertions of the memory  |              | each channel's hold against the    | top-level test. The AR hold    |
+|       | port checker stated the old hold,  |              | rule of section 8.3, that two      | cause, the single-excess and   |
+|       | and no assertion compared the      |              | excess lines never issue in one    | the wait count assertions each |
+|       | waiting MSHR counts with the MSHR  |              | cycle under it, and that none      | fired with their rule removed  |
+|       | states.                            |              | issues beside an excess line of    | from the RTL in a scratch run  |
 |       |                                    |              | the other channel in AxVALID. The  |                                |
 |       |                                    |              | miss checker asserts every         |                                |
 |       |                                    |              | partition's wait count.            |                                |
