@@ -113,7 +113,7 @@ module hw_l2_memport_chk #(
     input logic                                       wr_load,
     input logic                                       wr_load_forced,
     input logic                                       wr_load_guaranteed,
-    // Bucket classes and recent candidates of every partition
+    // Bucket classes, minimum shares and pick state
     input logic [                 NUM_PARTITIONS-1:0] min_ok,
     input logic [                 NUM_PARTITIONS-1:0] max_ok,
     input logic [               9*NUM_PARTITIONS-1:0] cfg_bw_min,
@@ -121,8 +121,8 @@ module hw_l2_memport_chk #(
     input logic                                       rd_win_guaranteed,
     input logic                                       wr_win_valid,
     input logic                                       wr_win_guaranteed,
-    input logic [             NUM_BANKS*MSHRS_PER_BANK-1:0] rd_busy,
-    input logic [                NUM_BANKS*WBB_ENTRIES-1:0] wr_busy
+    input logic [       NUM_BANKS*MSHRS_PER_BANK-1:0] rd_busy,
+    input logic [          NUM_BANKS*WBB_ENTRIES-1:0] wr_busy
 );
 
   localparam int READS = NUM_BANKS * MSHRS_PER_BANK;
@@ -669,12 +669,16 @@ module hw_l2_memport_chk #(
   always @(posedge clk) begin
     rd_candidate_before <= '0;
     wr_candidate_before <= '0;
-    for (int c = 0; c < READS; c++)
-      if (s_rd_pending[c] && !rd_busy[c])
+    for (int c = 0; c < READS; c++) begin
+      if (s_rd_pending[c] && !rd_busy[c]) begin
         rd_candidate_before[s_rd_partition[c*PART_W+:PART_W]] <= 1'b1;
-    for (int c = 0; c < WRITES; c++)
-      if (s_wr_pending[c] && !wr_busy[c])
+      end
+    end
+    for (int c = 0; c < WRITES; c++) begin
+      if (s_wr_pending[c] && !wr_busy[c]) begin
         wr_candidate_before[s_wr_partition[c*PART_W+:PART_W]] <= 1'b1;
+      end
+    end
   end
 
   always @(posedge clk) begin
