@@ -10,6 +10,11 @@ package hw_l2_ddr_pkg;
   localparam int LINE_BITS = 512;
   localparam int LINE_BYTES = 64;
 
+  // Address channel order of a memory with a line rate
+  localparam int unsigned ADDRESS_BOTH = 0;
+  localparam int unsigned ADDRESS_AR_FIRST = 1;
+  localparam int unsigned ADDRESS_DRAWN = 2;
+
   // Content of a line never written, a pure function of its line address
   function automatic logic [LINE_BITS-1:0] default_line(input logic [63:0] line);
     logic [LINE_BITS-1:0] data;
@@ -108,9 +113,14 @@ module hw_l2_ddr_model #(
   int unsigned        awready_percent = 100;
   int unsigned        wready_percent = 100;
   // Memory accepts one line on AR or AW every line_interval cycles (0 for no
-  // limit). Credit builds up by one per cycle to a cap of one line, so the
-  // rate never exceeds the setting and idle time is not saved up.
+  // limit). Credit builds up by one per cycle to a cap of line_credit_lines
+  // lines, so the rate never exceeds the setting and idle time beyond that
+  // cap is not saved up.
   int unsigned        line_interval = 0;
+  int unsigned        line_credit_lines = 1;
+  // With both address channels valid: take both (ADDRESS_BOTH), AR alone
+  // (ADDRESS_AR_FIRST) or one of them drawn at random (ADDRESS_DRAWN)
+  int unsigned        address_order = ADDRESS_BOTH;
   // Percent of cycles in which a ready R or B is held back
   int unsigned        rgap_percent = 0;
   int unsigned        bgap_percent = 0;
@@ -125,11 +135,11 @@ module hw_l2_ddr_model #(
   bit                 read_error_one_beat = 0;
   // Error ranges of line addresses, inclusive
   int unsigned        range_count = 0;
-  logic        [63:0] range_low               [MAX_RANGES];
-  logic        [63:0] range_high              [MAX_RANGES];
-  logic        [ 1:0] range_resp              [MAX_RANGES];
-  bit                 range_on_read           [MAX_RANGES];
-  bit                 range_on_write          [MAX_RANGES];
+  logic        [63:0] range_low                    [MAX_RANGES];
+  logic        [63:0] range_high                   [MAX_RANGES];
+  logic        [ 1:0] range_resp                   [MAX_RANGES];
+  bit                 range_on_read                [MAX_RANGES];
+  bit                 range_on_write               [MAX_RANGES];
 
   // ===========================================================================
   // State
@@ -175,6 +185,10 @@ module hw_l2_ddr_model #(
   longint unsigned                 sequence_counter;
   int                              current_read;
   int                              line_credit;
+  logic                            arready_reg;
+  logic                            awready_reg;
+  logic                            aw_drawn_reg;
+  int unsigned                     address_order_reg;
 
   // Port activity
   longint unsigned                 busy_cycles;
@@ -244,6 +258,10 @@ module hw_l2_ddr_model #(
 
   function automatic bit line_open();
     return line_interval == 0 || line_credit >= int'(line_interval);
+  endfunction
+
+  function automatic int line_credit_cap();
+    return int'(line_interval * (line_credit_lines > 1 ? line_credit_lines : 1));
   endfunction
 
   // Busy window: cycles with an R or W beat handshake
@@ -467,6 +485,16 @@ module hw_l2_ddr_model #(
   // ===========================================================================
   // Channels
   // ===========================================================================
+  // Address readies follow the other channel's valid in the same cycle, so
+  // that an ordered memory takes one line per cycle with no credit debt. The
+  // order setting is registered, because a test that changes it at a clock
+  // edge would otherwise change a ready while that edge samples it.
+  assign s_axi_arready = arready_reg &&
+      !(address_order_reg == ADDRESS_DRAWN && s_axi_awvalid && aw_drawn_reg);
+  assign s_axi_awready = awready_reg &&
+      !(address_order_reg == ADDRESS_AR_FIRST && s_axi_arvalid) &&
+      !(address_order_reg == ADDRESS_DRAWN && s_axi_arvalid && !aw_drawn_reg);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       reads.delete();
@@ -474,8 +502,10 @@ module hw_l2_ddr_model #(
       wbeats.delete();
       bresps.delete();
       current_read = -1;
-      s_axi_arready <= 1'b0;
-      s_axi_awready <= 1'b0;
+      arready_reg <= 1'b0;
+      awready_reg <= 1'b0;
+      aw_drawn_reg <= 1'b0;
+      address_order_reg <= ADDRESS_BOTH;
       s_axi_wready <= 1'b0;
       s_axi_rvalid <= 1'b0;
       s_axi_bvalid <= 1'b0;
@@ -524,13 +554,15 @@ module hw_l2_ddr_model #(
       if (line_interval != 0) begin
         if (s_axi_arvalid && s_axi_arready) line_credit -= int'(line_interval);
         if (s_axi_awvalid && s_axi_awready) line_credit -= int'(line_interval);
-        if (line_credit < int'(line_interval)) line_credit++;
+        if (line_credit < line_credit_cap()) line_credit++;
       end
 
       // Random readies, W held off while too many beats wait for their AW
-      s_axi_arready <= chance(arready_percent) && line_open();
-      s_axi_awready <= chance(awready_percent) && line_open();
-      s_axi_wready  <= chance(wready_percent) && wbeats.size() < 16;
+      arready_reg <= chance(arready_percent) && line_open();
+      awready_reg <= chance(awready_percent) && line_open();
+      s_axi_wready <= chance(wready_percent) && wbeats.size() < 16;
+      address_order_reg <= address_order;
+      if (address_order == ADDRESS_DRAWN) aw_drawn_reg <= $urandom % 2 == 1;
     end
     cycle++;
   end
