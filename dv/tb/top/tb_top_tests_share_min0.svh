@@ -83,7 +83,7 @@ task automatic test_share_min0_writer(input bit drawn_order);
   wait_init_done();
   partitions.push_back(3 % NUM_PARTITIONS);
   partitions.push_back(9 % NUM_PARTITIONS);
-  minimum = '{192, 0};
+  minimum = '{plusarg_int("reader_min", 192), plusarg_int("writer_min", 0)};
   name    = '{"G", "X"};
   windows = plusarg_int("windows", 2);
 
