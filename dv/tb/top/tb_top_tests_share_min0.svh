@@ -107,7 +107,8 @@ task automatic test_share_min0_writer(input bit drawn_order);
   quiet_ddr();
   u_ddr.set_line_interval(2);
   u_ddr.line_credit_lines = plusarg_int("credit_lines", 2);
-  u_ddr.address_order     = drawn_order ? ADDRESS_DRAWN : ADDRESS_AR_FIRST;
+  u_ddr.address_order =
+      plusarg_int("address_order", drawn_order ? ADDRESS_DRAWN : ADDRESS_AR_FIRST);
   u_ddr.set_read_latency(60, 60, 0);
   u_ddr.set_write_latency(60, 60);
 
