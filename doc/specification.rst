@@ -1298,8 +1298,10 @@ An MSHR waits for the memory port from its allocation until its AR is
 issued or it has taken its line from a copy or the write data. MSHRs that
 wait on a non-installing MSHR or on a WBB entry's B are counted. An MSHR
 that installs nothing and holds dirty data (a write in bypass mode, for
-example) also waits until its fill has handed the line to the WBB, because
-its slot is held until then and its line still has to leave on AW. The slots
+example) also waits from the cycle its line is complete until its fill has
+handed the line to the WBB, because its slot is held until then and its
+line still has to leave on AW. Its own memory read in flight is not
+counted, like any issued read. The slots
 S_p of partition p are its MSHRs that wait, over every bank, plus its
 lookups taken with a grant in the last six cycles, whose MSHRs are not yet
 counted.
@@ -1632,7 +1634,11 @@ and the turn passes when its channel issues a line that is not guaranteed,
 so a channel waits for the turn only while the other has excess candidates
 and is busy with guaranteed lines. Where every partition with candidates
 has a minimum, or none has, the channels stay independent, so the port's
-rate at the reset settings is unchanged.
+rate at the reset settings is unchanged. While the turns apply, the excess
+is carried one address handshake at a time. A memory that could take an
+excess line on each channel in the same cycle then carries fewer, and one
+that raises AxREADY two cycles after AxVALID takes one excess line every
+three cycles.
 
 The class of a candidate is taken when it is picked, from bucket values at
 most one cycle old, and an unforced line is charged by that class. A forced
@@ -1768,7 +1774,10 @@ maintenance.
 
 A partition is backlogged in a window when, in every cycle of the window,
 it has a read or write candidate, a miss that waits for a slot above its
-reserved minimum or a fill that waits for a WBB entry. The share hold of
+reserved minimum or a fill that waits for a WBB entry. A miss refused
+because its own partition is at its ``PART_MSHR.MAX`` in the bank, or a
+request held back by its partition's own ``PART_REQ_LIMIT``, does not count,
+because no share rule can give that partition more. The share hold of
 section 7.6 keeps such a miss back only while the partition has as many
 MSHRs waiting at the port as its share lets it issue soon, and the grants
 of section 7.7 serve the fills of partitions behind their share first, so

@@ -108,6 +108,7 @@ module hw_l2_miss_chk #(
     // MSHRs that wait for the memory port, counted per partition
     input logic [       MSHRS_PER_BANK-1:0] mshr_port_wait,
     input logic [       MSHRS_PER_BANK-1:0] mshr_fill_ended,
+    input logic [       MSHRS_PER_BANK-1:0] mshr_complete,
     input logic [NUM_PARTITIONS*WAIT_W-1:0] m_wait_count
 );
 
@@ -535,7 +536,8 @@ module hw_l2_miss_chk #(
   // ===========================================================================
   // An MSHR waits for the port from its allocation until its read issues or
   // it takes its line from a copy, and one that installs nothing and holds
-  // dirty data also waits until its fill has handed the line to the WBB.
+  // dirty data also waits from its complete line until its fill has handed
+  // the line to the WBB.
   logic [NUM_PARTITIONS*WAIT_W-1:0] wait_expected;
 
   always @(posedge clk) begin
@@ -544,7 +546,8 @@ module hw_l2_miss_chk #(
       count = 0;
       for (int m = 0; m < MSHRS_PER_BANK; m++) begin
         if (mshr_valid[m] && int'(m_rd_partition[m*PART_W+:PART_W]) == p &&
-            (mshr_port_wait[m] || (!mshr_way_valid[m] && mshr_dirty[m] && !mshr_fill_ended[m])))
+            (mshr_port_wait[m] || (!mshr_way_valid[m] && mshr_dirty[m] && mshr_complete[m] &&
+                                  !mshr_fill_ended[m])))
           count++;
       end
       wait_expected[p*WAIT_W+:WAIT_W] <= WAIT_W'(count);
@@ -596,5 +599,6 @@ bind hw_l2_miss hw_l2_miss_chk #(
     .super_index       (u_mshr.super_index),
     .wbb_mark          (u_wbb.mark_reg),
     .mshr_port_wait    (u_mshr.port_wait_reg),
-    .mshr_fill_ended   (u_mshr.fill_ended_reg)
+    .mshr_fill_ended   (u_mshr.fill_ended_reg),
+    .mshr_complete     (u_mshr.complete_vec)
 );

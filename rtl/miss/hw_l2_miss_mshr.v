@@ -824,13 +824,14 @@ module hw_l2_miss_mshr #(
   end
 
   // An MSHR that installs nothing and holds dirty data keeps its slot until
-  // the WBB takes its line, so it waits for the port like a read does.
+  // the WBB takes its line, so once its line is complete it waits for the
+  // port like a read does. Its own read in flight is not counted.
   reg [MSHRS-1:0] port_bound;
 
   always @* begin
     for (i = 0; i < MSHRS; i = i + 1) begin
       port_bound[i] = valid_reg[i] && (port_wait_reg[i] ||
-          (!way_valid_reg[i] && dirty_reg[i] && !fill_ended_reg[i]));
+          (!way_valid_reg[i] && dirty_reg[i] && complete_vec[i] && !fill_ended_reg[i]));
     end
   end
 
