@@ -648,11 +648,12 @@ module hw_l2_memport_chk #(
 
   // An unforced line charged to the minimum bucket is guaranteed, and while
   // one waits in AxVALID the other channel neither picks nor issues excess.
-  // While partitions with and without a minimum both had candidates in the
-  // previous cycle, an excess line waits for one in AxVALID on the other
-  // channel, and a channel whose turn it is not waits while the other has
-  // excess candidates. The turn passes to the other channel with every line
-  // that is not guaranteed, starting with AR.
+  // While partitions with and without a minimum, or a guaranteed and an
+  // excess partition, both had candidates in the previous cycle, an excess
+  // line waits for one in AxVALID on the other channel, and a channel whose
+  // turn it is not waits while the other has excess candidates. The turn
+  // passes to the other channel with every line that is not guaranteed,
+  // starting with AR.
   logic                      ar_guaranteed_line;
   logic                      aw_guaranteed_line;
   logic                      ar_excess_line;
@@ -701,15 +702,22 @@ module hw_l2_memport_chk #(
       begin
         logic with_minimum;
         logic without_minimum;
-        with_minimum    = 1'b0;
-        without_minimum = 1'b0;
+        logic guaranteed_candidate;
+        logic excess_candidate;
+        with_minimum         = 1'b0;
+        without_minimum      = 1'b0;
+        guaranteed_candidate = 1'b0;
+        excess_candidate     = 1'b0;
         for (int p = 0; p < NUM_PARTITIONS; p++) begin
           if (rd_candidate_before[p] || wr_candidate_before[p]) begin
             if (cfg_bw_min[p*9+:9] != 9'd0) with_minimum = 1'b1;
             else without_minimum = 1'b1;
+            if (max_ok[p] && min_ok[p]) guaranteed_candidate = 1'b1;
+            if (max_ok[p] && !min_ok[p]) excess_candidate = 1'b1;
           end
         end
-        excess_shared <= with_minimum && without_minimum;
+        excess_shared <= (with_minimum && without_minimum) ||
+            (guaranteed_candidate && excess_candidate);
       end
       if (rd_issue && !rd_pick_charge_min) turn_aw <= 1'b1;
       else if (wr_issue && (wr_win_forced || !wr_pick_charge_min)) turn_aw <= 1'b0;
@@ -752,9 +760,9 @@ module hw_l2_memport_chk #(
         )
     );
 
-  // While partitions with and without a minimum have candidates, an excess
-  // line never issues beside an excess line of the other channel in AxVALID,
-  // and the two channels never issue excess lines in one cycle
+  // While the turns apply, an excess line never issues beside an excess line
+  // of the other channel in AxVALID, and the two channels never issue excess
+  // lines in one cycle
   a_excess_single_ar :
   assert property (@(posedge clk) disable iff (!rst_n)
       excess_shared && rd_issue && !rd_pick_charge_min |->

@@ -408,6 +408,7 @@ module hw_l2_memport #(
   reg                          excess_shared_reg;
   wire                         rd_excess_backlog;
   wire                         wr_excess_backlog;
+  wire    [NUM_PARTITIONS-1:0] backlog_any;
   reg     [NUM_PARTITIONS-1:0] minimum_set;
   integer                      share_part;
 
@@ -429,12 +430,14 @@ module hw_l2_memport #(
     end
   end
 
-  // While partitions with and without a minimum both have candidates, an
-  // excess line waits for one in AxVALID on the other channel, and the
-  // channels take turns while both have excess candidates. A memory that
-  // prefers one channel would otherwise give the excess of the other channel
-  // to the gaps between guaranteed lines, and a partition without a minimum
-  // would take two excess lines at once.
+  // While partitions with and without a minimum, or a guaranteed and an
+  // excess partition, both have candidates, an excess line waits for one in
+  // AxVALID on the other channel, and the channels take turns while both
+  // have excess candidates. A memory that prefers one channel would
+  // otherwise decide the split of the excess. The class term covers a
+  // partition with a small minimum, whose lines are nearly all excess.
+  assign backlog_any = rd_backlog | wr_backlog;
+
   always @* begin
     for (share_part = 0; share_part < NUM_PARTITIONS; share_part = share_part + 1) begin
       minimum_set[share_part] = |cfg_bw_min[share_part*SHARE_W+:SHARE_W];
@@ -446,8 +449,8 @@ module hw_l2_memport #(
       excess_shared_reg <= 1'b0;
       excess_turn_reg   <= 1'b0;
     end else begin
-      excess_shared_reg <= (|(minimum_set & (rd_backlog | wr_backlog))) &&
-          (|(~minimum_set & (rd_backlog | wr_backlog)));
+      excess_shared_reg <= ((|(backlog_any & minimum_set)) && (|(backlog_any & ~minimum_set))) ||
+          ((|(backlog_any & min_ok & max_ok)) && (|(backlog_any & ~min_ok & max_ok)));
       if (rd_issue && !rd_pick_guaranteed) begin
         excess_turn_reg <= 1'b1;
       end else if (wr_issue && !wr_pick_guaranteed) begin
