@@ -36,7 +36,8 @@ so that it follows section 7.1, and a review of the changed order found
 DR-65 to DR-69. DR-70 was found by the run of the DR-59 case with four
 WBB entries a bank, and a review of the memory port's excess hold found
 DR-71 to DR-73. DR-77 to DR-80 come from a share case measured at the
-ports, a reader with a minimum beside a partition without one that writes.
+ports, a reader with a minimum beside a partition without one that writes,
+and DR-87 from a design review of that fix with the writer at MIN 1.
 
 2 Findings
 ==========
@@ -743,18 +744,18 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | before still passed.               |              | every partition at MIN 4.          |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-77 | G (MIN 192, MAX 256) reads new     | share target | While partitions with and without  | ``top_share_min0_writer`` and  |
-|       | lines and X (MIN 0, MAX 256) reads |              | a minimum both have candidates, an | its ``_random`` form           |
-|       | or writes full new lines in bypass |              | excess line waits for an unforced  |                                |
-|       | mode, half each, on a memory that  |              | excess line in AxVALID on the      |                                |
-|       | takes one line per credit, gains a |              | other channel, and the channels    |                                |
-|       | credit every two cycles, keeps two |              | take the excess in turns (section  |                                |
-|       | and takes AR first. ARVALID was    |              | 8.3). G gets 87.4% of the lines in |                                |
-|       | low in 1,759 of 8,192 cycles, and  |              | both windows at seed 195, X 12.6%, |                                |
-|       | X's excess writes took those       |              | and 87.2% to 87.4% with AR or AW   |                                |
-|       | cycles, because the hold covered   |              | drawn at random at seed 196.       |                                |
-|       | only a guaranteed line in AxVALID. |              |                                    |                                |
-|       | G got 72.2% to 74.0% of the lines  |              |                                    |                                |
-|       | against 87.5%.                     |              |                                    |                                |
+|       | lines and X (MIN 0, MAX 256) reads |              | a minimum, or a guaranteed and an  | its ``_random`` form           |
+|       | or writes full new lines in bypass |              | excess partition (DR-87), both     |                                |
+|       | mode, half each, on a memory that  |              | have candidates, an excess line    |                                |
+|       | takes one line per credit, gains a |              | waits for an unforced excess line  |                                |
+|       | credit every two cycles, keeps two |              | in AxVALID on the other channel,   |                                |
+|       | and takes AR first. ARVALID was    |              | and the channels take the excess   |                                |
+|       | low in 1,759 of 8,192 cycles, and  |              | in turns (section 8.3). G gets     |                                |
+|       | X's excess writes took those       |              | 87.3% and 87.2% of the lines in    |                                |
+|       | cycles, because the hold covered   |              | the two windows at seed 195, X     |                                |
+|       | only a guaranteed line in AxVALID. |              | 12.6% and 12.9%, and 87.4% and     |                                |
+|       | G got 72.2% to 74.0% of the lines  |              | 87.2% with AR or AW drawn at       |                                |
+|       | against 87.5%.                     |              | random at seed 196.                |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-78 | The same G and X in the memory     | share target | The turns of DR-77 keep two excess | ``memport_hold_split_mixed``,  |
 |       | port alone, on a memory that takes |              | lines from issuing together, and G | a listed known failure         |
@@ -783,10 +784,31 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | port checker stated the old hold,  |              | rule of section 8.3, that two      | cause, the single-excess and   |
 |       | and no assertion compared the      |              | excess lines never issue in one    | the wait count assertions each |
 |       | waiting MSHR counts with the MSHR  |              | cycle under it, and that none      | fired with their rule removed  |
-|       | states.                            |              | issues beside an excess line of    | from the RTL in a scratch run  |
-|       |                                    |              | the other channel in AxVALID. The  |                                |
-|       |                                    |              | miss checker asserts every         |                                |
+|       | states.                            |              | issues beside an excess line of    | from the RTL in a scratch run, |
+|       |                                    |              | the other channel in AxVALID. The  | and the AW hold cause without  |
+|       |                                    |              | miss checker asserts every         | the class term of DR-87        |
 |       |                                    |              | partition's wait count.            |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-87 | X at MIN 1 in the case of DR-77.   | share target | The turns also apply while a       | ``top_share_min1_writer``. Its |
+|       | The turns applied only beside a    |              | guaranteed and an excess partition | ``_random`` form is a listed   |
+|       | partition with MIN 0, so G's reads |              | both have candidates, from the     | known failure.                 |
+|       | filled ARVALID in every cycle and  |              | regulator's registered classes     | ``top_share_min0_writer`` with |
+|       | the memory never took AW. X's      |              | (section 8.3). G gets 87.2% to     | ``+writer_min`` 4 and 16 in a  |
+|       | writes then held MSHRs that        |              | 87.3% at seeds 195 and 197, and    | run.                           |
+|       | counted as waiting (section 7.6),  |              | with X at MIN 4 or 16 at seeds     |                                |
+|       | X was held in every bank, and G    |              | 195, 1 and 3 the worst window is   |                                |
+|       | got 98.8% of the lines at seed 195 |              | 4.5% (X at MIN 16, seed 3). Not    |                                |
+|       | and 99.2% to 99.4% at seed 197     |              | fixed on a memory that draws AR or |                                |
+|       | against 87.3%.                     |              | AW, where X gets 5.8% to 8.8%      |                                |
+|       |                                    |              | above its share at seeds 196 and   |                                |
+|       |                                    |              | 198, because G's bucket stays near |                                |
+|       |                                    |              | one line and reads as excess in    |                                |
+|       |                                    |              | many cycles, so the turns lapse.   |                                |
+|       |                                    |              | Turns keyed on any partition with  |                                |
+|       |                                    |              | a minimum beside an excess one     |                                |
+|       |                                    |              | fixed that, but a read of          |                                |
+|       |                                    |              | ``memport_backpressure_min`` then  |                                |
+|       |                                    |              | waited over 4,000 cycles.          |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 
@@ -906,4 +928,8 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 +--------------------------------------------+------------------------------------------------+
 | DR-78                                      | ``memport_hold_split_mixed`` is a listed known |
 |                                            | failure                                        |
++--------------------------------------------+------------------------------------------------+
+| DR-87                                      | ``top_share_min1_writer`` built and passing.   |
+|                                            | ``top_share_min1_writer_random`` is a listed   |
+|                                            | known failure                                  |
 +--------------------------------------------+------------------------------------------------+

@@ -1535,34 +1535,34 @@ next table shows.
 | held       | any value                        | less than 64 bytes              |
 +------------+----------------------------------+---------------------------------+
 
-The memory port issues at most one read on AR and one write on AW per
-cycle, and picks each on its own. A forced entry (section 8.5) goes before
-every other write candidate. Guaranteed candidates go before excess ones,
+The memory port issues at most one read on AR and one write on AW per cycle,
+and picks each on its own. A forced entry (section 8.5) goes before every
+other write candidate. Guaranteed candidates go before excess ones,
 round-robin over partitions within each class, and a held candidate is
 issued only when it is forced. While an unforced guaranteed line is in
 AxVALID on one channel, the other channel is under an excess hold. It picks
 no excess candidate and issues no excess winner picked earlier, and such a
 winner is kept until the hold ends unless a forced or guaranteed pick
-replaces it. While a partition with a nonzero ``MIN`` and a partition with
-``MIN`` 0 both had a candidate in the previous cycle, a channel is also
-under the excess hold when an unforced excess line is in AxVALID on the
-other channel, or when the other channel has the excess turn and has
-excess candidates. These are the partitions with a candidate in the
-previous cycle whose class is now excess, and an unforced excess winner
-that waits for the port. The turn passes to the other channel with every
-issued line that is not guaranteed, forced lines included, and is at AR
-after reset. Among
-the guaranteed candidates, those of partitions whose minimum bucket is more
-than B less one line go first, round-robin among themselves. A write that
-leaves the minimum bucket unchanged (table below) makes its partition owe
-one excess turn on AR, and the excess round-robin on AR passes over a
-partition until it has paid its owed turns. A partition owes at most 15
-turns. When every excess read candidate belongs to a partition that owes
-turns, the turn is served as usual and each of those partitions pays one.
-Within a partition, candidates are taken in the order of bank and then MSHR
-or WBB entry, starting after the one the partition issued last. Reads and
-writes draw on the same buckets. An issued line takes from the buckets of
-its charged partition as listed below.
+replaces it. While a partition with a nonzero ``MIN`` and one with ``MIN``
+0, or a partition whose class was guaranteed and another whose class was
+excess, both had a candidate in the previous cycle, a channel is also under
+the excess hold when an unforced excess line is in AxVALID on the other
+channel, or when the other channel has the excess turn and has excess
+candidates. These are the partitions with a candidate in the previous cycle
+whose class is now excess, and an unforced excess winner that waits for the
+port. The turn passes to the other channel with every issued line that is
+not guaranteed, forced lines included, and is at AR after reset. Among the
+guaranteed candidates, those of partitions whose minimum bucket is more than
+B less one line go first, round-robin among themselves. A write that leaves
+the minimum bucket unchanged (table below) makes its partition owe one
+excess turn on AR, and the excess round-robin on AR passes over a partition
+until it has paid its owed turns. A partition owes at most 15 turns. When
+every excess read candidate belongs to a partition that owes turns, the turn
+is served as usual and each of those partitions pays one. Within a
+partition, candidates are taken in the order of bank and then MSHR or WBB
+entry, starting after the one the partition issued last. Reads and writes
+draw on the same buckets. An issued line takes from the buckets of its
+charged partition as listed below.
 
 +---------------------------------+------------------+------------------+
 | Line issued                     | Minimum bucket   | Maximum bucket   |
@@ -1625,20 +1625,26 @@ The turns exist because a memory that prefers one channel would otherwise
 decide the split of the excess. A memory that takes AR first gives AW every
 cycle in which ARVALID is low, and the excess writes of a partition without
 a minimum then fill every gap between the guaranteed reads of another
-partition. With one excess line in AxVALID at a time and the channels
-taking turns, an excess line of one channel is followed by one of the other
-whenever both have excess candidates, and the owed AR turns split the AR
-excess among partitions. Neither condition outlasts the traffic of the
-other channel: an excess line in AxVALID leaves when the memory takes it,
-and the turn passes when its channel issues a line that is not guaranteed,
-so a channel waits for the turn only while the other has excess candidates
-and is busy with guaranteed lines. Where every partition with candidates
-has a minimum, or none has, the channels stay independent, so the port's
-rate at the reset settings is unchanged. While the turns apply, the excess
-is carried one address handshake at a time. A memory that could take an
-excess line on each channel in the same cycle then carries fewer, and one
-that raises AxREADY two cycles after AxVALID takes one excess line every
-three cycles.
+partition. Where reads fill ARVALID in every cycle, the same memory never
+takes an excess write, and the MSHRs that the writes hold then keep their
+partition out of every bank (section 7.6). The turns also follow the class,
+because a partition with a small minimum has excess lines almost only and
+meets both faults alike. The ``MIN`` term keeps them on while the partition
+with the minimum has run out of guaranteed bytes, so that two excess lines
+still do not issue together then. With one excess line in AxVALID at a time
+and the channels taking turns, an excess line of one channel is followed by
+one of the other whenever both have excess candidates, and the owed AR turns
+split the AR excess among partitions. Neither condition outlasts the traffic
+of the other channel: an excess line in AxVALID leaves when the memory takes
+it, and the turn passes when its channel issues a line that is not
+guaranteed, so a channel waits for the turn only while the other has excess
+candidates and is busy with guaranteed lines. Where no partition with
+candidates has a minimum, or every one has a minimum and all are of one
+class, the channels stay independent, so the port's rate at the reset
+settings is unchanged. While the turns apply, the excess is carried one
+address handshake at a time. A memory that could take an excess line on each
+channel in the same cycle then carries fewer, and one that raises AxREADY
+two cycles after AxVALID takes one excess line every three cycles.
 
 The class of a candidate is taken when it is picked, from bucket values at
 most one cycle old, and an unforced line is charged by that class. A forced
@@ -1803,12 +1809,15 @@ c = ``PART_BW.MAX`` x T / 8 bytes is the refill of its maximum bucket.
 Step 2 splits the excess equally because the excess class is served
 round-robin, and every write that leaves the minimum bucket unchanged,
 forced or not, takes its partition's next excess turn on AR (section 8.3).
-While partitions with and without a minimum have candidates, the two
-channels also take the excess in turns, so the split does not depend on the
-order in which the memory takes AR and AW. It is exact when every
+While partitions with and without a minimum, or a guaranteed and an excess
+partition, have candidates, the two channels also take the excess in turns,
+so the split does not depend on the order in which the memory takes AR and
+AW. Beside a partition with a small nonzero ``MIN`` the turns lapse in the
+cycles in which every other partition with candidates reads as excess, so
+there the split still depends on that order. It is exact when every
 backlogged partition has a read candidate in every cycle. When some
-backlogged partitions have writes alone, the excess of AW goes to those,
-and each partition is then checked only to lie between g and c.
+backlogged partitions have writes alone, the excess of AW goes to those, and
+each partition is then checked only to lie between g and c.
 
 The outcome of the rule in the cases that verification must cover is
 listed in the next table. The examples use a memory that accepts one line

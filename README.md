@@ -113,7 +113,7 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 | Miss streams at 64, 128, 256 and 1,024-byte strides, clean victims, memory port busy | 85% | 86.6%, 86.4%, 86.3%, 85.6% | `make test` (`top_miss_stride_*_clean`) |
 | The same streams with dirty victims, R plus W beats per cycle | 85% | 100.0% at every stride, the regulator's cap at its reset shares | `make test` (`top_miss_stride_*_dirty`) |
 | Miss within its partition's reserved minimum, handshake to MSHR entry | 16 cycles | worst 13 cycles, 12 with fills and quota pressure, 12 with every bank saturated and a streaming tenant holding the spare MSHRs; with every condition of the specification judged from port events under a latency-class and a streaming tenant, 234 of 300 misses qualify and the slowest enters in 13 cycles | `make test` (`top_min_entry`, `top_min_entry_stress`, `top_min_entry_loaded`, `top_min_entry_bound`) |
-| Bandwidth shares, memory oversubscribed, worst 8,192-cycle window against the expected share | 5% | 0.5% (90/10, DR-12), 0.1% (two partitions, one line every 3 cycles), 0.3% (two, dirty victims, every 5 cycles), 0.2% (four, every 2 cycles, writes), 0.5% (four, MIN below MAX), 0.4% (four, every 5 cycles, mixed), 0.6% (eight, every 5 cycles), 4.8% (eight, every 2 cycles), 1.4% (eight, writes, every 3 cycles), 4.5% (eight, one partition alone and then joined, after the join), 0.2% (two, partial-write misses over dirty lines, every 3 cycles), 1.7% (the same with four WBB entries a bank), 0.3% (the same with shared sets), 1.0% and 2.3% (a reader at MIN 192 beside a MIN 0 partition that half writes in bypass mode, on a memory that takes AR first and one that draws AR or AW); five cases missed, see known issues | `make test` (`top_share_*`) |
+| Bandwidth shares, memory oversubscribed, worst 8,192-cycle window against the expected share | 5% | 0.5% (90/10, DR-12), 0.1% (two partitions, one line every 3 cycles), 1.2% (two, dirty victims, every 5 cycles), 0.2% (four, every 2 cycles, writes), 0.5% (four, MIN below MAX), 0.4% (four, every 5 cycles, mixed), 0.6% (eight, every 5 cycles), 4.8% (eight, every 2 cycles), 4.3% (eight, writes, every 3 cycles), 4.5% (eight, one partition alone and then joined, after the join), 0.2% (two, partial-write misses over dirty lines, every 3 cycles), 1.7% (the same with four WBB entries a bank), 0.3% (the same with shared sets), 3.2% and 2.5% (a reader at MIN 192 beside a MIN 0 partition that half writes in bypass mode, on a memory that takes AR first and one that draws AR or AW), 1.0% (the same beside a MIN 1 partition, AR first); six cases missed, see known issues | `make test` (`top_share_*`) |
 | Monitor miss curves against the full-cache LRU figure, every way count with 1,000 misses | 10% | 0.0% for loops, Zipf reuse and streams at 1 in 128, 16 and 4 sampling, with traffic that repeats every set; 33.2% worst with Zipf reuse over lines on random sets at 1 in 128 (missed, see known issues) | `make test` (`top_monitor_curve_*`) |
 | Address-range clean with other partitions' reserved minima holding every miss slot | | done in 811 cycles | `make test` (`top_clean_min_hold`) |
 | Memory port alone, 64 MSHRs recycling, 128-cycle latency | | 88.9% busy | `make test` (`memport_busy_b4_p64`) |
@@ -149,7 +149,7 @@ issues). Admission's own figure is of that revision too.
 | `hw_l2_bank` (one bank) | 48,615 | 12,307 | 136 | +6 ps | `make synth` |
 | `hw_l2_miss` (one bank) | 94,764 | 20,242 | 24 | +5.6 ps | `make synth` |
 | `hw_l2_miss_share` | 16,762 | 2,348 | 0 | +72 ps | `make synth` |
-| `hw_l2_memport` | 66,359 | 10,216 | 0 | +0.6 ps | `make synth` |
+| `hw_l2_memport` | 66,997 | 10,216 | 0 | +8.3 ps | `make synth` |
 | `hw_l2_umon` | 63,396 | 14,347 | 7 | +68 ps | `make synth` |
 | `hw_l2_alloc` | 16,605 | 3,280 | 0 | +278 ps | `make synth` |
 | `hw_l2_ctrl` | 25,670 | 6,267 | 0 | +244 ps | `make synth` |
@@ -228,14 +228,14 @@ Each line below is a check not yet run, a missed target or a weakness found
 and left open.
 
 - Gate-level runs of the full top (`make gate`) cover one test (`top_smoke`, seed 1), on the flat netlist at the layout build rather than the default build that `make synth` times, and at this revision only the start from X was run; `top_smoke` passed on the netlist of the revision before the pool turn's registers were given a reset. The netlist run of `top_smoke` takes about 43 minutes and 11.8 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
-- Timing of the full top: every unit synthesized alone keeps the 235 ps margin (admission by 6 ps, 467,110 cells, 49 ps less than before the pool turn of retried requests; the miss unit by 5.6 ps; the memory port by 0.6 ps), but the full top synthesized with its units kept whole misses it by 174 ps (the clock itself met by 61 ps) on the revision before the reset of the pool turn's two registers (`make synth`), against 48 ps before this revision's changes to miss handling, admission and the memory port. Its four latest paths all start at bank 3's selected MSHR register in miss handling (`select_mshr_reg`) and end at a group's later candidate in admission (`later_cand`), 134 to 174 ps short, and run through the bank's input arbitration and the take of admission's pick. The estimate gives no instance or net names along the path, so its route between the two was not traced. The latest paths from the ports keep 41 ps (`s_axi_awvalid` into ingress's request-table flags) and to the ports 465 ps (`m_axi_awaddr`). Meeting the margin needs an earlier ready from the bank or a pick evaluated for both outcomes of the take.
-- Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 5.6 ps and the memory port by 0.6 ps.
+- Timing of the full top: every unit synthesized alone keeps the 235 ps margin (admission by 6 ps, 467,110 cells, 49 ps less than before the pool turn of retried requests; the miss unit by 5.6 ps; the memory port by 8.3 ps), but the full top synthesized with its units kept whole misses it by 174 ps (the clock itself met by 61 ps) on the revision before the reset of the pool turn's two registers (`make synth`), against 48 ps before this revision's changes to miss handling, admission and the memory port. Its four latest paths all start at bank 3's selected MSHR register in miss handling (`select_mshr_reg`) and end at a group's later candidate in admission (`later_cand`), 134 to 174 ps short, and run through the bank's input arbitration and the take of admission's pick. The estimate gives no instance or net names along the path, so its route between the two was not traced. The latest paths from the ports keep 41 ps (`s_axi_awvalid` into ingress's request-table flags) and to the ports 465 ps (`m_axi_awaddr`). Meeting the margin needs an earlier ready from the bank or a pick evaluated for both outcomes of the take.
+- Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 5.6 ps and the memory port by 8.3 ps.
 - `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles and is listed in `dv/known_failures.txt`.
-- Bandwidth shares: five cases miss 5% and are listed in `dv/known_failures.txt`. 64 partitions with one streaming tenant (`top_share_64p_stream`, 19.9%): the 2/256 partitions get up to 35 lines of a window against about 29, and one line is 3.4% of such a partition's window. A partition that wrote alone and then reads (`top_share_owed_turns`, 6.9%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. In the memory port alone, on a memory that takes AR and AW in one cycle, a reader at MIN 192 beside a MIN 0 partition that half reads and half writes gets 77.0% to 78.0% against 87.5% (`memport_hold_split_mixed`): the reader has no read candidate in 12% of the cycles, and the other partition's excess fills them. Two partitions at 192 and 64 whose partial-write misses share their sets, with four WBB entries a bank and bank and set drawn at random (`top_share_2p_write_backs_shared_wbb4`, B 18.4% above its share): A's requests pile up in partition-and-set chains behind lookups retried for want of an MSHR, so two of the banks see few of A's misses and the free entries go to B; the same sets in a fixed order give B 4.0% to 5.7% above at the revision before the pool turn. With four WBB entries and sets of their own (`top_share_2p_write_backs_wbb4`, 1.7%) the port carries about 2,360 lines a window against 2,730, because every entry of a bank is reserved or waits for its B while fills wait; the grant order of section 7.7 keeps the shares but not the rate. `top_share_8p_rate2` passes at 4.8% and `top_share_8p_join` at 4.5%, close to the target. The forced-line charging fault of DR-59 did not show at the default build in `top_share_2p_write_backs` or its shared-set form, so no default-build top-level test fails without that fix; `memport_forced_min0` does.
+- Bandwidth shares: six cases miss 5% and are listed in `dv/known_failures.txt`. 64 partitions with one streaming tenant (`top_share_64p_stream`, 19.9%): the 2/256 partitions get up to 35 lines of a window against about 29, and one line is 3.4% of such a partition's window. A partition that wrote alone and then reads (`top_share_owed_turns`, 6.6%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. In the memory port alone, on a memory that takes AR and AW in one cycle, a reader at MIN 192 beside a MIN 0 partition that half reads and half writes gets 77.0% to 78.0% against 87.5% (`memport_hold_split_mixed`): the reader has no read candidate in 12% of the cycles, and the other partition's excess fills them. With that partition at MIN 1 and the whole block on a memory that draws AR or AW, it gets 5.8% to 8.8% above its share (`top_share_min1_writer_random`), because the excess turns of section 8.3 lapse while the reader's minimum bucket reads as excess (DR-87). Two partitions at 192 and 64 whose partial-write misses share their sets, with four WBB entries a bank and bank and set drawn at random (`top_share_2p_write_backs_shared_wbb4`, B 19.1% above its share): A's requests pile up in partition-and-set chains behind lookups retried for want of an MSHR, so two of the banks see few of A's misses and the free entries go to B; the same sets in a fixed order give B 4.0% to 5.7% above at the revision before the pool turn. With four WBB entries and sets of their own (`top_share_2p_write_backs_wbb4`, 1.7%) the port carries about 2,360 lines a window against 2,730, because every entry of a bank is reserved or waits for its B while fills wait; the grant order of section 7.7 keeps the shares but not the rate. `top_share_8p_rate2` passes at 4.8%, `top_share_8p_rate3_write` at 4.3% and `top_share_8p_join` at 4.5%, close to the target. The forced-line charging fault of DR-59 did not show at the default build in `top_share_2p_write_backs` or its shared-set form, so no default-build top-level test fails without that fix; `memport_forced_min0` does.
 - The share hold (Specification, section 7.6) was changed after its design review, and the changed rule was not reviewed again. A partition refused a grant for its own reason (at its `PART_MSHR.MAX`) still counts as having demand and can keep the last quarter of nearly full banks from the others, priority by whole lines owed favours large shares, and no test runs a lightly loaded partition beside a guaranteed one. Minima that reserve every MSHR of a bank hang requests of other partitions that share an AXI ID with a partition that has no minimum (DR-46), which is documented and not refused by the registers. A lowered maximum's first cycle in force is not defined (DR-50).
 - Admission: a retried miss can be starved by its own partition's younger hits, which take every returned grant first (DR-53), and a partition below its minimum makes all its lookups urgent, which can hold back latency-class and non-urgent requests of the bank (DR-54). Neither is fixed or has a test. A lone weighted request held by the same-set window while another partition streams that set has no bound (DR-68); `admit_window_lone_b4_p64_e128` builds it and is listed in `dv/known_failures.txt`. Retried requests that need the pool take turns in each bank (DR-67), which bounds their wait behind other partitions in turns rather than cycles, and the admission testbench does not follow the turn, so its order checks skip such a request while the pool is below two.
 - Admission order: every admission test now runs the order checks of section 7.1. The weighted class keeps two orders, for the current pointer and the next partition, and still idles one cycle when the pointer moves on by more than one partition or when the second order's winner is the op at the bank input. Three departures are stated in section 7.1 (a group winner blocked by the window hides its group for one cycle, a partition that leaves the urgent class is in neither class for one pick, a held op stays while the replacing write has no write slot), and the testbench excuses them over windows of two to four cycles, which could hide a real fault inside them. Eight weighted partitions at one bank take 0.886 lines per cycle (`top_hit_throughput_weighted_b1`), against the 0.9 that the requirements set for hits spread over the banks, and the test is listed in `dv/known_failures.txt`.
-- The share unit's owed count O_p departs from the minimum bucket after a forced line taken from a bucket below one line, by up to four lines until the refill repays the debt (Specification, section 7.6, DR-62). An exact signed count was built and made four share tests worse, so it is not used. The excess hold of section 8.3 (no excess pick or issue while an unforced guaranteed line of the other channel is in AxVALID) costs 2.1% to 4.2% of the port's lines on a memory that takes AR and AW in one cycle, and while partitions with and without a minimum both have candidates, the excess turns between the channels let a channel idle while the other has the turn (DR-77). The equal split is still missed in the memory port test `memport_hold_split_mixed` (DR-78). The read-wait bound of section 8.5 holds only while the requester's forced lines stay below its share of the issues (DR-61), and no test covers DR-61 or DR-63.
+- The share unit's owed count O_p departs from the minimum bucket after a forced line taken from a bucket below one line, by up to four lines until the refill repays the debt (Specification, section 7.6, DR-62). An exact signed count was built and made four share tests worse, so it is not used. The excess hold of section 8.3 (no excess pick or issue while an unforced guaranteed line of the other channel is in AxVALID) costs 2.1% to 4.2% of the port's lines on a memory that takes AR and AW in one cycle, and while partitions with and without a minimum, or a guaranteed and an excess partition, both have candidates, the excess turns between the channels let a channel idle while the other has the turn (DR-77, DR-87). The equal split is still missed in the memory port test `memport_hold_split_mixed` (DR-78). The read-wait bound of section 8.5 holds only while the requester's forced lines stay below its share of the issues (DR-61), and no test covers DR-61 or DR-63.
 - The write-back entry grant order of section 7.7 of the specification and the pool turn of section 7.3 were not reviewed after they were built. Under the grant order a fill of a partition with `PART_BW.MIN` 0 takes a free entry only when no owed fill of its bank has been left waiting for 16 cycles, and otherwise waits for a forced drain; no test measures that wait. A pool turn ends whenever its partition is at its maximum or held by the share hold, so a partition whose hold keeps toggling can lose its turns.
 - Maintenance completion under traffic: at 16 sets with random traffic, two of six seeds of a scratch run took about 60,000 cycles to complete a clean, because marked MSHRs with high numbers wait long for fill reservations while the WBB is full and the fill grant favours the lowest MSHR. The design before the walk-end mark fix shows the same timing at those seeds.
 - `top_release_matrix` no longer reaches two of its corners (a released write-around, a retried write) after the admission, share-hold and output-register changes, and fails before it writes coverage. The eight cover points that it alone reaches are listed as unhit in `dv/coverage/known_unhit.txt`, with `cov_response_buffer_full`, which cannot be reached as written because up to five entries are held outside the response buffer (Unit Interfaces, section 2.3). `make coverage` reports these and fails on any other unhit point. `top_response_buffer_full` is listed in `dv/known_failures.txt`.
