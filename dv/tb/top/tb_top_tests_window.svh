@@ -105,12 +105,16 @@ end
 // within the bound in every round. When B is still unanswered +give_up cycles
 // after its handshake, the streams are stopped to release it.
 //
+// In the busy form partition 4 also keeps six hits to its own lines in sets
+// S + 9 to S + 12 outstanding, so it has a request to take whenever the
+// pointer reaches it, while B waits for set S.
+//
 // The bound is this test's own, from the AR handshake to the first R beat.
 // It allows several rounds of the weighted round-robin over the three
 // partitions (1 + 1 + 8 takes) and an unloaded hit.
 localparam int LONE_BOUND = 200;
 
-task automatic test_window_lone();
+task automatic test_window_lone(input bit lone_busy);
   /*verilator no_inline_task*/
   int unsigned            rounds;
   int unsigned            give_up;
@@ -134,6 +138,12 @@ task automatic test_window_lone();
   for (int k = 0; k < 8; k++) stream_lines[1].push_back(line_addr(0, set + 1 + k, part_tag(5, k)));
   add_window_stream(0, 3, 16, 6);
   add_window_stream(1, 5, 48, 12);
+  if (lone_busy) begin
+    for (int k = 0; k < 4; k++) begin
+      stream_lines[3].push_back(line_addr(0, (set + 9 + k) % SETS_PER_BANK, part_tag(4, 1 + k)));
+    end
+    add_window_stream(3, 4, 112, 6);
+  end
   lone_line = line_addr(0, set, part_tag(4, 0));
   $display("tb_top: lone read in set %0d of bank 0, other lines in sets %0d to %0d", set, set + 1,
            set + 8);
@@ -248,13 +258,14 @@ endtask
 // =============================================================================
 function automatic bit is_window_test(input string name);
   /*verilator no_inline_task*/
-  return name inside {"top_window_lone"};
+  return name inside {"top_window_lone", "top_window_lone_busy"};
 endfunction
 
 task automatic run_window_test(input string name);
   /*verilator no_inline_task*/
   case (name)
-    "top_window_lone": test_window_lone();
-    default:           $fatal(1, "tb_top: unknown test %s", name);
+    "top_window_lone":      test_window_lone(0);
+    "top_window_lone_busy": test_window_lone(1);
+    default:                $fatal(1, "tb_top: unknown test %s", name);
   endcase
 endtask
