@@ -13,6 +13,7 @@ bit          window_feeding;
 logic [63:0] stream_lines    [NUM_CORES] [$];
 int          stream_partition[NUM_CORES];
 int          stream_id_base  [NUM_CORES];
+int          stream_weight   [NUM_CORES];
 
 initial window_feeding = 0;
 
@@ -49,11 +50,13 @@ task automatic stop_window_streams();
 endtask
 
 task automatic add_window_stream(input int core, input int partition, input int id_base,
-                                 input int depth);
+                                 input int depth, input int weight);
   /*verilator no_inline_task*/
   stream_partition[core]      = partition;
   stream_id_base[core]        = id_base;
+  stream_weight[core]         = weight;
   cores[core].max_outstanding = depth;
+  if (weight != 1) set_ctrl(partition, 0, 0, weight);
 endtask
 
 // =============================================================================
@@ -105,16 +108,26 @@ end
 // within the bound in every round. When B is still unanswered +give_up cycles
 // after its handshake, the streams are stopped to release it.
 //
-// In the busy form partition 4 also keeps six hits to its own lines in sets
-// S + 9 to S + 12 outstanding, so it has a request to take whenever the
-// pointer reaches it, while B waits for set S.
+// Two further forms keep the same streams. In the busy form partition 4 also
+// keeps six hits to its own lines in sets S + 9 to S + 12 outstanding, so the
+// pointer always finds a request of partition 4 to take and never passes it
+// over. In the two-stream form partition 6 streams two lines of set S as
+// partition 3 does, so the set reservation often stands for one of their
+// requests. Both are outside the conditions of the bound below, and are held
+// to it all the same, because no request may wait without a bound.
 //
-// The bound is this test's own, from the AR handshake to the first R beat.
-// It allows several rounds of the weighted round-robin over the three
-// partitions (1 + 1 + 8 takes) and an unloaded hit.
-localparam int LONE_BOUND = 200;
-
-task automatic test_window_lone(input bit lone_busy);
+// Section 7.1 of the specification takes at most 2N + 16 weighted-class ops
+// of other partitions before a reserved read, counted from the cycle it is
+// ready, where N is the sum of the weights of the other partitions with
+// weighted requests in the bank. The bound in cycles adds the two cycles
+// from the handshake to the first pick and the seven from the pick to RVALID
+// (section 13.2), and gives every op, B's own included, two cycles: one at
+// the bank input for a read hit (section 5.3) and one for a pick at which
+// the weighted class presents nothing (section 7.1). That is 4N + 43 cycles.
+// The reads of other partitions answered while B waits are held to 2N + 16
+// plus the nine taken in the cycles up to B's first pick, whose responses
+// can still follow B's handshake.
+task automatic test_window_lone(input bit lone_busy, input bit second_stream);
   /*verilator no_inline_task*/
   int unsigned            rounds;
   int unsigned            give_up;
@@ -124,7 +137,11 @@ task automatic test_window_lone(input bit lone_busy);
   int                     warm_partitions[$];
   longint unsigned        start_reads;
   int unsigned            worst;
+  int unsigned            worst_ops;
   int unsigned            missed;
+  int unsigned            weights;
+  int unsigned            cycle_bound;
+  int unsigned            ops_bound;
 
   wait_init_done();
   rounds  = plusarg_int("rounds", 4);
@@ -136,20 +153,33 @@ task automatic test_window_lone(input bit lone_busy);
   stream_lines[0].push_back(line_addr(0, set, part_tag(3, 0)));
   stream_lines[0].push_back(line_addr(0, set, part_tag(3, 1)));
   for (int k = 0; k < 8; k++) stream_lines[1].push_back(line_addr(0, set + 1 + k, part_tag(5, k)));
-  add_window_stream(0, 3, 16, 6);
-  add_window_stream(1, 5, 48, 12);
+  add_window_stream(0, 3, 16, 6, 1);
+  add_window_stream(1, 5, 48, 12, 8);
   if (lone_busy) begin
     for (int k = 0; k < 4; k++) begin
       stream_lines[3].push_back(line_addr(0, (set + 9 + k) % SETS_PER_BANK, part_tag(4, 1 + k)));
     end
-    add_window_stream(3, 4, 112, 6);
+    add_window_stream(3, 4, 112, 6, 1);
+  end
+  if (second_stream) begin
+    stream_lines[4].push_back(line_addr(0, set, part_tag(6, 0)));
+    stream_lines[4].push_back(line_addr(0, set, part_tag(6, 1)));
+    add_window_stream(4, 6, 64, 6, 1);
   end
   lone_line = line_addr(0, set, part_tag(4, 0));
   $display("tb_top: lone read in set %0d of bank 0, other lines in sets %0d to %0d", set, set + 1,
            set + 8);
 
-  // WEIGHT 8, memory at 20 cycles
-  set_ctrl(5, 0, 0, 8);
+  // Bounds
+  weights = 0;
+  foreach (stream_lines[c])
+    if (stream_lines[c].size() != 0 && stream_partition[c] != 4) weights += stream_weight[c];
+  cycle_bound = 4 * weights + 43;
+  ops_bound   = 2 * weights + 16 + 9;
+  $display("tb_top: N = %0d, bounds %0d cycles and %0d reads of other partitions", weights,
+           cycle_bound, ops_bound);
+
+  // Memory at 20 cycles
   quiet_ddr();
   u_ddr.set_read_latency(20, 20, 0);
 
@@ -179,12 +209,14 @@ task automatic test_window_lone(input bit lone_busy);
   // Streams of hits
   start_reads = total_reads;
   worst = 0;
+  worst_ops = 0;
   missed = 0;
   start_window_streams();
 
   for (int round = 0; round < int'(rounds); round++) begin
     int unsigned waited;
     int unsigned latency;
+    int unsigned others;
     string       answers;
 
     wait_cycles($urandom_range(500, 200));
@@ -209,28 +241,39 @@ task automatic test_window_lone(input bit lone_busy);
     end
     latency = lone_answered ? int'(lone_r_cycle - lone_ar_cycle) : waited;
     if (latency > worst) worst = latency;
-    if (!lone_answered || latency > LONE_BOUND) missed++;
     answers = "";
-    foreach (stream_lines[c])
-    if (stream_lines[c].size() != 0)
-      answers = {
-        answers, $sformatf(", partition %0d %0d", stream_partition[c], lone_stream_answers[c])
-      };
+    others  = 0;
+    foreach (stream_lines[c]) begin
+      if (stream_lines[c].size() != 0) begin
+        answers = {
+          answers, $sformatf(", partition %0d %0d", stream_partition[c], lone_stream_answers[c])
+        };
+        if (stream_partition[c] != 4) others += lone_stream_answers[c];
+      end
+    end
+    if (others > worst_ops) worst_ops = others;
+    if (!lone_answered || latency > cycle_bound || others > ops_bound) missed++;
     $display("tb_top: round %0d: B %s %0d cycles after its handshake, reads answered meanwhile%s",
              round, lone_answered ? "answered" : "not answered", latency, answers);
-    if (lone_answered)
-      check(latency <= LONE_BOUND, $sformatf(
+    if (lone_answered) begin
+      check(latency <= cycle_bound, $sformatf(
             "round %0d: B answered %0d cycles after its handshake, bound %0d",
             round,
             latency,
-            LONE_BOUND
+            cycle_bound
             ));
-    else
+      check(others <= ops_bound, $sformatf(
+            "round %0d: %0d reads of other partitions answered while B waited, bound %0d",
+            round,
+            others,
+            ops_bound
+            ));
+    end else
       fail($sformatf(
            "round %0d: B not answered %0d cycles after its handshake, bound %0d",
            round,
            waited,
-           LONE_BOUND
+           cycle_bound
            ));
 
     // Release B by stopping the streams
@@ -249,8 +292,8 @@ task automatic test_window_lone(input bit lone_busy);
   check(total_reads == start_reads, $sformatf(
         "%0d memory reads while the resident lines were read", total_reads - start_reads));
   $display(
-      "tb_top: lone read beside a same-set stream: worst %0d cycles, %0d of %0d rounds over the bound of %0d",
-      worst, missed, rounds, LONE_BOUND);
+      "tb_top: lone read beside a same-set stream: worst %0d cycles and %0d reads of other partitions, %0d of %0d rounds over the bounds of %0d and %0d",
+      worst, worst_ops, missed, rounds, cycle_bound, ops_bound);
 endtask
 
 // =============================================================================
@@ -258,14 +301,15 @@ endtask
 // =============================================================================
 function automatic bit is_window_test(input string name);
   /*verilator no_inline_task*/
-  return name inside {"top_window_lone", "top_window_lone_busy"};
+  return name inside {"top_window_lone", "top_window_lone_busy", "top_window_lone_two"};
 endfunction
 
 task automatic run_window_test(input string name);
   /*verilator no_inline_task*/
   case (name)
-    "top_window_lone":      test_window_lone(0);
-    "top_window_lone_busy": test_window_lone(1);
+    "top_window_lone":      test_window_lone(0, 0);
+    "top_window_lone_busy": test_window_lone(1, 0);
+    "top_window_lone_two":  test_window_lone(0, 1);
     default:                $fatal(1, "tb_top: unknown test %s", name);
   endcase
 endtask
