@@ -64,7 +64,8 @@ endtask
 // =============================================================================
 // The lone read is the only request on LONE_ID, so its AR handshake and its
 // first R beat are taken straight from the slave port. The streams' reads
-// answered while it waits are counted by core.
+// answered while it waits are counted by core, and the reads of its own
+// partition outstanding at its handshake are noted.
 localparam int LONE_ID = 100;
 
 bit          lone_accepted;
@@ -72,6 +73,7 @@ bit          lone_answered;
 longint      lone_ar_cycle;
 longint      lone_r_cycle;
 int unsigned lone_stream_answers[NUM_CORES];
+int unsigned lone_older;
 
 initial begin
   lone_accepted = 0;
@@ -83,6 +85,10 @@ always @(posedge clk) begin
     if (s_axi_arvalid && s_axi_arready && int'(s_axi_arid) == LONE_ID) begin
       lone_accepted = 1;
       lone_ar_cycle = cycle;
+      lone_older    = 0;
+      foreach (stream_lines[c])
+      if (stream_lines[c].size() != 0 && stream_partition[c] == 4)
+        lone_older += cores[c].outstanding;
     end
     if (s_axi_rvalid && s_axi_rready) begin
       if (int'(s_axi_rid) == LONE_ID && lone_accepted && !lone_answered) begin
@@ -110,11 +116,11 @@ end
 //
 // Two further forms keep the same streams. In the busy form partition 4 also
 // keeps six hits to its own lines in sets S + 9 to S + 12 outstanding, so the
-// pointer always finds a request of partition 4 to take and never passes it
-// over. In the two-stream form partition 6 streams two lines of set S as
+// pointer always finds a request of partition 4 to take while B waits for
+// set S. In the two-stream form partition 6 streams two lines of set S as
 // partition 3 does, so the set reservation often stands for one of their
-// requests. Both are outside the conditions of the bound below, and are held
-// to it all the same, because no request may wait without a bound.
+// requests. That is outside the conditions of the bound below, and the form
+// is held to it all the same, because no request may wait without a bound.
 //
 // Section 7.1 of the specification takes at most 2N + 16 weighted-class ops
 // of other partitions before a reserved read, counted from the cycle it is
@@ -126,7 +132,9 @@ end
 // the weighted class presents nothing (section 7.1). That is 4N + 43 cycles.
 // The reads of other partitions answered while B waits are held to 2N + 16
 // plus the nine taken in the cycles up to B's first pick, whose responses
-// can still follow B's handshake.
+// can still follow B's handshake. In the busy form the older reads of
+// partition 4 go before B, one at each turn of partition 4, so each read of
+// its stream outstanding at B's handshake adds N reads and 2N cycles.
 task automatic test_window_lone(input bit lone_busy, input bit second_stream);
   /*verilator no_inline_task*/
   int unsigned            rounds;
@@ -217,6 +225,8 @@ task automatic test_window_lone(input bit lone_busy, input bit second_stream);
     int unsigned waited;
     int unsigned latency;
     int unsigned others;
+    int unsigned round_cycles;
+    int unsigned round_ops;
     string       answers;
 
     wait_cycles($urandom_range(500, 200));
@@ -240,6 +250,8 @@ task automatic test_window_lone(input bit lone_busy, input bit second_stream);
       waited++;
     end
     latency = lone_answered ? int'(lone_r_cycle - lone_ar_cycle) : waited;
+    round_cycles = cycle_bound + 2 * weights * lone_older;
+    round_ops = ops_bound + weights * lone_older;
     if (latency > worst) worst = latency;
     answers = "";
     others  = 0;
@@ -252,28 +264,29 @@ task automatic test_window_lone(input bit lone_busy, input bit second_stream);
       end
     end
     if (others > worst_ops) worst_ops = others;
-    if (!lone_answered || latency > cycle_bound || others > ops_bound) missed++;
-    $display("tb_top: round %0d: B %s %0d cycles after its handshake, reads answered meanwhile%s",
-             round, lone_answered ? "answered" : "not answered", latency, answers);
+    if (!lone_answered || latency > round_cycles || others > round_ops) missed++;
+    $display(
+        "tb_top: round %0d: B %s %0d cycles after its handshake, %0d older reads of its partition, reads answered meanwhile%s",
+        round, lone_answered ? "answered" : "not answered", latency, lone_older, answers);
     if (lone_answered) begin
-      check(latency <= cycle_bound, $sformatf(
+      check(latency <= round_cycles, $sformatf(
             "round %0d: B answered %0d cycles after its handshake, bound %0d",
             round,
             latency,
-            cycle_bound
+            round_cycles
             ));
-      check(others <= ops_bound, $sformatf(
+      check(others <= round_ops, $sformatf(
             "round %0d: %0d reads of other partitions answered while B waited, bound %0d",
             round,
             others,
-            ops_bound
+            round_ops
             ));
     end else
       fail($sformatf(
            "round %0d: B not answered %0d cycles after its handshake, bound %0d",
            round,
            waited,
-           cycle_bound
+           round_cycles
            ));
 
     // Release B by stopping the streams
@@ -292,7 +305,7 @@ task automatic test_window_lone(input bit lone_busy, input bit second_stream);
   check(total_reads == start_reads, $sformatf(
         "%0d memory reads while the resident lines were read", total_reads - start_reads));
   $display(
-      "tb_top: lone read beside a same-set stream: worst %0d cycles and %0d reads of other partitions, %0d of %0d rounds over the bounds of %0d and %0d",
+      "tb_top: lone read beside a same-set stream: worst %0d cycles and %0d reads of other partitions, %0d of %0d rounds over their bounds (%0d and %0d with no older read)",
       worst, worst_ops, missed, rounds, cycle_bound, ops_bound);
 endtask
 
