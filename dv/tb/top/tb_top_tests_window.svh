@@ -112,29 +112,36 @@ end
 // outstanding, and partition 5 (WEIGHT 8) twelve hits to its lines in sets
 // S + 1 to S + 8. Partition 4's read of line B in set S must be answered
 // within the bound in every round. When B is still unanswered +give_up cycles
-// after its handshake, the streams are stopped to release it.
+// after its handshake, or after its bound if that is later, the streams are
+// stopped to release it.
 //
 // Two further forms keep the same streams. In the busy form partition 4 also
 // keeps six hits to its own lines in sets S + 9 to S + 12 outstanding, so the
 // pointer always finds a request of partition 4 to take while B waits for
 // set S. In the two-stream form partition 6 streams two lines of set S as
-// partition 3 does, so the set reservation often stands for one of their
-// requests. That is outside the conditions of the bound below, and the form
-// is held to it all the same, because no request may wait without a bound.
+// partition 3 does, so the requests of partitions 3 and 6 are flagged for
+// the set reservation as well.
 //
 // Section 7.1 of the specification takes at most 2N + 16 weighted-class ops
-// of other partitions before a reserved read, counted from the cycle it is
-// ready, where N is the sum of the weights of the other partitions with
-// weighted requests in the bank. The bound in cycles adds the two cycles
-// from the handshake to the first pick and the seven from the pick to RVALID
-// (section 13.2), and gives every op, B's own included, two cycles: one at
-// the bank input for a read hit (section 5.3) and one for a pick at which
-// the weighted class presents nothing (section 7.1). That is 4N + 43 cycles.
-// The reads of other partitions answered while B waits are held to 2N + 16
-// plus the nine taken in the cycles up to B's first pick, whose responses
-// can still follow B's handshake. In the busy form the older reads of
-// partition 4 go before B, one at each turn of partition 4, so each read of
-// its stream outstanding at B's handshake adds N reads and 2N cycles.
+// of other partitions before a read R, counted from the cycle R is ready,
+// while no other request of the bank is flagged or holds the reservation. N
+// is the sum of the weights of the other partitions with weighted requests
+// in the bank. The bound in cycles adds the two cycles from the handshake to
+// the first pick and the seven from the pick to RVALID (section 13.2), and
+// gives every op, B's own included, two cycles: one at the bank input for a
+// read hit (section 5.3) and one for a pick at which the weighted class
+// presents nothing (section 7.1). That is 4N + 43 cycles. The reads of other
+// partitions answered while B waits are held to 2N + 16 plus the nine taken
+// in the cycles up to B's first pick, whose responses can still follow B's
+// handshake.
+//
+// In the busy form the older reads of partition 4 go before B, one at each
+// turn of partition 4, so each read of its stream outstanding at B's
+// handshake adds N reads and 2N cycles. In the two-stream form B can wait for
+// up to REQ_ENTRIES - 1 reservations of other requests. Each ends within
+// N + 2 ops of other partitions once its set has drained, which takes at
+// most eight cycles, and with its own take that adds N + 11 reads and
+// 2N + 22 cycles for each.
 task automatic test_window_lone(input bit lone_busy, input bit second_stream);
   /*verilator no_inline_task*/
   int unsigned            rounds;
@@ -184,6 +191,10 @@ task automatic test_window_lone(input bit lone_busy, input bit second_stream);
     if (stream_lines[c].size() != 0 && stream_partition[c] != 4) weights += stream_weight[c];
   cycle_bound = 4 * weights + 43;
   ops_bound   = 2 * weights + 16 + 9;
+  if (second_stream) begin
+    cycle_bound += (REQ_ENTRIES - 1) * (2 * weights + 22);
+    ops_bound += (REQ_ENTRIES - 1) * (weights + 11);
+  end
   $display("tb_top: N = %0d, bounds %0d cycles and %0d reads of other partitions", weights,
            cycle_bound, ops_bound);
 
@@ -242,16 +253,16 @@ task automatic test_window_lone(input bit lone_busy, input bit second_stream);
       waited++;
     end
     check(lone_accepted, $sformatf("round %0d: read of B not accepted in 1000 cycles", round));
+    round_cycles = cycle_bound + 2 * weights * lone_older;
+    round_ops = ops_bound + weights * lone_older;
 
     // First R beat
     waited = 0;
-    while (lone_accepted && !lone_answered && waited < give_up) begin
+    while (lone_accepted && !lone_answered && (waited < give_up || waited <= round_cycles)) begin
       @(posedge clk);
       waited++;
     end
     latency = lone_answered ? int'(lone_r_cycle - lone_ar_cycle) : waited;
-    round_cycles = cycle_bound + 2 * weights * lone_older;
-    round_ops = ops_bound + weights * lone_older;
     if (latency > worst) worst = latency;
     answers = "";
     others  = 0;
