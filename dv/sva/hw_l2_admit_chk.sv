@@ -10,7 +10,8 @@ module hw_l2_admit_chk #(
     parameter int BANK_W         = 2,
     parameter int SET_W          = 10,
     parameter int TAG_W          = 22,
-    parameter int WIN_SLOTS      = 8
+    parameter int WIN_SLOTS      = 8,
+    parameter int WEIGHT_W       = 4
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -28,6 +29,7 @@ module hw_l2_admit_chk #(
     input logic [                NUM_BANKS-1:0] m_op_ready,
     input logic [        NUM_BANKS*ENTRY_W-1:0] m_op_entry,
     input logic [              NUM_BANKS*3-1:0] m_op_code,
+    input logic [              NUM_BANKS*6-1:0] m_op_partition,
     input logic [          NUM_BANKS*SET_W-1:0] m_op_set,
     input logic [                NUM_BANKS-1:0] m_op_urgent,
     input logic [                NUM_BANKS-1:0] s_out_valid,
@@ -50,7 +52,13 @@ module hw_l2_admit_chk #(
     input logic [        NUM_BANKS*ENTRY_W-1:0] drop_entry,
     // Pool turns
     input logic [                NUM_BANKS-1:0] turn_valid,
-    input logic [        NUM_BANKS*ENTRY_W-1:0] turn_entry
+    input logic [        NUM_BANKS*ENTRY_W-1:0] turn_entry,
+    // Set reservations
+    input logic [                NUM_BANKS-1:0] reserve_valid,
+    input logic [        NUM_BANKS*ENTRY_W-1:0] reserve_entry,
+    input logic [              NUM_BANKS*6-1:0] reserve_partition,
+    input logic [          NUM_BANKS*SET_W-1:0] reserve_set,
+    input logic [  NUM_PARTITIONS*WEIGHT_W-1:0] weight
 );
 
   localparam logic [2:0] OP_READ = 3'd0;
@@ -463,6 +471,131 @@ module hw_l2_admit_chk #(
     else $error("admit: retried entry %0d passed over by %0d pool turns", e, turns_passed[e]);
   end
 
+  // ---------------------------------------------------------------------------
+  // Set reservations
+  // ---------------------------------------------------------------------------
+  // A reservation names a request of its bank, partition and set that is in
+  // the request table and not in flight, so it never outlives its entry. No
+  // op of the weighted class of another partition is picked for the set
+  // while it stands. Once the set has been out of the window and off the
+  // bank input for two cycles, a reserved read of a partition with no older
+  // request in the bank is taken before the bank takes one round of weighted
+  // ops of the other partitions, that is the sum of the weights of those with
+  // weighted requests in the bank (a weight of 0 counts as 1), and two ops
+  // picked before its partition came first.
+  bit in_flight[REQ_ENTRIES];
+  logic [NUM_BANKS-1:0] reserve_valid_q;
+  logic [NUM_BANKS*6-1:0] reserve_partition_q;
+  logic [NUM_BANKS*SET_W-1:0] reserve_set_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < REQ_ENTRIES; e++) in_flight[e] <= 1'b0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (s_out_valid[b]) in_flight[s_out_entry[b*ENTRY_W+:ENTRY_W]] <= 1'b0;
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (taken[b]) in_flight[m_op_entry[b*ENTRY_W+:ENTRY_W]] <= 1'b1;
+      end
+    end
+    reserve_valid_q     <= rules_off ? '0 : reserve_valid;
+    reserve_partition_q <= reserve_partition;
+    reserve_set_q       <= reserve_set;
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_reserve
+    wire [ENTRY_W-1:0] held_entry = reserve_entry[b*ENTRY_W+:ENTRY_W];
+    wire [5:0] held_partition = reserve_partition[b*6+:6];
+    wire [SET_W-1:0] held_set = reserve_set[b*SET_W+:SET_W];
+    bit names_entry;
+    bit set_busy;
+    bit bounded;
+    logic [NUM_PARTITIONS-1:0] active_now;
+    logic [NUM_PARTITIONS-1:0] active_seen;
+    int round_takes;
+    int free_cycles;
+    int other_takes;
+
+    always_comb begin
+      automatic entry_t held = entries[held_entry];
+      names_entry = held.valid && !in_flight[held_entry] && (held.partition == held_partition) &&
+          (held.set == held_set) && ((NUM_BANKS == 1) || (int'(held.bank) == b));
+      set_busy = m_op_valid[b] && (m_op_set[b*SET_W+:SET_W] == held_set);
+      for (int s = 0; s < WIN_SLOTS; s++) begin
+        if (s_window_valid[b*WIN_SLOTS+s] &&
+            (s_window_set[(b*WIN_SLOTS+s)*SET_W+:SET_W] == held_set)) begin
+          set_busy = 1'b1;
+        end
+      end
+      bounded = held.valid && !held.write;
+      active_now = '0;
+      for (int e = 0; e < REQ_ENTRIES; e++) begin
+        if (entries[e].valid && ((NUM_BANKS == 1) || (int'(entries[e].bank) == b))) begin
+          if ((entries[e].partition == held_partition) && (entries[e].order < held.order)) begin
+            bounded = 1'b0;
+          end
+          if ((entries[e].partition != held_partition) &&
+              !urgent_vector[b*NUM_PARTITIONS+int'(entries[e].partition)]) begin
+            active_now[entries[e].partition] = 1'b1;
+          end
+        end
+      end
+      round_takes = 0;
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        if (active_now[p] || active_seen[p]) begin
+          round_takes += (weight[p*WEIGHT_W+:WEIGHT_W] == '0) ? 1 :
+              int'(weight[p*WEIGHT_W+:WEIGHT_W]);
+        end
+      end
+    end
+
+    // Takes of other partitions since the set has been free and the reserved
+    // read has been the oldest request of its partition in the bank
+    always_ff @(posedge clk) begin
+      if (rules_off || !reserve_valid[b] || !reserve_valid_q[b] || set_busy || !bounded) begin
+        free_cycles <= 0;
+        other_takes <= 0;
+        active_seen <= '0;
+      end else begin
+        active_seen <= active_seen | active_now;
+        if (free_cycles < 2) free_cycles <= free_cycles + 1;
+        if ((free_cycles >= 2) && taken[b] && !m_op_urgent[b] &&
+            (m_op_partition[b*6+:6] != held_partition)) begin
+          other_takes <= other_takes + 1;
+        end
+      end
+    end
+
+    a_reserve_entry :
+    assert property (@(posedge clk) disable iff (rules_off) reserve_valid[b] |-> names_entry)
+    else $error("admit: bank %0d reservation of entry %0d outlives its request", b, held_entry);
+
+    a_reserve_taken :
+    assert property (@(posedge clk) disable iff (rules_off)
+        reserve_valid[b] && taken[b] && (m_op_entry[b*ENTRY_W+:ENTRY_W] == held_entry)
+        |=> !reserve_valid[b])
+    else $error("admit: bank %0d reservation stands after its request was taken", b);
+
+    a_reserve_blocks :
+    assert property (@(posedge clk) disable iff (rules_off)
+        pick_q[b] && reserve_valid_q[b] && !m_op_urgent[b] &&
+        (m_op_set[b*SET_W+:SET_W] == reserve_set_q[b*SET_W+:SET_W]) &&
+        (m_op_partition[b*6+:6] != reserve_partition_q[b*6+:6]) |-> 1'b0)
+    else $error("admit: bank %0d picked set %0d, which is reserved for partition %0d", b,
+                m_op_set[b*SET_W+:SET_W], reserve_partition_q[b*6+:6]);
+
+    a_reserve_bound :
+    assert property (@(posedge clk) disable iff (rules_off)
+        reserve_valid[b] |-> other_takes <= round_takes + 2)
+    else $error("admit: bank %0d reserved entry %0d waits after %0d takes of other partitions",
+                b, held_entry, other_takes);
+
+    c_reserve :
+    cover property (@(posedge clk) disable iff (rules_off)
+        reserve_valid[b] && taken[b] && (m_op_entry[b*ENTRY_W+:ENTRY_W] == held_entry));
+  end
+
 endmodule
 
 
@@ -474,43 +607,50 @@ bind hw_l2_admit hw_l2_admit_chk #(
     .BANK_W        (BANK_W),
     .SET_W         (SET_W),
     .TAG_W         (TAG_W),
-    .WIN_SLOTS     (WIN_SLOTS)
+    .WIN_SLOTS     (WIN_SLOTS),
+    .WEIGHT_W      (WEIGHT_W)
 ) u_hw_l2_admit_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .s_req_valid    (s_req_valid),
-    .s_req_entry    (s_req_entry),
-    .s_req_write    (s_req_write),
-    .s_req_partition(s_req_partition),
-    .s_req_id       (s_req_id),
-    .s_req_bank     (s_req_bank),
-    .s_req_set      (s_req_set),
-    .s_req_tag      (s_req_tag),
-    .s_done_valid   (s_done_valid),
-    .s_done_entry   (s_done_entry),
-    .m_op_valid     (m_op_valid),
-    .m_op_ready     (m_op_ready),
-    .m_op_entry     (m_op_entry),
-    .m_op_code      (m_op_code),
-    .m_op_set       (m_op_set),
-    .m_op_urgent    (m_op_urgent),
-    .s_out_valid    (s_out_valid),
-    .s_out_entry    (s_out_entry),
-    .s_out_code     (s_out_code),
-    .s_window_valid (s_window_valid),
-    .s_window_set   (s_window_set),
-    .cfg_init_done  (cfg_init_done),
-    .pick_valid     (pick_valid),
-    .req_urgent     (req_urgent),
-    .entry_retry    (entry_retry),
-    .urgent_vector  (urgent_vector),
-    .grant_hold     (grant_hold),
-    .grant_now      (grant_now),
-    .newest_valid   (newest_valid_reg),
-    .newest_urgent  (newest_urgent_reg),
-    .newest_bank    (newest_bank_reg),
-    .drop_valid     (drop_valid),
-    .drop_entry     (drop_entry),
-    .turn_valid     (turn_valid_reg),
-    .turn_entry     (turn_entry_reg)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_req_valid      (s_req_valid),
+    .s_req_entry      (s_req_entry),
+    .s_req_write      (s_req_write),
+    .s_req_partition  (s_req_partition),
+    .s_req_id         (s_req_id),
+    .s_req_bank       (s_req_bank),
+    .s_req_set        (s_req_set),
+    .s_req_tag        (s_req_tag),
+    .s_done_valid     (s_done_valid),
+    .s_done_entry     (s_done_entry),
+    .m_op_valid       (m_op_valid),
+    .m_op_ready       (m_op_ready),
+    .m_op_entry       (m_op_entry),
+    .m_op_code        (m_op_code),
+    .m_op_partition   (m_op_partition),
+    .m_op_set         (m_op_set),
+    .m_op_urgent      (m_op_urgent),
+    .s_out_valid      (s_out_valid),
+    .s_out_entry      (s_out_entry),
+    .s_out_code       (s_out_code),
+    .s_window_valid   (s_window_valid),
+    .s_window_set     (s_window_set),
+    .cfg_init_done    (cfg_init_done),
+    .pick_valid       (pick_valid),
+    .req_urgent       (req_urgent),
+    .entry_retry      (entry_retry),
+    .urgent_vector    (urgent_vector),
+    .grant_hold       (grant_hold),
+    .grant_now        (grant_now),
+    .newest_valid     (newest_valid_reg),
+    .newest_urgent    (newest_urgent_reg),
+    .newest_bank      (newest_bank_reg),
+    .drop_valid       (drop_valid),
+    .drop_entry       (drop_entry),
+    .turn_valid       (turn_valid_reg),
+    .turn_entry       (turn_entry_reg),
+    .reserve_valid    (reserve_valid_reg),
+    .reserve_entry    (reserve_entry_reg),
+    .reserve_partition(reserve_partition_reg),
+    .reserve_set      (reserve_set_reg),
+    .weight           (weight_reg)
 );

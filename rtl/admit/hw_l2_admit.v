@@ -216,6 +216,13 @@ module hw_l2_admit #(
   reg  [                  NUM_BANKS-1:0] turn_valid_reg;
   reg  [          NUM_BANKS*ENTRY_W-1:0] turn_entry_reg;
   reg  [           NUM_BANKS*PART_W-1:0] turn_partition_reg;
+  wire [                  NUM_BANKS-1:0] pass_valid;
+  wire [           NUM_BANKS*PART_W-1:0] pass_base;
+  wire [           NUM_BANKS*PART_W-1:0] pass_limit;
+  reg  [                  NUM_BANKS-1:0] reserve_valid_reg;
+  reg  [          NUM_BANKS*ENTRY_W-1:0] reserve_entry_reg;
+  reg  [           NUM_BANKS*PART_W-1:0] reserve_partition_reg;
+  reg  [            NUM_BANKS*SET_W-1:0] reserve_set_reg;
 
   // Group winners and the newest request, per bank
   wire [       NUM_GROUPS*NUM_BANKS-1:0] group_urgent_valid;
@@ -307,6 +314,8 @@ module hw_l2_admit #(
   wire [        REQ_ENTRIES-1:0] entry_ready;
   wire [          NUM_BANKS-1:0] present_wbb;
   wire [        REQ_ENTRIES-1:0] entry_retry;
+  wire [        REQ_ENTRIES-1:0] entry_held;
+  wire [        REQ_ENTRIES-1:0] entry_watch;
   wire [REQ_ENTRIES*ENTRY_W-1:0] entry_rank;
   wire [ REQ_ENTRIES*PART_W-1:0] entry_rel;
   wire [ REQ_ENTRIES*BANK_W-1:0] entry_bank;
@@ -375,11 +384,19 @@ module hw_l2_admit #(
       .disp_valid        (m_op_valid_int),
       .disp_set          (m_op_set),
       .rr_base           (rr_base),
+      .pass_valid        (pass_valid),
+      .pass_base         (pass_base),
+      .pass_limit        (pass_limit),
+      .reserve_valid     (reserve_valid_reg),
+      .reserve_set       (reserve_set_reg),
+      .reserve_partition (reserve_partition_reg),
       .req_urgent        (req_urgent),
       .req_normal        (req_normal),
       .entry_woken       (entry_woken),
       .entry_ready       (entry_ready),
       .entry_retry       (entry_retry),
+      .entry_held        (entry_held),
+      .entry_watch       (entry_watch),
       .entry_rank        (entry_rank),
       .entry_rel         (entry_rel),
       .entry_bank        (entry_bank),
@@ -604,6 +621,9 @@ module hw_l2_admit #(
           .done_rank        (done_rank_reg),
           .window_valid     (s_window_valid[bank*WIN_SLOTS+:WIN_SLOTS]),
           .window_set       (s_window_set[bank*WIN_SLOTS*SET_W+:WIN_SLOTS*SET_W]),
+          .reserve_valid    (reserve_valid_reg[bank]),
+          .reserve_set      (reserve_set_reg[bank*SET_W+:SET_W]),
+          .reserve_partition(reserve_partition_reg[bank*PART_W+:PART_W]),
           .grant_hold       (grant_hold[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .grant_load       (grant_load[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .urgent_now       (urgent_vector[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
@@ -630,7 +650,10 @@ module hw_l2_admit #(
           .pick_entry       (pick_entry[bank*ENTRY_W+:ENTRY_W]),
           .drop_valid       (drop_valid[bank]),
           .drop_entry       (drop_entry[bank*ENTRY_W+:ENTRY_W]),
-          .rr_base          (rr_base[bank*PART_W+:PART_W])
+          .rr_base          (rr_base[bank*PART_W+:PART_W]),
+          .pass_valid       (pass_valid[bank]),
+          .pass_base        (pass_base[bank*PART_W+:PART_W]),
+          .pass_limit       (pass_limit[bank*PART_W+:PART_W])
       );
 
       // Ops in flight, in take order, to pair with their outcomes
@@ -738,6 +761,83 @@ module hw_l2_admit #(
         end else if (!turn_valid_reg[bank]) begin
           turn_entry_reg[bank*ENTRY_W+:ENTRY_W]   <= turn_select_entry;
           turn_partition_reg[bank*PART_W+:PART_W] <= turn_select_partition;
+        end
+      end
+
+      // Set reservation
+      // A request that a take passed over while its set was in the window
+      // keeps that set from the weighted requests of other partitions until
+      // it is taken or is no longer ready in the weighted class, so the
+      // window drains before its partition next comes first.
+      wire [REQ_ENTRIES-1:0] reserve_request;
+      wire [REQ_ENTRIES-1:0] reserve_select;
+      wire [ENTRY_W-1:0] reserve_select_entry;
+      reg [PART_W-1:0] reserve_select_partition;
+      reg [SET_W-1:0] reserve_select_set;
+      wire [ENTRY_W-1:0] reserve_entry = reserve_entry_reg[bank*ENTRY_W+:ENTRY_W];
+
+      for (index = 0; index < REQ_ENTRIES; index = index + 1) begin : g_reserve
+        assign reserve_request[index] = entry_watch[index] && entry_held[index] &&
+            ((NUM_BANKS == 1) || (entry_bank[index*BANK_W+:BANK_W] == BANK));
+      end
+
+      hw_arb_rr #(
+          .N(REQ_ENTRIES)
+      ) u_reserve_arb (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .request(reserve_request),
+          .accept (!reserve_valid_reg[bank]),
+          .grant  (reserve_select)
+      );
+
+      hw_l2_admit_encode #(
+          .N(REQ_ENTRIES)
+      ) u_reserve_encode (
+          .select(reserve_select),
+          .index (reserve_select_entry)
+      );
+
+      integer reserve_index;
+      always @* begin
+        reserve_select_partition = {PART_W{1'b0}};
+        reserve_select_set = {SET_W{1'b0}};
+        for (
+            reserve_index = 0; reserve_index < REQ_ENTRIES; reserve_index = reserve_index + 1
+        ) begin
+          if (reserve_select[reserve_index]) begin
+            reserve_select_partition = reserve_select_partition |
+                entry_part[reserve_index*PART_W+:PART_W];
+            reserve_select_set = reserve_select_set | entry_set[reserve_index*SET_W+:SET_W];
+          end
+        end
+      end
+
+      wire [ENTRY_W-1:0] taken_entry = m_op_entry[bank*ENTRY_W+:ENTRY_W];
+      wire select_taken = taken[bank] && (taken_entry == reserve_select_entry);
+      wire reserve_taken = taken[bank] && (taken_entry == reserve_entry);
+      wire reserve_start = (|reserve_request) && !select_taken;
+      wire reserve_kept = entry_held[reserve_entry] && !reserve_taken;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          reserve_valid_reg[bank] <= 1'b0;
+        end else if (!reserve_valid_reg[bank]) begin
+          reserve_valid_reg[bank] <= reserve_start;
+        end else begin
+          reserve_valid_reg[bank] <= reserve_kept;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          reserve_entry_reg[bank*ENTRY_W+:ENTRY_W]   <= {ENTRY_W{1'b0}};
+          reserve_partition_reg[bank*PART_W+:PART_W] <= {PART_W{1'b0}};
+          reserve_set_reg[bank*SET_W+:SET_W]         <= {SET_W{1'b0}};
+        end else if (!reserve_valid_reg[bank]) begin
+          reserve_entry_reg[bank*ENTRY_W+:ENTRY_W]   <= reserve_select_entry;
+          reserve_partition_reg[bank*PART_W+:PART_W] <= reserve_select_partition;
+          reserve_set_reg[bank*SET_W+:SET_W]         <= reserve_select_set;
         end
       end
 

@@ -37,6 +37,10 @@ module hw_l2_admit_pick #(
     // Window export of the bank
     input  wire [              WIN_SLOTS-1:0] window_valid,
     input  wire [        WIN_SLOTS*SET_W-1:0] window_set,
+    // Set reservation of the bank
+    input  wire                               reserve_valid,
+    input  wire [                  SET_W-1:0] reserve_set,
+    input  wire [                 PART_W-1:0] reserve_partition,
     // Grants and urgency from the counts at the start of the cycle, grants
     // after the take of the held op, and the write slot
     input  wire [         NUM_PARTITIONS-1:0] grant_hold,
@@ -69,7 +73,12 @@ module hw_l2_admit_pick #(
     output wire                               drop_valid,
     output wire [                ENTRY_W-1:0] drop_entry,
     // Round-robin base after the take of this cycle, for the first stage
-    output wire [                 PART_W-1:0] rr_base
+    output wire [                 PART_W-1:0] rr_base,
+    // Take of this cycle in the weighted class, which passes over the
+    // partitions that sort before the taken one
+    output wire                               pass_valid,
+    output wire [                 PART_W-1:0] pass_base,
+    output wire [                 PART_W-1:0] pass_limit
 );
 
 
@@ -143,6 +152,10 @@ module hw_l2_admit_pick #(
       stay_taken ? m_op_partition : m_op_partition + PART_ONE;
 
   assign rr_base = taken ? base_taken : base_idle;
+
+  assign pass_valid = count_take;
+  assign pass_base = base_idle;
+  assign pass_limit = m_op_partition - base_idle;
 
   // The first stage sorted this cycle's candidates against the base of the
   // previous cycle and against the partition after it. When the base moves
@@ -228,9 +241,10 @@ module hw_l2_admit_pick #(
   // ---------------------------------------------------------------------------
   // A candidate already in the dispatch register is skipped. An urgent
   // candidate must still be urgent in the next cycle. A normal candidate is
-  // skipped while its set is in the exported window or is the set of the op
+  // skipped while its set is in the exported window, is the set of the op
   // in the dispatch register, which the bank takes this cycle at the
-  // earliest. A retried candidate needs a grant.
+  // earliest, or is reserved for another partition. A retried candidate
+  // needs a grant.
   //
   // A group winner that fails these checks but has younger urgent entries
   // behind it blocks every younger candidate, because one of those entries
@@ -354,10 +368,13 @@ module hw_l2_admit_pick #(
         wire granted = !fields[RETRY_LSB] || part_bit(grant_hold, fields[PART_LSB+:PART_W]);
         wire is_lookup = (op == `HW_L2_OP_READ) || (op == `HW_L2_OP_WRITE);
 
+        wire reserved_other = reserve_valid && (reserve_set == set) &&
+            (reserve_partition != fields[PART_LSB+:PART_W]);
+
         reg blocked;
         integer slot;
         always @* begin
-          blocked = m_op_valid && (m_op_set == set);
+          blocked = (m_op_valid && (m_op_set == set)) || reserved_other;
           for (slot = 0; slot < WIN_SLOTS; slot = slot + 1) begin
             if (window_valid[slot] && (window_set[slot*SET_W+:SET_W] == set)) begin
               blocked = 1'b1;

@@ -72,12 +72,20 @@ module hw_l2_admit_table #(
     input  wire [                NUM_BANKS-1:0] disp_valid,
     input  wire [          NUM_BANKS*SET_W-1:0] disp_set,
     input  wire [         NUM_BANKS*PART_W-1:0] rr_base,
+    input  wire [                NUM_BANKS-1:0] pass_valid,
+    input  wire [         NUM_BANKS*PART_W-1:0] pass_base,
+    input  wire [         NUM_BANKS*PART_W-1:0] pass_limit,
+    input  wire [                NUM_BANKS-1:0] reserve_valid,
+    input  wire [          NUM_BANKS*SET_W-1:0] reserve_set,
+    input  wire [         NUM_BANKS*PART_W-1:0] reserve_partition,
     // Per-entry candidates
     output wire [              REQ_ENTRIES-1:0] req_urgent,
     output wire [              REQ_ENTRIES-1:0] req_normal,
     output wire [              REQ_ENTRIES-1:0] entry_woken,
     output wire [              REQ_ENTRIES-1:0] entry_ready,
     output wire [              REQ_ENTRIES-1:0] entry_retry,
+    output wire [              REQ_ENTRIES-1:0] entry_held,
+    output reg  [              REQ_ENTRIES-1:0] entry_watch,
     output wire [      REQ_ENTRIES*ENTRY_W-1:0] entry_rank,
     output wire [       REQ_ENTRIES*PART_W-1:0] entry_rel,
     output wire [       REQ_ENTRIES*BANK_W-1:0] entry_bank,
@@ -343,6 +351,12 @@ module hw_l2_admit_table #(
       reg                           bank_disp_valid;
       reg     [          SET_W-1:0] bank_disp_set;
       reg                           window_hit;
+      reg                           bank_pass_valid;
+      reg     [         PART_W-1:0] bank_pass_base;
+      reg     [         PART_W-1:0] bank_pass_limit;
+      reg                           bank_reserve_valid;
+      reg     [          SET_W-1:0] bank_reserve_set;
+      reg     [         PART_W-1:0] bank_reserve_partition;
       reg                           bank_retry;
       reg                           bank_track_valid;
       reg                           bank_track_grant;
@@ -372,6 +386,12 @@ module hw_l2_admit_table #(
         bank_window_set = {(WIN_SLOTS * SET_W) {1'b0}};
         bank_disp_valid = 1'b0;
         bank_disp_set = {SET_W{1'b0}};
+        bank_pass_valid = 1'b0;
+        bank_pass_base = {PART_W{1'b0}};
+        bank_pass_limit = {PART_W{1'b0}};
+        bank_reserve_valid = 1'b0;
+        bank_reserve_set = {SET_W{1'b0}};
+        bank_reserve_partition = {PART_W{1'b0}};
         bank_retry = 1'b0;
         bank_track_valid = 1'b0;
         bank_track_grant = 1'b0;
@@ -400,6 +420,12 @@ module hw_l2_admit_table #(
             bank_window_set = window_set[b*WIN_SLOTS*SET_W+:WIN_SLOTS*SET_W];
             bank_disp_valid = disp_valid[b];
             bank_disp_set = disp_set[b*SET_W+:SET_W];
+            bank_pass_valid = pass_valid[b];
+            bank_pass_base = pass_base[b*PART_W+:PART_W];
+            bank_pass_limit = pass_limit[b*PART_W+:PART_W];
+            bank_reserve_valid = reserve_valid[b];
+            bank_reserve_set = reserve_set[b*SET_W+:SET_W];
+            bank_reserve_partition = reserve_partition[b*PART_W+:PART_W];
             bank_retry = out_retry[b];
             bank_track_valid = track2_valid_reg[b];
             bank_track_grant = track2_grant_reg[b];
@@ -609,16 +635,32 @@ module hw_l2_admit_table #(
       wire ready_wbb = (state_reg[entry] == ST_RETRY_WBB) && bank_wbb_free;
       wire selectable = init_done && !picked_reg[entry];
       wire ready = ready_lookup || ready_retry || ready_wbb;
+      wire weighted = !urgent || move_reg[entry];
+      wire reserved_other = bank_reserve_valid && (bank_reserve_set == set_reg[entry]) &&
+          (bank_reserve_partition != my_part);
+
+      // Passed over by a take while held back by the window only
+      wire [PART_W-1:0] pass_rel = my_part - bank_pass_base;
+      wire passed = bank_pass_valid && (pass_rel < bank_pass_limit);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          entry_watch[entry] <= 1'b0;
+        end else begin
+          entry_watch[entry] <= selectable && ready && weighted && window_hit && passed;
+        end
+      end
 
       // Only lookups are urgent, so a data movement of an urgent partition
       // waits for the window like every other op. A woken retried request
       // whose grant is not yet possible waits at the second stage among the
       // normal candidates, so that it never hides a younger urgent request.
       assign req_urgent[entry] = selectable && ready && urgent && !move_reg[entry];
-      assign req_normal[entry] = selectable && !window_hit &&
-          ((ready && (!urgent || move_reg[entry])) || woken_only);
+      assign req_normal[entry] = selectable && !window_hit && !reserved_other &&
+          ((ready && weighted) || woken_only);
       assign entry_woken[entry] = woken_only;
-      assign entry_ready[entry] = selectable && ready && (!urgent || move_reg[entry]);
+      assign entry_ready[entry] = selectable && ready && weighted;
+      assign entry_held[entry] = ready && weighted;
       assign entry_retry[entry] = (state_reg[entry] == ST_RETRY);
       assign entry_rank[entry*ENTRY_W+:ENTRY_W] = rank_reg[entry];
       assign entry_rel[entry*PART_W+:PART_W] = my_part - bank_base;

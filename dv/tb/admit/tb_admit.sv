@@ -318,6 +318,12 @@ module tb_admit #(
   int e_block_cyc[NE];
   localparam int PICK_GROUP = (NE > 16) ? 16 : NE;
 
+  // Wake bits of the partitions, and the last cycle in which a woken retried
+  // request without a grant stood in a group of 16 beside a ready request of
+  // its bank, when the weighted class may present nothing
+  bit woken[NB][NP];
+  int woken_stall_cyc[NB];
+
   // Last cycle in which each partition was urgent in each bank
   int last_urgent_cyc[NB][NP];
 
@@ -588,6 +594,8 @@ module tb_admit #(
       nfree[b] = NM;
       order_pending[b] = 0;
       write_elsewhere_prev[b] = 0;
+      woken_stall_cyc[b] = -10;
+      for (int p = 0; p < NP; p++) woken[b][p] = 0;
       pipe[b].delete();
       win_set[b].delete();
       win_take[b].delete();
@@ -671,6 +679,16 @@ module tb_admit #(
     history = dut.u_hw_l2_admit_chk.departure_history[b];
     for (int age = 0; age <= pick_slack && age < 8; age++) if (history[age]) return 1;
     return 0;
+  endfunction
+
+  // A set reservation of the bank for another partition holds a request of
+  // the weighted class back like the window does, exactly while it stands
+  function automatic bit reserved_other(input int e);
+    int b;
+    b = e_bank[e];
+    return dut.u_hw_l2_admit_chk.reserve_valid[b] &&
+        int'(dut.u_hw_l2_admit_chk.reserve_set[b*SET_W+:SET_W]) == e_set[e] &&
+        int'(dut.u_hw_l2_admit_chk.reserve_partition[b*PART_W+:PART_W]) != e_part[e];
   endfunction
 
   // A group winner blocked at the pick by a window the request table had not
@@ -795,6 +813,7 @@ module tb_admit #(
                                           b, cyc, x, e_serial[x], e_part[x], x_urg, u, e_serial[u], e_part[u], e_run_u[u]);
           order_pending[b] = 1;
         end else if (order_check && !x_urg_late && !(x_stays && (write_elsewhere(b) || write_elsewhere_prev[b])) &&
+                     !(x_stays && woken_stall_cyc[b] >= cyc - 2) &&
                      !(!x_stays && group_blocked(b, u)) &&
                      !(last_urgent_cyc[b][e_part[u]] >= cyc - 3 && is_lookup_state(u)) && e_valid[x] &&
                      e_part[u] == e_part[x] && e_run_n[u] >= pick_slack && e_serial[u] < e_serial[x]) begin
@@ -1096,6 +1115,7 @@ module tb_admit #(
       // blocks the others of the set like the window does
       blocked = in_list(exp_cur[b], e_set[e]) || (last_take_cyc[b] == cyc && last_take_set[b] == e_set[e]) ||
           (m_op_valid[b] && int'(m_op_set[b*SET_W+:SET_W]) == e_set[e] && int'(m_op_entry[b*ENTRY_W+:ENTRY_W]) != e);
+      if (!urg[e] && reserved_other(e)) blocked = 1;
       if (disp[e] && !urg[e] && blocked && e_run_n[e] > 0) e_block_cyc[e] = cyc;
       if (disp[e] && urg[e] && (e == oldest_urg_lookup[b] || !blocked)) e_run_u[e]++;
       else e_run_u[e] = 0;
@@ -1108,6 +1128,18 @@ module tb_admit #(
       // enters its minimum only later cannot be bounded from its handshake
       if (e_takes[e] == 0 && (hg(b, e_part[e]) >= c_min[e_part[e]] || pool_of(b, 0) < 0)) e_bnd[e] = 0;
       if (!disp[e] && e_st[e] == ST_PEND && !(ps_released(e) && li_released(e))) e_bnd[e] = 0;
+    end
+    for (int b = 0; b < NB; b++) begin
+      for (int p = 0; p < NP; p++)
+        if (s_wake_valid[b] && int'(s_wake_partition[b*PART_W+:PART_W]) == p) woken[b][p] = 1;
+        else if (s_free_valid[b] && int'(s_free_partition[b*PART_W+:PART_W]) == p) woken[b][p] = 0;
+      for (int w = 0; w < NE; w++) begin
+        int first;
+        if (!e_valid[w] || e_bank[w] != b || e_st[w] != ST_RETRY || !woken[b][e_part[w]] || disp[w]) continue;
+        first = (w / PICK_GROUP) * PICK_GROUP;
+        for (int g = first; g < first + PICK_GROUP; g++)
+          if (g != w && e_valid[g] && e_bank[g] == b && disp[g] && !urg[g]) woken_stall_cyc[b] = cyc;
+      end
     end
     for (int b = 0; b < NB; b++)
       for (int p = 0; p < NP; p++) begin
@@ -2048,9 +2080,10 @@ module tb_admit #(
   // ===========================================================================
   // Directed sequences of the pick and pool waits
   // ===========================================================================
-  // No bound is specified for the waits of seq_pool_retry_starve and
-  // seq_window_lone, so each allows 64 competing takes, more than four times
-  // the longest turn of the round-robin (15 takes)
+  // No bound is specified for the wait of seq_pool_retry_starve, so it
+  // allows 64 competing takes, more than four times the longest turn of the
+  // round-robin (15 takes). seq_window_lone keeps that limit on the lookups of
+  // the streamed set and checks the bound of the set reservation as well.
   localparam int WAIT_BOUND_TAKES = 64;
 
   task automatic next_cycle();
@@ -2318,6 +2351,15 @@ module tb_admit #(
     wait_idle(20000);
   endtask
 
+  // One round of the weighted round-robin without partition p: the weights of
+  // the partitions with weighted requests in the bank, 0 counting as 1
+  function automatic int round_of(input int p, input bit active[NP]);
+    int n;
+    n = 0;
+    for (int q = 0; q < NP; q++) if (q != p && active[q]) n += c_w[q] == 0 ? 1 : c_w[q];
+    return n;
+  endfunction
+
   // One cycle of the streams of seq_window_lone: Q keeps four hits to set s
   // outstanding, and the others partitions from Q + 2 fill the rest
   task automatic window_stream_cycle(input int q, input int b, input int s, input int others, ref int tag,
@@ -2339,9 +2381,10 @@ module tb_admit #(
 
   // Partition Q streams hits to set S, and the others partitions from Q + 2
   // stream hits to other sets of the bank. A lone request R of P (Q + 1) to S
-  // must be taken before Q has had WAIT_BOUND_TAKES more lookups of S taken.
-  // The pointer reaches P only from Q, whose take has just put S in the
-  // window, and leaves the streams for Q, which finds S free again.
+  // must be taken before Q has had WAIT_BOUND_TAKES more lookups of S taken,
+  // and before the bank has taken two rounds of the weighted round-robin of
+  // the other partitions plus 16 ops. The pointer reaches P only from Q,
+  // whose take has just put S in the window, so R needs the set reservation.
   task automatic seq_window_lone();
     localparam int Q = 3;
     localparam int P = Q + 1;
@@ -2380,6 +2423,8 @@ module tb_admit #(
       int r_entry;
       int r_take;
       int q_takes;
+      int other_takes;
+      bit active[NP];
       int n;
 
       // Streams settle before R
@@ -2393,20 +2438,31 @@ module tb_admit #(
       r_entry = -1;
       r_take = -1;
       q_takes = 0;
+      other_takes = 0;
+      active = '{default: 0};
       n = 0;
-      while (r_take < 0 && q_takes < WAIT_BOUND_TAKES && n++ < 20000) begin
+      while (r_take < 0 && q_takes < WAIT_BOUND_TAKES && other_takes <= 2 * round_of(P, active) + 16 &&
+             n++ < 20000) begin
         window_stream_cycle(Q, B, S, others, tag, set);
         if (r_entry < 0) r_entry = entry_of_serial(r_serial);
+        if (r_entry >= 0)
+          for (int e = 0; e < NE; e++)
+            if (e_valid[e] && e_bank[e] == B && e_part[e] != P && !urgent_bp(B, e_part[e])) active[e_part[e]] = 1;
         if (m_op_valid[B] && m_op_ready[B] && r_entry >= 0) begin
           if (op_entry_at(B) == r_entry) r_take = cyc;
-          else if (int'(m_op_partition[B*PART_W+:PART_W]) == Q && int'(m_op_set[B*SET_W+:SET_W]) == S) q_takes++;
+          else begin
+            if (!m_op_urgent[B]) other_takes++;
+            if (int'(m_op_partition[B*PART_W+:PART_W]) == Q && int'(m_op_set[B*SET_W+:SET_W]) == S) q_takes++;
+          end
         end
       end
       n = r_entry >= 0 ? (r_take >= 0 ? r_take : cyc) - e_arr[r_entry] : -1;
-      $display("window lone round %0d: R requested in cycle %0d, taken in cycle %0d after %0d cycles, %0d lookups of partition %0d to set %0d taken meanwhile",
-               round, r_entry >= 0 ? e_arr[r_entry] : -1, r_take, n, q_takes, Q, S);
-      `CHECK(r_take >= 0, ("window lone round %0d: R (serial %0d, set %0d) not taken after %0d lookups of partition %0d to its set (%0d cycles)",
-                           round, r_serial, S, q_takes, Q, n))
+      $display("window lone round %0d: R requested in cycle %0d, taken in cycle %0d after %0d cycles, %0d lookups of partition %0d to set %0d and %0d weighted ops of other partitions taken meanwhile (bound %0d)",
+               round, r_entry >= 0 ? e_arr[r_entry] : -1, r_take, n, q_takes, Q, S, other_takes,
+               2 * round_of(P, active) + 16);
+      `CHECK(r_take >= 0 && other_takes <= 2 * round_of(P, active) + 16,
+             ("window lone round %0d: R (serial %0d, set %0d) not taken after %0d lookups of partition %0d to its set and %0d weighted ops of other partitions, bound %0d (%0d cycles)",
+              round, r_serial, S, q_takes, Q, other_takes, 2 * round_of(P, active) + 16, n))
       if (q_takes > worst_takes) worst_takes = q_takes;
       if (n > worst_cycles) worst_cycles = n;
 
