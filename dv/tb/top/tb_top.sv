@@ -1384,6 +1384,7 @@ module tb_top
     else if (is_cover_test(test_name)) run_cover_test(test_name);
     else if (is_write_back_share_test(test_name)) run_write_back_share_test(test_name);
     else if (is_share_wb2_test(test_name)) run_share_wb2_test(test_name);
+    else if (is_window_test(test_name)) run_window_test(test_name);
     else run_test(test_name);
     finish_test();
   end
@@ -1464,5 +1465,6 @@ module tb_top
   `include "tb_top_tests_checks.svh"
   `include "tb_top_tests_share_wb.svh"
   `include "tb_top_tests_share_wb2.svh"
+  `include "tb_top_tests_window.svh"
 
 endmodule
