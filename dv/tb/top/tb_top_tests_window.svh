@@ -3,76 +3,30 @@
 // =============================================================================
 
 // =============================================================================
-// Lone read monitor
+// Streams
 // =============================================================================
-// The lone read is the only request on LONE_ID, so its AR handshake and its
-// first R beat are taken straight from the slave port. The streams' R beats
-// are counted by ID while it waits.
-localparam int LONE_ID = 100;
-localparam int SAME_SET_ID_BASE = 16;
-localparam int OTHER_SET_ID_BASE = 48;
+// Each streaming core reads its own lines in turn on 16 IDs of its own, and
+// the core's outstanding limit sets the depth of its stream.
 localparam int STREAM_IDS = 16;
 
 bit          window_feeding;
-bit          lone_accepted;
-bit          lone_answered;
-longint      lone_ar_cycle;
-longint      lone_r_cycle;
-int unsigned lone_same_set_answers;
-int unsigned lone_other_set_answers;
+logic [63:0] stream_lines    [NUM_CORES] [$];
+int          stream_partition[NUM_CORES];
+int          stream_id_base  [NUM_CORES];
 
-initial begin
-  window_feeding = 0;
-  lone_accepted  = 0;
-  lone_answered  = 0;
-end
-
-always @(posedge clk) begin
-  if (rst_n) begin
-    if (s_axi_arvalid && s_axi_arready && int'(s_axi_arid) == LONE_ID) begin
-      lone_accepted = 1;
-      lone_ar_cycle = cycle;
-    end
-    if (s_axi_rvalid && s_axi_rready) begin
-      if (int'(s_axi_rid) == LONE_ID && lone_accepted && !lone_answered) begin
-        lone_answered = 1;
-        lone_r_cycle  = cycle;
-      end
-      if (lone_accepted && !lone_answered && s_axi_rlast) begin
-        if (int'(s_axi_rid) >= SAME_SET_ID_BASE && int'(s_axi_rid) < SAME_SET_ID_BASE + STREAM_IDS)
-          lone_same_set_answers++;
-        if (int'(s_axi_rid) >= OTHER_SET_ID_BASE &&
-            int'(s_axi_rid) < OTHER_SET_ID_BASE + STREAM_IDS)
-          lone_other_set_answers++;
-      end
-    end
-  end
-end
-
-// =============================================================================
-// Streams
-// =============================================================================
-// Core 0 alternates the two same-set lines of partition 3, core 1 walks the
-// eight lines of partition 5. The cores' outstanding limits set the depths.
-logic [63:0] same_set_lines [$];
-logic [63:0] other_set_lines[$];
+initial window_feeding = 0;
 
 task automatic feed_window_streams();
   /*verilator no_inline_task*/
-  int unsigned same_count;
-  int unsigned other_count;
-  same_count  = 0;
-  other_count = 0;
+  int unsigned count[NUM_CORES];
+  foreach (count[c]) count[c] = 0;
   while (window_feeding) begin
-    while (cores[0].directed.size() < 2) begin
-      read_req(0, SAME_SET_ID_BASE + int'(same_count % STREAM_IDS), same_set_lines[same_count%2],
-               3);
-      same_count++;
-    end
-    while (cores[1].directed.size() < 2) begin
-      read_req(1, OTHER_SET_ID_BASE + int'(other_count % STREAM_IDS),
-               other_set_lines[other_count%8], 5);
-      other_count++;
+    foreach (stream_lines[c]) begin
+      while (stream_lines[c].size() != 0 && cores[c].directed.size() < 2) begin
+        read_req(c, stream_id_base[c] + int'(count[c] % STREAM_IDS),
+                 stream_lines[c][count[c]%stream_lines[c].size()], stream_partition[c]);
+        count[c]++;
+      end
     end
     @(posedge clk);
   end
@@ -91,9 +45,56 @@ task automatic stop_window_streams();
   /*verilator no_inline_task*/
   window_feeding = 0;
   wait_cycles(2);
-  drain_core(0, 20000);
-  drain_core(1, 20000);
+  foreach (stream_lines[c]) if (stream_lines[c].size() != 0) drain_core(c, 20000);
 endtask
+
+task automatic add_window_stream(input int core, input int partition, input int id_base,
+                                 input int depth);
+  /*verilator no_inline_task*/
+  stream_partition[core]      = partition;
+  stream_id_base[core]        = id_base;
+  cores[core].max_outstanding = depth;
+endtask
+
+// =============================================================================
+// Lone read monitor
+// =============================================================================
+// The lone read is the only request on LONE_ID, so its AR handshake and its
+// first R beat are taken straight from the slave port. The streams' reads
+// answered while it waits are counted by core.
+localparam int LONE_ID = 100;
+
+bit          lone_accepted;
+bit          lone_answered;
+longint      lone_ar_cycle;
+longint      lone_r_cycle;
+int unsigned lone_stream_answers[NUM_CORES];
+
+initial begin
+  lone_accepted = 0;
+  lone_answered = 0;
+end
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (s_axi_arvalid && s_axi_arready && int'(s_axi_arid) == LONE_ID) begin
+      lone_accepted = 1;
+      lone_ar_cycle = cycle;
+    end
+    if (s_axi_rvalid && s_axi_rready) begin
+      if (int'(s_axi_rid) == LONE_ID && lone_accepted && !lone_answered) begin
+        lone_answered = 1;
+        lone_r_cycle  = cycle;
+      end
+      if (lone_accepted && !lone_answered && s_axi_rlast) begin
+        foreach (stream_lines[c])
+        if (stream_lines[c].size() != 0 && int'(s_axi_rid) >= stream_id_base[c] &&
+              int'(s_axi_rid) < stream_id_base[c] + STREAM_IDS)
+          lone_stream_answers[c]++;
+      end
+    end
+  end
+end
 
 // =============================================================================
 // Lone read beside a same-set stream
@@ -112,27 +113,28 @@ localparam int LONE_BOUND = 200;
 task automatic test_window_lone();
   /*verilator no_inline_task*/
   int unsigned            rounds;
-  int unsigned            bound;
   int unsigned            give_up;
   int                     set;
   logic            [63:0] lone_line;
+  logic            [63:0] warm_lines     [$];
+  int                     warm_partitions[$];
   longint unsigned        start_reads;
   int unsigned            worst;
   int unsigned            missed;
 
   wait_init_done();
   rounds  = plusarg_int("rounds", 4);
-  bound   = LONE_BOUND;
   give_up = plusarg_int("give_up", 6000);
   set     = int'($urandom % (SETS_PER_BANK - 8));
 
-  // Lines of the case
-  same_set_lines.delete();
-  other_set_lines.delete();
-  same_set_lines.push_back(line_addr(0, set, part_tag(3, 0)));
-  same_set_lines.push_back(line_addr(0, set, part_tag(3, 1)));
+  // Lines and streams of the case
+  foreach (stream_lines[c]) stream_lines[c].delete();
+  stream_lines[0].push_back(line_addr(0, set, part_tag(3, 0)));
+  stream_lines[0].push_back(line_addr(0, set, part_tag(3, 1)));
+  for (int k = 0; k < 8; k++) stream_lines[1].push_back(line_addr(0, set + 1 + k, part_tag(5, k)));
+  add_window_stream(0, 3, 16, 6);
+  add_window_stream(1, 5, 48, 12);
   lone_line = line_addr(0, set, part_tag(4, 0));
-  for (int k = 0; k < 8; k++) other_set_lines.push_back(line_addr(0, set + 1 + k, part_tag(5, k)));
   $display("tb_top: lone read in set %0d of bank 0, other lines in sets %0d to %0d", set, set + 1,
            set + 8);
 
@@ -142,24 +144,29 @@ task automatic test_window_lone();
   u_ddr.set_read_latency(20, 20, 0);
 
   // Warm-up: one read of every line
-  read_req(2, 0, same_set_lines[0], 3);
-  read_req(2, 1, same_set_lines[1], 3);
-  read_req(2, 2, lone_line, 4);
-  foreach (other_set_lines[k]) read_req(2, 3 + k, other_set_lines[k], 5);
+  warm_lines.push_back(lone_line);
+  warm_partitions.push_back(4);
+  foreach (stream_lines[c]) begin
+    foreach (stream_lines[c][k]) begin
+      warm_lines.push_back(stream_lines[c][k]);
+      warm_partitions.push_back(stream_partition[c]);
+    end
+  end
+  foreach (warm_lines[k]) read_req(2, k % 16, warm_lines[k], warm_partitions[k]);
   drain();
   drain_memory();
-  check(reads_of(lone_line) == 1, $sformatf("line B read %0d times from memory", reads_of(lone_line)
-        ));
-  foreach (same_set_lines[k])
-    check(reads_of(same_set_lines[k]) == 1, $sformatf(
-          "line A%0d read %0d times from memory", k, reads_of(same_set_lines[k])));
-  foreach (other_set_lines[k])
-    check(reads_of(other_set_lines[k]) == 1, $sformatf(
-          "line %0d of partition 5 read %0d times from memory", k, reads_of(other_set_lines[k])));
+  foreach (warm_lines[k])
+    check(reads_of(warm_lines[k]) == 1, $sformatf(
+          "line %h read %0d times from memory at the warm-up",
+          line_of(
+              warm_lines[k]
+          ),
+          reads_of(
+              warm_lines[k]
+          )
+          ));
 
   // Streams of hits
-  cores[0].max_outstanding = 6;
-  cores[1].max_outstanding = 12;
   start_reads = total_reads;
   worst = 0;
   missed = 0;
@@ -168,12 +175,12 @@ task automatic test_window_lone();
   for (int round = 0; round < int'(rounds); round++) begin
     int unsigned waited;
     int unsigned latency;
+    string       answers;
 
     wait_cycles($urandom_range(500, 200));
-    lone_accepted          = 0;
-    lone_answered          = 0;
-    lone_same_set_answers  = 0;
-    lone_other_set_answers = 0;
+    lone_accepted = 0;
+    lone_answered = 0;
+    foreach (lone_stream_answers[c]) lone_stream_answers[c] = 0;
     read_req(2, LONE_ID, lone_line, 4);
 
     // AR handshake
@@ -192,33 +199,28 @@ task automatic test_window_lone();
     end
     latency = lone_answered ? int'(lone_r_cycle - lone_ar_cycle) : waited;
     if (latency > worst) worst = latency;
-    if (!lone_answered || latency > bound) missed++;
+    if (!lone_answered || latency > LONE_BOUND) missed++;
+    answers = "";
+    foreach (stream_lines[c])
+    if (stream_lines[c].size() != 0)
+      answers = {
+        answers, $sformatf(", partition %0d %0d", stream_partition[c], lone_stream_answers[c])
+      };
+    $display("tb_top: round %0d: B %s %0d cycles after its handshake, reads answered meanwhile%s",
+             round, lone_answered ? "answered" : "not answered", latency, answers);
     if (lone_answered)
-      $display(
-          "tb_top: round %0d: B answered %0d cycles after its handshake, while partition 3 had %0d reads answered and partition 5 had %0d",
-          round,
-          latency,
-          lone_same_set_answers,
-          lone_other_set_answers
-      );
-    else
-      $display(
-          "tb_top: round %0d: B not answered within %0d cycles, while partition 3 had %0d reads answered and partition 5 had %0d",
-          round,
-          waited,
-          lone_same_set_answers,
-          lone_other_set_answers
-      );
-    if (lone_answered)
-      check(latency <= bound, $sformatf(
-            "round %0d: B answered %0d cycles after its handshake, bound %0d", round, latency, bound
+      check(latency <= LONE_BOUND, $sformatf(
+            "round %0d: B answered %0d cycles after its handshake, bound %0d",
+            round,
+            latency,
+            LONE_BOUND
             ));
     else
       fail($sformatf(
            "round %0d: B not answered %0d cycles after its handshake, bound %0d",
            round,
            waited,
-           bound
+           LONE_BOUND
            ));
 
     // Release B by stopping the streams
@@ -238,7 +240,7 @@ task automatic test_window_lone();
         "%0d memory reads while the resident lines were read", total_reads - start_reads));
   $display(
       "tb_top: lone read beside a same-set stream: worst %0d cycles, %0d of %0d rounds over the bound of %0d",
-      worst, missed, rounds, bound);
+      worst, missed, rounds, LONE_BOUND);
 endtask
 
 // =============================================================================
