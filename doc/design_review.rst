@@ -669,21 +669,17 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       |                                    |              |                                    | ``a_turn_hold`` and the pool   |
 |       |                                    |              |                                    | task of ``fv_admit_quota``     |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-68 | Section 7.1 did not say how the    | text,        | Section 7.1 states the pointer     | text only. The unbounded case  |
-|       | pointer moves when a partition's   | starvation   | rule as built, defines a           | is built by                    |
-|       | only request is held by the        |              | dispatchable request and lists the | ``admit_window_lone_*``, a     |
-|       | same-set window or hidden, so a    |              | hidden stand-back case. A lone     | listed known failure           |
-|       | lone request of p to a set that q  |              | request held by the window while   |                                |
-|       | streams could be read as starved   |              | another partition streams the set  |                                |
-|       | or as served.                      |              | stays unbounded. A mend would hold |                                |
-|       |                                    |              | the set for p once the pointer has |                                |
-|       |                                    |              | passed p's request for the window. |                                |
-|       |                                    |              | Because a request of q in p's      |                                |
-|       |                                    |              | group of 16 hides p's request, the |                                |
-|       |                                    |              | first stage would need a set       |                                |
-|       |                                    |              | compare on every entry as well,    |                                |
-|       |                                    |              | which was not tried against the    |                                |
-|       |                                    |              | pick's timing margin.              |                                |
+| DR-68 | Section 7.1 did not say how the    | text,        | Fixed. A take that passes over p   | ``admit_window_lone_*`` and    |
+|       | pointer moves when a partition's   | starvation   | while p's request is ready but     | ``top_window_lone*``, which    |
+|       | only request is held by the        |              | held by the window reserves that   | fail before the fix, and the   |
+|       | same-set window or hidden, so a    |              | request's set in its bank, and the | reservation properties of the  |
+|       | lone request of p to a set that q  |              | weighted requests of other         | admission checker              |
+|       | streams could be read as starved   |              | partitions to the set wait until   |                                |
+|       | or as served.                      |              | the request is taken or leaves the |                                |
+|       |                                    |              | weighted class. Section 7.1 states |                                |
+|       |                                    |              | the rule and its bound in          |                                |
+|       |                                    |              | weighted-class ops of other        |                                |
+|       |                                    |              | partitions.                        |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-69 | Section 7.2 said a grant is made   | text         | A grant is decided at the pick and | text only                      |
 |       | at the pick and section 7.4 that   |              | counted at the take. Section 7.3   |                                |
@@ -837,9 +833,8 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 |                                            | ``admit_pool_retry_starve_*`` built and        |
 |                                            | passing                                        |
 +--------------------------------------------+------------------------------------------------+
-| DR-68                                      | text only. The unbounded case is built by      |
-|                                            | ``admit_window_lone_b4_p64_e128``, a listed    |
-|                                            | known failure                                  |
+| DR-68                                      | fixed. ``admit_window_lone_*`` and             |
+|                                            | ``top_window_lone*`` built and passing         |
 +--------------------------------------------+------------------------------------------------+
 | DR-71                                      | ``memport_hold_split``,                        |
 |                                            | ``memport_hold_split3`` and                    |

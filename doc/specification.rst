@@ -891,10 +891,8 @@ oldest dispatchable request. The pointer moves to the partition of every
 weighted-class take and stays there for up to ``PART_CTRL.WEIGHT``
 consecutive takes (a weight of 0 counts as 1), then moves on by one. A
 partition with no dispatchable request is passed over without a charge,
-and the pointer does not wait for it. A request whose set another partition
-keeps in the window is therefore served only when its set is free at a pick
-at which its partition comes first, and no bound is given for it. An op
-presented but not taken charges nothing.
+and the pointer does not wait for it. An op presented but not taken charges
+nothing.
 
 A request of the weighted class is dispatchable at a pick when every
 condition below holds:
@@ -902,9 +900,46 @@ condition below holds:
 * its chains are released and, for a write, its data is present;
 * its set is neither in the window exported by the bank nor the set of the
   op at the bank input;
+* its set is not reserved in its bank for another partition;
 * it is not retried, or its partition has a grant from the counts at the
   start of the cycle (section 7.2);
 * it is not at the bank input.
+
+A request passed over while its set is in the window could otherwise wait
+for as long as another partition keeps that set busy, so each bank holds
+one set reservation. A weighted-class take of partition q passes over every
+partition that comes before q, counting from the partition that came first
+before the take. When a take passes over partition p while a request R of p
+is ready in the weighted class except that its set S is in the window or is
+the set of the op at the bank input, and no reservation stands in the bank,
+the bank reserves S for R from the second cycle after the take. When
+several requests qualify in one cycle, the reservation goes round them in
+entry order. While it stands, the weighted-class requests of other
+partitions to S in that bank are not dispatchable, so S drains from the
+window. Urgent lookups, fills and walker ops of S are not held. The
+reservation ends in the cycle after R is taken or is no longer ready in the
+weighted class, for example when its partition becomes urgent or a retried
+R loses its grant.
+
+After the reservation is set, at most one op of another partition to S is
+taken, the one already picked or at the bank input, and S leaves the window
+within six cycles of the last take of S (section 5.3). The bound below then
+holds for a reserved read R while it stays ready in the weighted class, its
+partition p has no older request in the bank, no urgent lookup, fill or
+walker op of S is taken and no departure listed below hides R's group of 16
+entries. N is the sum of max(``PART_CTRL.WEIGHT``, 1) over the partitions
+other than p that have a weighted-class request in the bank while R waits.
+
+* Once S has been out of the window and off the bank input for two cycles,
+  the bank takes at most N + 2 weighted-class ops of other partitions
+  before R.
+* Counted from the cycle R is ready, and while no other reservation stands
+  in the bank, the bank takes at most 2N + 16 weighted-class ops of other
+  partitions before R.
+
+With one partition at weight 1 streaming S and one at weight 8 streaming
+other sets, N is 9 and at most 34 weighted-class ops of other partitions
+are taken before R.
 
 A partition's class is judged at each pick from the counts at the start of
 the cycle and the latency bit of the previous cycle (section 7.5). An op
@@ -933,8 +968,8 @@ weighted class. Within that class the order is kept as follows:
   a request of its group that is ready for its bank and comes before it in
   the weighted order, that is, one of a partition nearer the pointer or an
   older one of its own partition. Readiness here is judged before the
-  window check, so a woken request also stands back for a request whose
-  set is in the window.
+  window and reservation checks, so a woken request also stands back for a
+  request whose set is in the window or reserved for another partition.
 * A withdrawn op is offered again in the next cycle. A data movement
   waits for ``m_wbb_free`` there only when it was retried for a full WBB.
 
@@ -944,11 +979,12 @@ Three cases depart from this order:
   while the candidate that would replace it is a write that cannot have the
   write slot, even when an older request of its own partition has become a
   candidate.
-* A group winner whose set has entered the window, or is the set of the op
-  just loaded, since the request table judged it is skipped at the pick and
-  hides the rest of its group for that cycle, so a younger request of a
-  partition can be loaded then. A woken request that stands back for a
-  request whose set is in the window is hidden in the same way.
+* A group winner whose set has entered the window, is the set of the op
+  just loaded or has been reserved for another partition since the request
+  table judged it is skipped at the pick and hides the rest of its group for
+  that cycle, so a younger request of a partition can be loaded then. A
+  woken request that stands back for a request whose set is in the window
+  or reserved is hidden in the same way.
 * The request table sees a class change one cycle after the pick (section
   7.5), so for one pick the lookups of a partition that has just left the
   urgent class are in neither class, and a younger data movement of that

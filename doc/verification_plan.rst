@@ -68,18 +68,23 @@ partition has been urgent for four cycles. The 4 cycles cover the class and
 grant flags, which admission reads one cycle behind the events. A report is
 excused in the cycles of a departure that the checker marks, and the
 weighted-class departures of section 7.1 are excused as follows: an op at
-the input may stay while a write of another bank holds the write slot, a
-new pick while an entry of the older request's group of 16 has been blocked
-by the window in the last two cycles, and a pick beside lookups of a
-partition that was urgent in the last three cycles.
+the input may stay while a write of another bank holds the write slot or
+while, in the last two cycles, a woken retried request without a grant
+stood in a group of 16 beside a ready request of its bank, a new pick while
+an entry of the older request's group of 16 has been blocked by the window
+or a set reservation in the last two cycles, and a pick beside lookups of a
+partition that was urgent in the last three cycles. A request of the
+weighted class whose set the bank has reserved for another partition is not
+eligible while that reservation stands, which the testbench reads from the
+admission checker.
 
 The admission tests are listed below. Section 7.3 of the Highworth-L2
-Specification gives no bound for a retried request that needs the pool,
-and section 7.1 none for a request whose set another partition keeps in
-the window, so ``admit_pool_retry_*`` and ``admit_window_lone_*`` apply
-a bound of their own of 64 competing allocations or lookups, more than four
-times the 15 takes that one turn of the round-robin can last.
-``admit_window_lone_*`` is a listed known failure at this revision.
+Specification gives no bound for a retried request that needs the pool, so
+``admit_pool_retry_*`` applies a bound of its own of 64 competing
+allocations, more than four times the 15 takes that one turn of the
+round-robin can last. ``admit_window_lone_*`` keeps that limit on the
+lookups of the streamed set and also checks the bound of the set
+reservation in section 7.1.
 
 +------------------------------+------------------------------------------+------------------------------------------+
 | Test                         | Stimulus                                 | Checks                                   |
@@ -120,9 +125,11 @@ times the 15 takes that one turn of the round-robin can last.
 |                              | apart, one retried miss R of partition p |                                          |
 +------------------------------+------------------------------------------+------------------------------------------+
 | ``admit_window_lone_*``      | partition q streams hits to set S,       | the lone hit is taken before q has had   |
-|                              | partition q + 2 (``WEIGHT`` 8) to other  | 64 lookups of S taken                    |
-|                              | sets, a lone hit of partition q + 1 to   |                                          |
-|                              | S, four rounds                           |                                          |
+|                              | partition q + 2 (``WEIGHT`` 8) to other  | 64 lookups of S taken and within the     |
+|                              | sets, a lone hit of partition q + 1 to   | bound of section 7.1 in weighted ops of  |
+|                              | S, four rounds, at four banks and 64     | other partitions                         |
+|                              | partitions and at one bank and 8         |                                          |
+|                              | partitions                               |                                          |
 +------------------------------+------------------------------------------+------------------------------------------+
 
 The testbench does not follow the pool turn of Specification section 7.3.
@@ -1919,10 +1926,8 @@ eight weighted partitions at one bank get 0.886 lines per cycle against
 the 0.9 of hits spread over the banks, which it is held to for want of a
 one-bank figure.
 
-Of the admission review cases, ``admit_woken_oldest_*`` and
-``admit_pool_retry_starve_b4_p64_e128`` pass. The unbounded wait of DR-68
-of the Highworth-L2 Design Review is built by
-``admit_window_lone_b4_p64_e128``, which is a listed known failure.
+Of the admission review cases, ``admit_woken_oldest_*``,
+``admit_pool_retry_starve_b4_p64_e128`` and ``admit_window_lone_*`` pass.
 
 ``make coverage`` is part of ``make ci``. It fails below 90% of lines or
 branches and on any unhit cover point that is not listed with its reason in
