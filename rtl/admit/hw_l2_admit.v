@@ -196,6 +196,9 @@ module hw_l2_admit #(
   wire [                  NUM_BANKS-1:0] drop_valid;
   wire [          NUM_BANKS*ENTRY_W-1:0] drop_entry;
   wire [           NUM_BANKS*PART_W-1:0] rr_base;
+  wire [           NUM_BANKS*PART_W-1:0] idle_base;
+  wire [           NUM_BANKS*PART_W-1:0] take_base;
+  wire [                  NUM_BANKS-1:0] take_moves;
   wire [                  NUM_BANKS-1:0] write_want;
   wire [                  NUM_BANKS-1:0] write_hold;
   wire [                  NUM_BANKS-1:0] write_urgent;
@@ -317,7 +320,6 @@ module hw_l2_admit #(
   wire [        REQ_ENTRIES-1:0] entry_held;
   wire [        REQ_ENTRIES-1:0] entry_watch;
   wire [REQ_ENTRIES*ENTRY_W-1:0] entry_rank;
-  wire [ REQ_ENTRIES*PART_W-1:0] entry_rel;
   wire [ REQ_ENTRIES*BANK_W-1:0] entry_bank;
   wire [ REQ_ENTRIES*PART_W-1:0] entry_part;
   wire [  REQ_ENTRIES*SET_W-1:0] entry_set;
@@ -383,7 +385,6 @@ module hw_l2_admit #(
       .window_set        (s_window_set),
       .disp_valid        (m_op_valid_int),
       .disp_set          (m_op_set),
-      .rr_base           (rr_base),
       .pass_valid        (pass_valid),
       .pass_base         (pass_base),
       .pass_limit        (pass_limit),
@@ -398,7 +399,6 @@ module hw_l2_admit #(
       .entry_held        (entry_held),
       .entry_watch       (entry_watch),
       .entry_rank        (entry_rank),
-      .entry_rel         (entry_rel),
       .entry_bank        (entry_bank),
       .entry_part        (entry_part),
       .entry_set         (entry_set),
@@ -451,11 +451,14 @@ module hw_l2_admit #(
           .entry_ready (entry_ready[FIRST+:GROUP_SIZE]),
           .entry_retry (entry_retry[FIRST+:GROUP_SIZE]),
           .entry_rank  (entry_rank[FIRST*ENTRY_W+:GROUP_SIZE*ENTRY_W]),
-          .entry_rel   (entry_rel[FIRST*PART_W+:GROUP_SIZE*PART_W]),
           .entry_bank  (entry_bank[FIRST*BANK_W+:GROUP_SIZE*BANK_W]),
           .entry_part  (entry_part[FIRST*PART_W+:GROUP_SIZE*PART_W]),
           .entry_set   (entry_set[FIRST*SET_W+:GROUP_SIZE*SET_W]),
           .entry_op    (entry_op[FIRST*OP_W+:GROUP_SIZE*OP_W]),
+          .bank_taken  (taken),
+          .idle_base   (idle_base),
+          .take_base   (take_base),
+          .take_moves  (take_moves),
           .urgent_valid(group_urgent_valid[group*NUM_BANKS+:NUM_BANKS]),
           .urgent_cand (group_urgent_cand[group*NUM_BANKS*CAND_W+:NUM_BANKS*CAND_W]),
           .urgent_more (group_urgent_more[group*NUM_BANKS+:NUM_BANKS]),
@@ -651,6 +654,9 @@ module hw_l2_admit #(
           .drop_valid       (drop_valid[bank]),
           .drop_entry       (drop_entry[bank*ENTRY_W+:ENTRY_W]),
           .rr_base          (rr_base[bank*PART_W+:PART_W]),
+          .idle_base        (idle_base[bank*PART_W+:PART_W]),
+          .take_base        (take_base[bank*PART_W+:PART_W]),
+          .take_moves       (take_moves[bank]),
           .pass_valid       (pass_valid[bank]),
           .pass_base        (pass_base[bank*PART_W+:PART_W]),
           .pass_limit       (pass_limit[bank*PART_W+:PART_W])

@@ -72,8 +72,12 @@ module hw_l2_admit_pick #(
     output wire [                ENTRY_W-1:0] pick_entry,
     output wire                               drop_valid,
     output wire [                ENTRY_W-1:0] drop_entry,
-    // Round-robin base after the take of this cycle, for the first stage
+    // Round-robin base after the take of this cycle, and its parts for the
+    // first stage
     output wire [                 PART_W-1:0] rr_base,
+    output wire [                 PART_W-1:0] idle_base,
+    output wire [                 PART_W-1:0] take_base,
+    output wire                               take_moves,
     // Take of this cycle in the weighted class, which passes over the
     // partitions that sort before the taken one
     output wire                               pass_valid,
@@ -152,6 +156,13 @@ module hw_l2_admit_pick #(
       stay_taken ? m_op_partition : m_op_partition + PART_ONE;
 
   assign rr_base = taken ? base_taken : base_idle;
+
+  // The first stage orders its entries for both outcomes of the take. After a
+  // take the base is take_base, or the partition after it when take_moves is
+  // set, which comes later from the weight lookup.
+  assign idle_base = base_idle;
+  assign take_base = m_op_urgent ? base_idle : m_op_partition;
+  assign take_moves = !m_op_urgent && !stay_taken;
 
   assign pass_valid = count_take;
   assign pass_base = base_idle;

@@ -71,7 +71,6 @@ module hw_l2_admit_table #(
     input  wire [NUM_BANKS*WIN_SLOTS*SET_W-1:0] window_set,
     input  wire [                NUM_BANKS-1:0] disp_valid,
     input  wire [          NUM_BANKS*SET_W-1:0] disp_set,
-    input  wire [         NUM_BANKS*PART_W-1:0] rr_base,
     input  wire [                NUM_BANKS-1:0] pass_valid,
     input  wire [         NUM_BANKS*PART_W-1:0] pass_base,
     input  wire [         NUM_BANKS*PART_W-1:0] pass_limit,
@@ -87,7 +86,6 @@ module hw_l2_admit_table #(
     output wire [              REQ_ENTRIES-1:0] entry_held,
     output reg  [              REQ_ENTRIES-1:0] entry_watch,
     output wire [      REQ_ENTRIES*ENTRY_W-1:0] entry_rank,
-    output wire [       REQ_ENTRIES*PART_W-1:0] entry_rel,
     output wire [       REQ_ENTRIES*BANK_W-1:0] entry_bank,
     output wire [       REQ_ENTRIES*PART_W-1:0] entry_part,
     output wire [        REQ_ENTRIES*SET_W-1:0] entry_set,
@@ -345,7 +343,6 @@ module hw_l2_admit_table #(
       reg     [        INDEX_W-1:0] bank_mshr;
       reg     [        INDEX_W-1:0] bank_wbb;
       reg                           bank_wbb_free;
-      reg     [         PART_W-1:0] bank_base;
       reg     [      WIN_SLOTS-1:0] bank_window_valid;
       reg     [WIN_SLOTS*SET_W-1:0] bank_window_set;
       reg                           bank_disp_valid;
@@ -381,7 +378,6 @@ module hw_l2_admit_table #(
         bank_mshr = {INDEX_W{1'b0}};
         bank_wbb = {INDEX_W{1'b0}};
         bank_wbb_free = 1'b0;
-        bank_base = {PART_W{1'b0}};
         bank_window_valid = {WIN_SLOTS{1'b0}};
         bank_window_set = {(WIN_SLOTS * SET_W) {1'b0}};
         bank_disp_valid = 1'b0;
@@ -415,7 +411,6 @@ module hw_l2_admit_table #(
             bank_mshr = release_mshr[b*INDEX_W+:INDEX_W];
             bank_wbb = release_wbb[b*INDEX_W+:INDEX_W];
             bank_wbb_free = wbb_free[b];
-            bank_base = rr_base[b*PART_W+:PART_W];
             bank_window_valid = window_valid[b*WIN_SLOTS+:WIN_SLOTS];
             bank_window_set = window_set[b*WIN_SLOTS*SET_W+:WIN_SLOTS*SET_W];
             bank_disp_valid = disp_valid[b];
@@ -663,7 +658,6 @@ module hw_l2_admit_table #(
       assign entry_held[entry] = ready && weighted;
       assign entry_retry[entry] = (state_reg[entry] == ST_RETRY);
       assign entry_rank[entry*ENTRY_W+:ENTRY_W] = rank_reg[entry];
-      assign entry_rel[entry*PART_W+:PART_W] = my_part - bank_base;
       assign entry_bank[entry*BANK_W+:BANK_W] = bank_reg[entry];
       assign entry_part[entry*PART_W+:PART_W] = my_part;
       assign entry_set[entry*SET_W+:SET_W] = set_reg[entry];
