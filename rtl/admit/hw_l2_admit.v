@@ -390,6 +390,7 @@ module hw_l2_admit #(
       .reserve_valid     (reserve_valid_reg),
       .reserve_set       (reserve_set_reg),
       .reserve_partition (reserve_partition_reg),
+      .reserve_entry     (reserve_entry_reg),
       .req_urgent        (req_urgent),
       .req_normal        (req_normal),
       .entry_woken       (entry_woken),
@@ -624,6 +625,7 @@ module hw_l2_admit #(
           .reserve_valid    (reserve_valid_reg[bank]),
           .reserve_set      (reserve_set_reg[bank*SET_W+:SET_W]),
           .reserve_partition(reserve_partition_reg[bank*PART_W+:PART_W]),
+          .reserve_entry    (reserve_entry_reg[bank*ENTRY_W+:ENTRY_W]),
           .grant_hold       (grant_hold[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .grant_load       (grant_load[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .urgent_now       (urgent_vector[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
@@ -768,7 +770,9 @@ module hw_l2_admit #(
       // A request that a take passed over while its set was in the window
       // keeps that set from the weighted requests of other partitions until
       // it is taken or is no longer ready in the weighted class, so the
-      // window drains before its partition next comes first.
+      // window drains before its partition next comes first. Flagged
+      // requests take the reservation in turn, in entry order from the last
+      // holder, so one partition cannot keep it round after round.
       wire [REQ_ENTRIES-1:0] reserve_request;
       wire [REQ_ENTRIES-1:0] reserve_select;
       wire [ENTRY_W-1:0] reserve_select_entry;

@@ -41,6 +41,7 @@ module hw_l2_admit_pick #(
     input  wire                               reserve_valid,
     input  wire [                  SET_W-1:0] reserve_set,
     input  wire [                 PART_W-1:0] reserve_partition,
+    input  wire [                ENTRY_W-1:0] reserve_entry,
     // Grants and urgency from the counts at the start of the cycle, grants
     // after the take of the held op, and the write slot
     input  wire [         NUM_PARTITIONS-1:0] grant_hold,
@@ -455,9 +456,13 @@ module hw_l2_admit_pick #(
   // The held op is judged by its partition's present urgency, so a partition
   // that leaves the urgent class does not keep its op ahead of urgent ones.
   wire held_urgent = held_lookup && part_bit(urgent_now, m_op_partition);
+  // A reserved op is replaced only by an urgent lookup. A weighted op of
+  // another partition in its place would move the pointer past its
+  // partition when taken.
+  wire held_reserved = reserve_valid && (reserve_entry == m_op_entry);
   wire beats_held = !held_ok ||
       (held_urgent ? (any_urgent && urgent_first) :
-       (any_urgent || (any_normal && normal_first)));
+       (any_urgent || (any_normal && normal_first && !held_reserved)));
   wire read_beats_held = !held_ok || !held_urgent || read_first;
 
   // An urgent write that waits for the write slot behind an urgent write of

@@ -78,6 +78,7 @@ module hw_l2_admit_table #(
     input  wire [                NUM_BANKS-1:0] reserve_valid,
     input  wire [          NUM_BANKS*SET_W-1:0] reserve_set,
     input  wire [         NUM_BANKS*PART_W-1:0] reserve_partition,
+    input  wire [        NUM_BANKS*ENTRY_W-1:0] reserve_entry,
     // Per-entry candidates
     output wire [              REQ_ENTRIES-1:0] req_urgent,
     output wire [              REQ_ENTRIES-1:0] req_normal,
@@ -357,6 +358,7 @@ module hw_l2_admit_table #(
       reg                           bank_reserve_valid;
       reg     [          SET_W-1:0] bank_reserve_set;
       reg     [         PART_W-1:0] bank_reserve_partition;
+      reg     [        ENTRY_W-1:0] bank_reserve_entry;
       reg                           bank_retry;
       reg                           bank_track_valid;
       reg                           bank_track_grant;
@@ -392,6 +394,7 @@ module hw_l2_admit_table #(
         bank_reserve_valid = 1'b0;
         bank_reserve_set = {SET_W{1'b0}};
         bank_reserve_partition = {PART_W{1'b0}};
+        bank_reserve_entry = {ENTRY_W{1'b0}};
         bank_retry = 1'b0;
         bank_track_valid = 1'b0;
         bank_track_grant = 1'b0;
@@ -426,6 +429,7 @@ module hw_l2_admit_table #(
             bank_reserve_valid = reserve_valid[b];
             bank_reserve_set = reserve_set[b*SET_W+:SET_W];
             bank_reserve_partition = reserve_partition[b*PART_W+:PART_W];
+            bank_reserve_entry = reserve_entry[b*ENTRY_W+:ENTRY_W];
             bank_retry = out_retry[b];
             bank_track_valid = track2_valid_reg[b];
             bank_track_grant = track2_grant_reg[b];
@@ -639,15 +643,21 @@ module hw_l2_admit_table #(
       wire reserved_other = bank_reserve_valid && (bank_reserve_set == set_reg[entry]) &&
           (bank_reserve_partition != my_part);
 
-      // Passed over by a take while held back by the window only
+      // Passed over while held back by the window only
+      // The taking partition counts as passed as well, because its take of
+      // a younger request skips this one. The flag stays until the entry
+      // holds the reservation or stops being ready in the weighted class, so
+      // a pass made while another reservation stands is not lost.
       wire [PART_W-1:0] pass_rel = my_part - bank_pass_base;
-      wire passed = bank_pass_valid && (pass_rel < bank_pass_limit);
+      wire passed = bank_pass_valid && (pass_rel <= bank_pass_limit);
+      wire holder = bank_reserve_valid && (bank_reserve_entry == INDEX);
+      wire pass_held = selectable && window_hit && passed;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           entry_watch[entry] <= 1'b0;
         end else begin
-          entry_watch[entry] <= selectable && ready && weighted && window_hit && passed;
+          entry_watch[entry] <= ready && weighted && !holder && (entry_watch[entry] || pass_held);
         end
       end
 
