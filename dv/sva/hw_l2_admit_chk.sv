@@ -58,6 +58,7 @@ module hw_l2_admit_chk #(
     input logic [        NUM_BANKS*ENTRY_W-1:0] reserve_entry,
     input logic [              NUM_BANKS*6-1:0] reserve_partition,
     input logic [          NUM_BANKS*SET_W-1:0] reserve_set,
+    input logic [              REQ_ENTRIES-1:0] reserve_flag,
     input logic [  NUM_PARTITIONS*WEIGHT_W-1:0] weight
 );
 
@@ -477,12 +478,15 @@ module hw_l2_admit_chk #(
   // A reservation names a request of its bank, partition and set that is in
   // the request table and not in flight, so it never outlives its entry. No
   // op of the weighted class of another partition is picked for the set
-  // while it stands. Once the set has been out of the window and off the
+  // while it stands, and a reserved read at the bank input is replaced only
+  // by an urgent lookup. Once the set has been out of the window and off the
   // bank input for two cycles, a reserved read of a partition with no older
   // request in the bank is taken before the bank takes one round of weighted
-  // ops of the other partitions, that is the sum of the weights of those with
-  // weighted requests in the bank (a weight of 0 counts as 1), and two ops
-  // picked before its partition came first.
+  // ops of the other partitions, that is the sum of the largest weights seen
+  // meanwhile of those with weighted requests in the bank (a weight of 0
+  // counts as 1), and two ops picked before its partition came first.
+  // Flagged requests take the reservation in turn, so a flagged request
+  // waits for at most REQ_ENTRIES - 1 reservations of other requests.
   bit in_flight[REQ_ENTRIES];
   logic [NUM_BANKS-1:0] reserve_valid_q;
   logic [NUM_BANKS*6-1:0] reserve_partition_q;
@@ -516,6 +520,8 @@ module hw_l2_admit_chk #(
     int round_takes;
     int free_cycles;
     int other_takes;
+    int weight_now[NUM_PARTITIONS];
+    int weight_seen[NUM_PARTITIONS];
 
     always_comb begin
       automatic entry_t held = entries[held_entry];
@@ -543,10 +549,10 @@ module hw_l2_admit_chk #(
       end
       round_takes = 0;
       for (int p = 0; p < NUM_PARTITIONS; p++) begin
-        if (active_now[p] || active_seen[p]) begin
-          round_takes += (weight[p*WEIGHT_W+:WEIGHT_W] == '0) ? 1 :
-              int'(weight[p*WEIGHT_W+:WEIGHT_W]);
-        end
+        weight_now[p] = (weight[p*WEIGHT_W+:WEIGHT_W] == '0) ? 1 :
+            int'(weight[p*WEIGHT_W+:WEIGHT_W]);
+        if (weight_seen[p] > weight_now[p]) weight_now[p] = weight_seen[p];
+        if (active_now[p] || active_seen[p]) round_takes += weight_now[p];
       end
     end
 
@@ -557,8 +563,10 @@ module hw_l2_admit_chk #(
         free_cycles <= 0;
         other_takes <= 0;
         active_seen <= '0;
+        for (int p = 0; p < NUM_PARTITIONS; p++) weight_seen[p] <= 0;
       end else begin
         active_seen <= active_seen | active_now;
+        for (int p = 0; p < NUM_PARTITIONS; p++) weight_seen[p] <= weight_now[p];
         if (free_cycles < 2) free_cycles <= free_cycles + 1;
         if ((free_cycles >= 2) && taken[b] && !m_op_urgent[b] &&
             (m_op_partition[b*6+:6] != held_partition)) begin
@@ -591,9 +599,45 @@ module hw_l2_admit_chk #(
     else $error("admit: bank %0d reserved entry %0d waits after %0d takes of other partitions",
                 b, held_entry, other_takes);
 
+    a_reserve_stays :
+    assert property (@(posedge clk) disable iff (rules_off)
+        reserve_valid[b] && m_op_valid[b] && !m_op_ready[b] && !m_op_urgent[b] &&
+        (m_op_entry[b*ENTRY_W+:ENTRY_W] == held_entry) && (m_op_code[b*3+:3] == OP_READ)
+        ##1 reserve_valid[b] |-> m_op_valid[b] &&
+        ((m_op_entry[b*ENTRY_W+:ENTRY_W] == $past(held_entry)) || m_op_urgent[b]))
+    else $error("admit: bank %0d replaced reserved entry %0d at its input by a weighted op", b,
+                $past(held_entry));
+
     c_reserve :
     cover property (@(posedge clk) disable iff (rules_off)
         reserve_valid[b] && taken[b] && (m_op_entry[b*ENTRY_W+:ENTRY_W] == held_entry));
+  end
+
+  // Reservations passed to other requests while an entry is flagged
+  int reserve_turns[REQ_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < REQ_ENTRIES; e++) reserve_turns[e] <= 0;
+    end else begin
+      for (int e = 0; e < REQ_ENTRIES; e++) begin
+        automatic int b = (NUM_BANKS == 1) ? 0 : int'(entries[e].bank);
+        automatic bit started = reserve_valid[b] && !reserve_valid_q[b];
+        automatic int owner = int'(reserve_entry[b*ENTRY_W+:ENTRY_W]);
+        if (!entries[e].valid || !reserve_flag[e] || (started && owner == e)) begin
+          reserve_turns[e] <= 0;
+        end else if (started) begin
+          reserve_turns[e] <= reserve_turns[e] + 1;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < REQ_ENTRIES; e++) begin : g_reserve_turn
+    a_reserve_turn :
+    assert property (@(posedge clk) disable iff (rules_off) reserve_turns[e] < REQ_ENTRIES)
+    else
+      $error("admit: flagged entry %0d passed over by %0d set reservations", e, reserve_turns[e]);
   end
 
 endmodule
@@ -652,5 +696,6 @@ bind hw_l2_admit hw_l2_admit_chk #(
     .reserve_entry    (reserve_entry_reg),
     .reserve_partition(reserve_partition_reg),
     .reserve_set      (reserve_set_reg),
+    .reserve_flag     (entry_watch),
     .weight           (weight_reg)
 );

@@ -316,6 +316,7 @@ module tb_admit #(
   // Cycle in which a ready entry of the weighted class was last blocked by
   // the window or the op at the input, and the group of 16 it stands in
   int e_block_cyc[NE];
+  bit e_disp_prev[NE];
   localparam int PICK_GROUP = (NE > 16) ? 16 : NE;
 
   // Wake bits of the partitions, and the last cycle in which a woken retried
@@ -368,6 +369,7 @@ module tb_admit #(
   int blk_n[NB];
   bit rdy_base[NB];
   bit rdy_stall[NB];
+  int prev_reserve_entry[NB];
   bit urg_lookup[NE];
   int hold_until[NB];
   int commit_until = 0;
@@ -578,6 +580,7 @@ module tb_admit #(
       e_reuse[e] = 0;
       e_run_u[e] = 0;
       e_block_cyc[e] = -10;
+      e_disp_prev[e] = 0;
       e_run_n[e] = 0;
       e_force_n[e] = 0;
       urg_lookup[e] <= 1'b0;
@@ -605,6 +608,7 @@ module tb_admit #(
       blk_n[b] <= 0;
       rdy_base[b] <= 1'b0;
       rdy_stall[b] <= 1'b0;
+      prev_reserve_entry[b] = -1;
       hold_until[b] = 0;
       fill_take[b] = 0;
       walk_take[b] = 0;
@@ -689,6 +693,12 @@ module tb_admit #(
     return dut.u_hw_l2_admit_chk.reserve_valid[b] &&
         int'(dut.u_hw_l2_admit_chk.reserve_set[b*SET_W+:SET_W]) == e_set[e] &&
         int'(dut.u_hw_l2_admit_chk.reserve_partition[b*PART_W+:PART_W]) != e_part[e];
+  endfunction
+
+  // Entry holding the set reservation of the bank, or -1
+  function automatic int reserve_holder(input int b);
+    if (!dut.u_hw_l2_admit_chk.reserve_valid[b]) return -1;
+    return int'(dut.u_hw_l2_admit_chk.reserve_entry[b*ENTRY_W+:ENTRY_W]);
   endfunction
 
   // A group winner blocked at the pick by a window the request table had not
@@ -814,6 +824,7 @@ module tb_admit #(
           order_pending[b] = 1;
         end else if (order_check && !x_urg_late && !(x_stays && (write_elsewhere(b) || write_elsewhere_prev[b])) &&
                      !(x_stays && woken_stall_cyc[b] >= cyc - 2) &&
+                     !(x_stays && (reserve_holder(b) == x || prev_reserve_entry[b] == x)) &&
                      !(!x_stays && group_blocked(b, u)) &&
                      !(last_urgent_cyc[b][e_part[u]] >= cyc - 3 && is_lookup_state(u)) && e_valid[x] &&
                      e_part[u] == e_part[x] && e_run_n[u] >= pick_slack && e_serial[u] < e_serial[x]) begin
@@ -843,6 +854,7 @@ module tb_admit #(
       cont_pres[b] = m_op_valid[b] && prev_pres_valid[b] && prev_pres_entry[b] == int'(m_op_entry[b*ENTRY_W+:ENTRY_W]);
       prev_pres_valid[b] = m_op_valid[b] && !m_op_ready[b];
       prev_pres_entry[b] = int'(m_op_entry[b*ENTRY_W+:ENTRY_W]);
+      prev_reserve_entry[b] = reserve_holder(b);
     end
   endtask
 
@@ -1108,6 +1120,7 @@ module tb_admit #(
       if (!e_valid[e]) begin
         e_run_u[e] = 0;
         e_run_n[e] = 0;
+        e_disp_prev[e] = 0;
         continue;
       end
       b = e_bank[e];
@@ -1116,7 +1129,11 @@ module tb_admit #(
       blocked = in_list(exp_cur[b], e_set[e]) || (last_take_cyc[b] == cyc && last_take_set[b] == e_set[e]) ||
           (m_op_valid[b] && int'(m_op_set[b*SET_W+:SET_W]) == e_set[e] && int'(m_op_entry[b*ENTRY_W+:ENTRY_W]) != e);
       if (!urg[e] && reserved_other(e)) blocked = 1;
-      if (disp[e] && !urg[e] && blocked && e_run_n[e] > 0) e_block_cyc[e] = cyc;
+      // The request table releases a set chain a cycle before the model
+      // does, so a request blocked in its first dispatchable cycle here may
+      // already have won its group
+      if (disp[e] && !urg[e] && blocked && (e_run_n[e] > 0 || !e_disp_prev[e])) e_block_cyc[e] = cyc;
+      e_disp_prev[e] = disp[e];
       if (disp[e] && urg[e] && (e == oldest_urg_lookup[b] || !blocked)) e_run_u[e]++;
       else e_run_u[e] = 0;
       if (disp[e] && !blocked) e_run_n[e]++;
@@ -2360,18 +2377,38 @@ module tb_admit #(
     return n;
   endfunction
 
+  // Case forms of seq_window_lone
+  int lone_busy = 0;  // P keeps four hits of its own set S + 1 outstanding
+
+  function automatic int part_set_count(input int part, input int s);
+    int n;
+    n = 0;
+    for (int e = 0; e < NE; e++) if (e_valid[e] && e_part[e] == part && e_set[e] == s) n++;
+    foreach (script_q[i]) if (script_q[i].part == part && script_q[i].set == s) n++;
+    return n;
+  endfunction
+
   // One cycle of the streams of seq_window_lone: Q keeps four hits to set s
   // outstanding, and the others partitions from Q + 2 fill the rest
   task automatic window_stream_cycle(input int q, input int b, input int s, input int others, ref int tag,
                                      ref int set);
-    int s_count;
-    s_count = 0;
-    for (int e = 0; e < NE; e++) if (e_valid[e] && e_part[e] == q && e_set[e] == s) s_count++;
-    foreach (script_q[i]) if (script_q[i].part == q && script_q[i].set == s) s_count++;
-    if (script_q.size() == 0 && (s_count < 4 || (others > 0 && outstanding_of(q + 2 + set % others) < 16))) begin
-      req_t r;
-      if (s_count < 4) r = mk(q, 0, 7, b, s, tag++);
-      else r = mk(q + 2 + set % others, 0, 8, b, 64 + 2 * (set++ % 64), tag++);
+    req_t r;
+    bit found;
+    found = 0;
+    if (script_q.size() == 0) begin
+      if (part_set_count(q, s) < 4) begin
+        r = mk(q, 0, 7, b, s, tag++);
+        found = 1;
+      end else if (lone_busy && part_set_count(q + 1, s + 1) < 4) begin
+        r = mk(q + 1, 0, 9, b, s + 1, tag++);
+        found = 1;
+      end
+      if (!found && others > 0 && outstanding_of(q + 2 + set % others) < 16) begin
+        r = mk(q + 2 + set % others, 0, 8, b, 64 + 2 * (set++ % 64), tag++);
+        found = 1;
+      end
+    end
+    if (found) begin
       r.force_n = 1;
       r.kinds[0] = F_HIT;
       script_q.push_back(r);
@@ -2383,8 +2420,10 @@ module tb_admit #(
   // stream hits to other sets of the bank. A lone request R of P (Q + 1) to S
   // must be taken before Q has had WAIT_BOUND_TAKES more lookups of S taken,
   // and before the bank has taken two rounds of the weighted round-robin of
-  // the other partitions plus 16 ops. The pointer reaches P only from Q,
-  // whose take has just put S in the window, so R needs the set reservation.
+  // the other partitions plus 16 ops, counted while P has no older request
+  // in the bank. The pointer reaches P only from Q, whose take has just put
+  // S in the window, so R needs the set reservation. With +busy=1 P also
+  // streams its own set, so its own takes skip R.
   task automatic seq_window_lone();
     localparam int Q = 3;
     localparam int P = Q + 1;
@@ -2404,6 +2443,7 @@ module tb_admit #(
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("others=%d", others));
     void'($value$plusargs("weight=%d", weight));
+    void'($value$plusargs("busy=%d", lone_busy));
     quiet_banks();
     for (int p = Q; p < Q + 2 + others && p < NP; p++) begin
       c_lat[p] = 0;
@@ -2449,9 +2489,13 @@ module tb_admit #(
           for (int e = 0; e < NE; e++)
             if (e_valid[e] && e_bank[e] == B && e_part[e] != P && !urgent_bp(B, e_part[e])) active[e_part[e]] = 1;
         if (m_op_valid[B] && m_op_ready[B] && r_entry >= 0) begin
+          bit older;
+          older = 0;
+          for (int e = 0; e < NE; e++)
+            if (e_valid[e] && e_part[e] == P && e_bank[e] == B && e_serial[e] < r_serial) older = 1;
           if (op_entry_at(B) == r_entry) r_take = cyc;
           else begin
-            if (!m_op_urgent[B]) other_takes++;
+            if (!m_op_urgent[B] && !older) other_takes++;
             if (int'(m_op_partition[B*PART_W+:PART_W]) == Q && int'(m_op_set[B*SET_W+:SET_W]) == S) q_takes++;
           end
         end
