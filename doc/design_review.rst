@@ -35,7 +35,8 @@ weighted class of admission was then made oldest first within a partition
 so that it follows section 7.1, and a review of the changed order found
 DR-65 to DR-69. DR-70 was found by the run of the DR-59 case with four
 WBB entries a bank, and a review of the memory port's excess hold found
-DR-71 to DR-73.
+DR-71 to DR-73. A review of the set reservation that fixes DR-68 found
+DR-83 to DR-86.
 
 2 Findings
 ==========
@@ -737,6 +738,51 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | top-level share test that passed   |              | A backpressure test runs with      |                                |
 |       | before still passed.               |              | every partition at MIN 4.          |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-83 | Partition p3 (WEIGHT 1) streams    | starvation   | A weighted-class take also passes  | ``admit_window_lone_busy_*``,  |
+|       | hits to set S of bank 0 and p5     |              | over its own partition, so a take  | which fail before the fix      |
+|       | (WEIGHT 8) to eight other sets,    |              | of a younger request of p flags a  |                                |
+|       | and p4 keeps four hits to its own  |              | request of p that the window       |                                |
+|       | set T outstanding besides its read |              | holds. Section 7.1 states the      |                                |
+|       | B of S. The pointer reaches p4     |              | rule.                              |                                |
+|       | only from p3, whose take has just  |              |                                    |                                |
+|       | put S in the window, and p4 then   |              |                                    |                                |
+|       | takes a read of T. That take       |              |                                    |                                |
+|       | passed over no partition, so B was |              |                                    |                                |
+|       | never reserved and never taken.    |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-84 | A request was flagged for one      | starvation   | A request passed over while ready  | ``a_reserve_turn`` of the      |
+|       | cycle and only while no            |              | except for the window stays        | admission checker in every     |
+|       | reservation stood. Beside the case |              | flagged, whether or not a          | admission test. A form of      |
+|       | of DR-83, a partition with WEIGHT  |              | reservation stands, until it holds | ``admit_window_lone`` with the |
+|       | 2 that alternates two sets can     |              | the reservation or leaves the      | case's partitions passed       |
+|       | take the bank's one reservation    |              | weighted class. Reservations go    | before the fix at one seed, so |
+|       | again in each round just before p4 |              | round the flagged entries in entry | no failing test was built      |
+|       | is passed over, so B never gets    |              | order from the last holder, so a   |                                |
+|       | it.                                |              | flagged request waits for at most  |                                |
+|       |                                    |              | REQ_ENTRIES - 1 others. Section    |                                |
+|       |                                    |              | 7.1 states the turn and the bounds |                                |
+|       |                                    |              | with it.                           |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-85 | A reserved read B presented but    | text,        | A reserved op at the bank input is | ``a_reserve_stays`` of the     |
+|       | not taken, because a fill or tag   | starvation   | replaced only by an urgent lookup, | admission checker, which       |
+|       | write took the bank input or a     |              | which section 7.1 lists as a       | ``admit_random_b4_p64_e128``   |
+|       | commit hold began, could be        |              | departure from the order. Before   | fails with the hold removed. A |
+|       | replaced at the input by a         |              | the fix a held op already gave way | form of ``admit_window_lone``  |
+|       | weighted op of another partition.  |              | only to a partition nearer the     | that refuses B when first      |
+|       | Section 7.1 did not say whether    |              | pointer or an older request of its | presented passed before the    |
+|       | that take can pass over p4, and    |              | own partition, whose take does not | fix, so no failing test was    |
+|       | its bound did not count such       |              | pass over p4, so the walked case   | built                          |
+|       | cycles.                            |              | was not reproduced.                |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-86 | N was a sum of weights without     | text         | N takes the largest weight that    | text only. ``a_reserve_bound`` |
+|       | saying when they count. With B     |              | each partition has while R waits.  | counts the largest weights     |
+|       | reserved and N = 9, a write of     |              |                                    | seen while the reservation     |
+|       | PART_CTRL(5).WEIGHT = 15 while S   |              |                                    | stands                         |
+|       | drains lets p5 take 15 reads       |              |                                    |                                |
+|       | before B, more than the 11 of the  |              |                                    |                                |
+|       | bound.                             |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+
 
 3 Status of the Covering Tests
 ==============================
@@ -846,4 +892,9 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 |                                            | ``memport_backpressure_min`` and the hold      |
 |                                            | properties of the memory port checker built    |
 |                                            | and passing                                    |
++--------------------------------------------+------------------------------------------------+
+| DR-83 to DR-86                             | fixed. ``admit_window_lone_busy_*`` and the    |
+|                                            | reservation properties of the admission        |
+|                                            | checker built and passing. No test that fails  |
+|                                            | before the fix was built for DR-84 or DR-85    |
 +--------------------------------------------+------------------------------------------------+

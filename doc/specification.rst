@@ -907,35 +907,45 @@ condition below holds:
 
 A request passed over while its set is in the window could otherwise wait
 for as long as another partition keeps that set busy, so each bank holds
-one set reservation. A weighted-class take of partition q passes over every
-partition that comes before q, counting from the partition that came first
-before the take. When a take passes over partition p while a request R of p
-is ready in the weighted class except that its set S is in the window or is
-the set of the op at the bank input, and no reservation stands in the bank,
-the bank reserves S for R from the second cycle after the take. When
-several requests qualify in one cycle, the reservation goes round them in
-entry order. While it stands, the weighted-class requests of other
-partitions to S in that bank are not dispatchable, so S drains from the
-window. Urgent lookups, fills and walker ops of S are not held. The
+one set reservation. A weighted-class take of partition q passes over q and
+every partition that comes before q, counting from the partition that came
+first before the take. When a take passes over partition p while a request
+R of p is ready in the weighted class except that its set S is in the
+window or is the set of the op at the bank input, R is flagged. A take of a
+younger request of p therefore flags R as well. The flag is set whether or
+not a reservation stands, and it stays until R holds the reservation or is
+no longer ready in the weighted class. When no reservation stands, the
+bank reserves the set of the flagged request that comes first in entry
+order after the last holder, so reservations go round the flagged requests
+in turn. A reservation starts two cycles after the take that flagged its
+request at the earliest. While it stands, the weighted-class requests of
+other partitions to S in that bank are not dispatchable, so S drains from
+the window. Urgent lookups, fills and walker ops of S are not held. The
 reservation ends in the cycle after R is taken or is no longer ready in the
 weighted class, for example when its partition becomes urgent or a retried
 R loses its grant.
 
 After the reservation is set, at most one op of another partition to S is
 taken, the one already picked or at the bank input, and S leaves the window
-within six cycles of the last take of S (section 5.3). The bound below then
-holds for a reserved read R while it stays ready in the weighted class, its
-partition p has no older request in the bank, no urgent lookup, fill or
-walker op of S is taken and no departure listed below hides R's group of 16
-entries. N is the sum of max(``PART_CTRL.WEIGHT``, 1) over the partitions
-other than p that have a weighted-class request in the bank while R waits.
+within six cycles of the last take of S (section 5.3). The bounds below
+hold for a read R while it stays ready in the weighted class, its partition
+p has no older request in the bank, no urgent lookup, fill or walker op of
+S is taken and no departure listed below hides R's group of 16 entries. For
+each partition other than p that has a weighted-class request in the bank
+while R waits, take the largest max(``PART_CTRL.WEIGHT``, 1) that it has
+while R waits. N is the sum of these.
 
-* Once S has been out of the window and off the bank input for two cycles,
-  the bank takes at most N + 2 weighted-class ops of other partitions
-  before R.
-* Counted from the cycle R is ready, and while no other reservation stands
-  in the bank, the bank takes at most 2N + 16 weighted-class ops of other
-  partitions before R.
+* A flagged R holds the reservation once at most ``REQ_ENTRIES`` - 1
+  reservations of other requests of the bank have ended. Each of them ends
+  when its request is taken, within the next bound when the same
+  conditions hold for that request, or when its request is no longer ready
+  in the weighted class.
+* Once R holds the reservation and S has been out of the window and off the
+  bank input for two cycles, the bank takes at most N + 2 weighted-class
+  ops of other partitions before R.
+* Counted from the cycle R is ready, and while no other request of the bank
+  is flagged or holds the reservation, the bank takes at most 2N + 16
+  weighted-class ops of other partitions before R.
 
 With one partition at weight 1 streaming S and one at weight 8 streaming
 other sets, N is 9 and at most 34 weighted-class ops of other partitions
@@ -973,12 +983,16 @@ weighted class. Within that class the order is kept as follows:
 * A withdrawn op is offered again in the next cycle. A data movement
   waits for ``m_wbb_free`` there only when it was retried for a full WBB.
 
-Three cases depart from this order:
+Four cases depart from this order:
 
 * An op of the weighted class that waits at the bank input stays there
   while the candidate that would replace it is a write that cannot have the
   write slot, even when an older request of its own partition has become a
   candidate.
+* A reserved op that waits at the bank input is replaced only by an urgent
+  lookup, even when a nearer partition or an older request of its own
+  partition has a candidate. It is still withdrawn when it loses its grant
+  or, as a write, the write slot.
 * A group winner whose set has entered the window, is the set of the op
   just loaded or has been reserved for another partition since the request
   table judged it is skipped at the pick and hides the rest of its group for

@@ -68,12 +68,16 @@ partition has been urgent for four cycles. The 4 cycles cover the class and
 grant flags, which admission reads one cycle behind the events. A report is
 excused in the cycles of a departure that the checker marks, and the
 weighted-class departures of section 7.1 are excused as follows: an op at
-the input may stay while a write of another bank holds the write slot or
+the input may stay while a write of another bank holds the write slot,
+while it holds the set reservation or held it in the previous cycle, or
 while, in the last two cycles, a woken retried request without a grant
 stood in a group of 16 beside a ready request of its bank, a new pick while
 an entry of the older request's group of 16 has been blocked by the window
 or a set reservation in the last two cycles, and a pick beside lookups of a
-partition that was urgent in the last three cycles. A request of the
+partition that was urgent in the last three cycles. The request table
+releases a set chain one cycle before the testbench does, so a block in the
+first cycle that the testbench finds a request dispatchable counts for that
+excuse as well. A request of the
 weighted class whose set the bank has reserved for another partition is not
 eligible while that reservation stands, which the testbench reads from the
 admission checker.
@@ -84,7 +88,8 @@ Specification gives no bound for a retried request that needs the pool, so
 allocations, more than four times the 15 takes that one turn of the
 round-robin can last. ``admit_window_lone_*`` keeps that limit on the
 lookups of the streamed set and also checks the bound of the set
-reservation in section 7.1.
+reservation in section 7.1, counted while the lone request is the oldest
+of its partition in the bank.
 
 +------------------------------+------------------------------------------+------------------------------------------+
 | Test                         | Stimulus                                 | Checks                                   |
@@ -129,7 +134,9 @@ reservation in section 7.1.
 |                              | sets, a lone hit of partition q + 1 to   | bound of section 7.1 in weighted ops of  |
 |                              | S, four rounds, at four banks and 64     | other partitions                         |
 |                              | partitions and at one bank and 8         |                                          |
-|                              | partitions                               |                                          |
+|                              | partitions. The ``_busy`` forms also     |                                          |
+|                              | keep four hits of q + 1 to its own set   |                                          |
+|                              | S + 1 outstanding                        |                                          |
 +------------------------------+------------------------------------------+------------------------------------------+
 
 The testbench does not follow the pool turn of Specification section 7.3.

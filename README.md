@@ -233,8 +233,8 @@ and left open.
 - `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles and is listed in `dv/known_failures.txt`.
 - Bandwidth shares: five cases miss 5% and are listed in `dv/known_failures.txt`. 64 partitions with one streaming tenant (`top_share_64p_stream`, 19.9%): the 2/256 partitions get up to 35 lines of a window against about 29, and one line is 3.4% of such a partition's window. A partition that wrote alone and then reads (`top_share_owed_turns`, 5.9%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. On a memory that takes AR and AW in one cycle, a reader at MIN 192 beside a MIN 0 partition that half reads and half writes keeps its guaranteed bytes but gets almost none of the excess (`memport_hold_split_mixed`, 74.6% to 75.7% against 87.5%). Two partitions at 192 and 64 whose partial-write misses share their sets, with four WBB entries a bank and bank and set drawn at random (`top_share_2p_write_backs_shared_wbb4`, B 18.2% above its share): A's requests pile up in partition-and-set chains behind lookups retried for want of an MSHR, so two of the banks see few of A's misses and the free entries go to B; the same sets in a fixed order give B 4.0% to 5.7% above at the revision before the pool turn. With four WBB entries and sets of their own (`top_share_2p_write_backs_wbb4`, 2.2%) the port carries about 2,360 lines a window against 2,730, because every entry of a bank is reserved or waits for its B while fills wait; the grant order of section 7.7 keeps the shares but not the rate. `top_share_8p_rate2` passes at 4.8% and `top_share_8p_join` at 4.5%, close to the target. The forced-line charging fault of DR-59 did not show at the default build in `top_share_2p_write_backs` or its shared-set form, so no default-build top-level test fails without that fix; `memport_forced_min0` does.
 - The share hold (Specification, section 7.6) was changed after its design review, and the changed rule was not reviewed again. A partition refused a grant for its own reason (at its `PART_MSHR.MAX`) still counts as having demand and can keep the last quarter of nearly full banks from the others, priority by whole lines owed favours large shares, and no test runs a `PART_BW.MIN` 0 or lightly loaded partition beside a guaranteed one. Minima that reserve every MSHR of a bank hang requests of other partitions that share an AXI ID with a partition that has no minimum (DR-46), which is documented and not refused by the registers. A lowered maximum's first cycle in force is not defined (DR-50).
-- Admission: a retried miss can be starved by its own partition's younger hits, which take every returned grant first (DR-53), and a partition below its minimum makes all its lookups urgent, which can hold back latency-class and non-urgent requests of the bank (DR-54). Neither is fixed or has a test. A weighted request that a take passes over while its set is in the window reserves that set in its bank (DR-68, `admit_window_lone_*`). The bound of section 7.1 of the specification holds only while no urgent lookup, fill or walker op of the set is taken and the request's partition has no older request in the bank. Each departure of section 7.1 that hides the request's group of 16 can add a round of the round-robin, and a bank holds one reservation at a time, so several such requests are served one after another. Retried requests that need the pool take turns in each bank (DR-67), which bounds their wait behind other partitions in turns rather than cycles, and the admission testbench does not follow the turn, so its order checks skip such a request while the pool is below two.
-- Admission order: every admission test now runs the order checks of section 7.1. The weighted class keeps two orders, for the current pointer and the next partition, and still idles one cycle when the pointer moves on by more than one partition or when the second order's winner is the op at the bank input. Three departures are stated in section 7.1 (a group winner blocked by the window hides its group for one cycle, a partition that leaves the urgent class is in neither class for one pick, a held op stays while the replacing write has no write slot), and the testbench excuses them over windows of two to four cycles, which could hide a real fault inside them. It excuses in the same way a held op that stays while a woken retried request without a grant stands in a group of 16 beside a ready request. Eight weighted partitions at one bank take 0.886 lines per cycle (`top_hit_throughput_weighted_b1`), against the 0.9 that the requirements set for hits spread over the banks, and the test is listed in `dv/known_failures.txt`.
+- Admission: a retried miss can be starved by its own partition's younger hits, which take every returned grant first (DR-53), and a partition below its minimum makes all its lookups urgent, which can hold back latency-class and non-urgent requests of the bank (DR-54). Neither is fixed or has a test. A weighted request that a take passes over while its set is in the window reserves that set in its bank (DR-68, `admit_window_lone_*`). The bound of section 7.1 of the specification holds only while no urgent lookup, fill or walker op of the set is taken and the request's partition has no older request in the bank. Each departure of section 7.1 that hides the request's group of 16 can add a round of the round-robin, and a bank holds one reservation at a time, which the flagged requests take in turn, so a request can wait for up to `REQ_ENTRIES` - 1 other reservations. No test builds that wait or a weight written while a request waits. Retried requests that need the pool take turns in each bank (DR-67), which bounds their wait behind other partitions in turns rather than cycles, and the admission testbench does not follow the turn, so its order checks skip such a request while the pool is below two.
+- Admission order: every admission test now runs the order checks of section 7.1. The weighted class keeps two orders, for the current pointer and the next partition, and still idles one cycle when the pointer moves on by more than one partition or when the second order's winner is the op at the bank input. Four departures are stated in section 7.1 (a group winner blocked by the window hides its group for one cycle, a partition that leaves the urgent class is in neither class for one pick, a held op stays while the replacing write has no write slot, a reserved op at the input is replaced only by an urgent lookup), and the testbench excuses them over windows of two to four cycles, which could hide a real fault inside them. It excuses in the same way a held op that stays while a woken retried request without a grant stands in a group of 16 beside a ready request. Eight weighted partitions at one bank take 0.886 lines per cycle (`top_hit_throughput_weighted_b1`), against the 0.9 that the requirements set for hits spread over the banks, and the test is listed in `dv/known_failures.txt`.
 - The share unit's owed count O_p departs from the minimum bucket after a forced line taken from a bucket below one line, by up to four lines until the refill repays the debt (Specification, section 7.6, DR-62). An exact signed count was built and made four share tests worse, so it is not used. The excess hold of section 8.3 (no excess pick or issue while an unforced guaranteed line of the other channel is in AxVALID) costs 2.1% to 4.2% of the port's lines on a memory that takes AR and AW in one cycle, and it still leaves the equal split of the excess missed in that case (`memport_hold_split_mixed`, DR-71). The read-wait bound of section 8.5 holds only while the requester's forced lines stay below its share of the issues (DR-61), and no test covers DR-61 or DR-63.
 - The write-back entry grant order of section 7.7 of the specification and the pool turn of section 7.3 were not reviewed after they were built. Under the grant order a fill of a partition with `PART_BW.MIN` 0 takes a free entry only when no owed fill of its bank has been left waiting for 16 cycles, and otherwise waits for a forced drain; no test measures that wait. A pool turn ends whenever its partition is at its maximum or held by the share hold, so a partition whose hold keeps toggling can lose its turns.
 - Maintenance completion under traffic: at 16 sets with random traffic, two of six seeds of a scratch run took about 60,000 cycles to complete a clean, because marked MSHRs with high numbers wait long for fill reservations while the WBB is full and the fill grant favours the lowest MSHR. The design before the walk-end mark fix shows the same timing at those seeds.
