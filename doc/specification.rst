@@ -911,8 +911,8 @@ one set reservation. A weighted-class take of partition q passes over q and
 every partition that comes before q, counting from the partition that came
 first before the take. When a take passes over partition p while a request
 R of p is ready in the weighted class except that its set S is in the
-window or is the set of the op at the bank input, R is flagged. A take of a
-younger request of p therefore flags R as well. The flag is set whether or
+window or is the set of the op at the bank input, R is flagged. A take of
+another request of p therefore flags R as well. The flag is set whether or
 not a reservation stands, and it stays until R holds the reservation or is
 no longer ready in the weighted class. When no reservation stands, the
 bank reserves the set of the flagged request that comes first in entry
