@@ -136,16 +136,15 @@ path for wire delay, so a slack of 0 ps or more keeps that margin. The
 slack is the synthesis tool's estimate before placement. Each unit was
 synthesized alone on the revision of its own last RTL change, one unit at a
 time with one or two threads. Admission, miss handling and the memory port
-changed at this revision. The full top was synthesized alone at this
-revision by `make synth` with `SYNTH_UNITS` naming only `hw_l2_top`, on two
-threads in 696 s of processor time. It misses the margin (see known
-issues). Admission's own figure is of the revision before the pool turn's
-entry and partition registers were given a reset.
+changed at this revision. Admission's figure is of revision f67fe61. The
+full top was synthesized alone at revision b2aa20b, before the last change
+to admission's set reservation, by `make synth` with `SYNTH_UNITS` naming
+only `hw_l2_top`, on two threads in 701 s of processor time.
 
 | Unit | Cells | Registers | Macros | Worst setup slack after the 235 ps margin | Make target |
 |------|-------|-----------|--------|-------------------------------------------|-------------|
 | `hw_l2_ingress` | 96,179 | 11,527 | 17 | +16 ps | `make synth` |
-| `hw_l2_admit` | 467,110 | 25,433 | 0 | +6 ps | `make synth` |
+| `hw_l2_admit` | 525,501 | 25,969 | 0 | +17 ps | `make synth` |
 | `hw_l2_bank` (one bank) | 48,615 | 12,307 | 136 | +6 ps | `make synth` |
 | `hw_l2_miss` (one bank) | 95,259 | 20,312 | 24 | +6 ps | `make synth` |
 | `hw_l2_miss_share` | 16,762 | 2,348 | 0 | +72 ps | `make synth` |
@@ -153,7 +152,7 @@ entry and partition registers were given a reset.
 | `hw_l2_umon` | 63,396 | 14,347 | 7 | +68 ps | `make synth` |
 | `hw_l2_alloc` | 16,605 | 3,280 | 0 | +278 ps | `make synth` |
 | `hw_l2_ctrl` | 25,670 | 6,267 | 0 | +244 ps | `make synth` |
-| `hw_l2_top`, default build, units kept whole | 1,325,058 | 203,728 | 664 | -121 ps (the clock itself met by 114 ps) | `make synth` |
+| `hw_l2_top`, default build, units kept whole | 1,382,024 | 204,243 | 664 | +13 ps | `make synth` |
 
 ### Layout
 
@@ -228,7 +227,7 @@ Each line below is a check not yet run, a missed target or a weakness found
 and left open.
 
 - Gate-level runs of the full top (`make gate`) cover one test (`top_smoke`, seed 1), on the flat netlist at the layout build rather than the default build that `make synth` times, and at this revision only the start from X was run; `top_smoke` passed on the netlist of the revision before the pool turn's registers were given a reset. The netlist run of `top_smoke` takes about 43 minutes and 11.8 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
-- Timing of the full top: every unit synthesized alone keeps the 235 ps margin (admission by 6 ps, 467,110 cells, 49 ps less than before the pool turn of retried requests; the miss unit by 6 ps; the memory port by 6.3 ps), but the full top synthesized with its units kept whole misses it by 121 ps (the clock itself met by 114 ps) at this revision (`make synth`), against 48 ps before this revision's changes to miss handling, admission and the memory port. The fill op now leaves miss handling from registers, so the paths from a bank's selected MSHR through the bank's input arbitration to admission, which missed by up to 137 ps before that change, are no longer among the latest. The four latest paths lie inside admission, from the dispatch register of bank 0's pick (`m_op_partition`) to the later candidate of groups 4 and 5 (`later_cand`), 109 to 121 ps short. The estimate gives no instance or net names along them. A static timing run of the same netlist with ideal wires finds the latest path to the same end point 118 ps short, from bank 3's `m_op_partition`, with no bank or miss cell on it. In that run the latest path through a bank's `s_op_ready` starts at admission's `m_op_set`, spends about 240 ps in the bank's input arbitration and is 55 ps short. The latest paths from the ports keep 425 ps (`m_axi_rvalid` into the memory port's fill data) and to the ports 394 ps (`m_axi_awaddr`). Meeting the margin needs a shorter path from admission's dispatch registers to its first pick stage.
+- Timing of the full top: the full top synthesized with its units kept whole keeps the 235 ps margin by 13 ps at revision b2aa20b (`make synth`), and admission alone by 17 ps. The latest paths of both run inside admission, from a bank's dispatch register (`m_op_partition`, `m_op_entry`) or round-robin pointer (`rr_part_reg`) to the held rank (`held_rank_reg`) of a pick, and the latest path from the ports keeps 375 ps (`m_axi_rvalid` into the memory port's fill data). The full top was not synthesized again after the last change to admission's set reservation, which adds a term to the held op's replacement in the pick, so its figure at this revision is not known.
 - Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 6 ps and the memory port by 6.3 ps.
 - `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles and is listed in `dv/known_failures.txt`.
 - Bandwidth shares: five cases miss 5% and are listed in `dv/known_failures.txt`. 64 partitions with one streaming tenant (`top_share_64p_stream`, 19.9%): the 2/256 partitions get up to 35 lines of a window against about 29, and one line is 3.4% of such a partition's window. A partition that wrote alone and then reads (`top_share_owed_turns`, 5.9%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. On a memory that takes AR and AW in one cycle, a reader at MIN 192 beside a MIN 0 partition that half reads and half writes keeps its guaranteed bytes but gets almost none of the excess (`memport_hold_split_mixed`, 74.6% to 75.7% against 87.5%). Two partitions at 192 and 64 whose partial-write misses share their sets, with four WBB entries a bank and bank and set drawn at random (`top_share_2p_write_backs_shared_wbb4`, B 18.2% above its share): A's requests pile up in partition-and-set chains behind lookups retried for want of an MSHR, so two of the banks see few of A's misses and the free entries go to B; the same sets in a fixed order give B 4.0% to 5.7% above at the revision before the pool turn. With four WBB entries and sets of their own (`top_share_2p_write_backs_wbb4`, 2.2%) the port carries about 2,360 lines a window against 2,730, because every entry of a bank is reserved or waits for its B while fills wait; the grant order of section 7.7 keeps the shares but not the rate. `top_share_8p_rate2` passes at 4.8% and `top_share_8p_join` at 4.5%, close to the target. The forced-line charging fault of DR-59 did not show at the default build in `top_share_2p_write_backs` or its shared-set form, so no default-build top-level test fails without that fix; `memport_forced_min0` does.
