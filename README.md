@@ -136,10 +136,10 @@ path for wire delay, so a slack of 0 ps or more keeps that margin. The
 slack is the synthesis tool's estimate before placement. Each unit was
 synthesized alone on the revision of its own last RTL change, one unit at a
 time with one or two threads. Admission, miss handling and the memory port
-changed at this revision. Admission's figure is of revision f67fe61. The
-full top was synthesized alone at revision b2aa20b, before the last change
-to admission's set reservation, by `make synth` with `SYNTH_UNITS` naming
-only `hw_l2_top`, on two threads in 701 s of processor time.
+changed at this revision. Admission and the full top were synthesized at
+revision f67fe61, the full top alone by `make synth` with `SYNTH_UNITS`
+naming only `hw_l2_top`, on two threads. It misses the margin (see known
+issues).
 
 | Unit | Cells | Registers | Macros | Worst setup slack after the 235 ps margin | Make target |
 |------|-------|-----------|--------|-------------------------------------------|-------------|
@@ -152,7 +152,7 @@ only `hw_l2_top`, on two threads in 701 s of processor time.
 | `hw_l2_umon` | 63,396 | 14,347 | 7 | +68 ps | `make synth` |
 | `hw_l2_alloc` | 16,605 | 3,280 | 0 | +278 ps | `make synth` |
 | `hw_l2_ctrl` | 25,670 | 6,267 | 0 | +244 ps | `make synth` |
-| `hw_l2_top`, default build, units kept whole | 1,382,024 | 204,243 | 664 | +13 ps | `make synth` |
+| `hw_l2_top`, default build, units kept whole | 1,386,526 | 204,240 | 664 | -46 ps | `make synth` |
 
 ### Layout
 
@@ -227,7 +227,7 @@ Each line below is a check not yet run, a missed target or a weakness found
 and left open.
 
 - Gate-level runs of the full top (`make gate`) cover one test (`top_smoke`, seed 1), on the flat netlist at the layout build rather than the default build that `make synth` times, and at this revision only the start from X was run; `top_smoke` passed on the netlist of the revision before the pool turn's registers were given a reset. The netlist run of `top_smoke` takes about 43 minutes and 11.8 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
-- Timing of the full top: the full top synthesized with its units kept whole keeps the 235 ps margin by 13 ps at revision b2aa20b (`make synth`), and admission alone by 17 ps. The latest paths of both run inside admission, from a bank's dispatch register (`m_op_partition`, `m_op_entry`) or round-robin pointer (`rr_part_reg`) to the held rank (`held_rank_reg`) of a pick, and the latest path from the ports keeps 375 ps (`m_axi_rvalid` into the memory port's fill data). The full top was not synthesized again after the last change to admission's set reservation, which adds a term to the held op's replacement in the pick, so its figure at this revision is not known.
+- Timing of the full top: admission synthesized alone keeps the 235 ps margin by 17 ps, but the full top synthesized with its units kept whole misses it by 46 ps at revision f67fe61 (`make synth`), against 48 ps before this revision's changes to miss handling, admission and the memory port. The four latest paths run inside admission, from bank 1's dispatch register (`m_op_partition`) to the held rank of bank 2's pick (`held_rank_reg`), 31 to 46 ps short. The first pick stage orders its groups both without and after a take, so the paths from the take and from `m_op_partition` to the group candidates (`later_cand`) are no longer among the latest. At revision b2aa20b, before the last change to the set reservation, which lets only an urgent lookup replace a reserved op at the bank input, the full top kept the margin by 13 ps with the same kind of latest path. The latest path to the ports keeps 359 ps (`m_axi_awaddr`). Meeting the margin needs a shorter path from admission's dispatch registers to the held rank of its pick.
 - Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 6 ps and the memory port by 6.3 ps.
 - `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles and is listed in `dv/known_failures.txt`.
 - Bandwidth shares: five cases miss 5% and are listed in `dv/known_failures.txt`. 64 partitions with one streaming tenant (`top_share_64p_stream`, 19.9%): the 2/256 partitions get up to 35 lines of a window against about 29, and one line is 3.4% of such a partition's window. A partition that wrote alone and then reads (`top_share_owed_turns`, 5.9%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. On a memory that takes AR and AW in one cycle, a reader at MIN 192 beside a MIN 0 partition that half reads and half writes keeps its guaranteed bytes but gets almost none of the excess (`memport_hold_split_mixed`, 74.6% to 75.7% against 87.5%). Two partitions at 192 and 64 whose partial-write misses share their sets, with four WBB entries a bank and bank and set drawn at random (`top_share_2p_write_backs_shared_wbb4`, B 18.2% above its share): A's requests pile up in partition-and-set chains behind lookups retried for want of an MSHR, so two of the banks see few of A's misses and the free entries go to B; the same sets in a fixed order give B 4.0% to 5.7% above at the revision before the pool turn. With four WBB entries and sets of their own (`top_share_2p_write_backs_wbb4`, 2.2%) the port carries about 2,360 lines a window against 2,730, because every entry of a bank is reserved or waits for its B while fills wait; the grant order of section 7.7 keeps the shares but not the rate. `top_share_8p_rate2` passes at 4.8% and `top_share_8p_join` at 4.5%, close to the target. The forced-line charging fault of DR-59 did not show at the default build in `top_share_2p_write_backs` or its shared-set form, so no default-build top-level test fails without that fix; `memport_forced_min0` does.
