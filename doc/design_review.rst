@@ -36,9 +36,9 @@ so that it follows section 7.1, and a review of the changed order found
 DR-65 to DR-69. DR-70 was found by the run of the DR-59 case with four
 WBB entries a bank, and a review of the memory port's excess hold found
 DR-71 to DR-73. DR-77 to DR-80 come from a share case measured at the
-ports, a reader with a minimum beside a partition without one that writes,
-and DR-87 from a design review of that fix with the writer at MIN 1. A
-review of the set reservation that fixes DR-68 found DR-83 to DR-86.
+ports, a reader with a minimum beside a partition without one that writes.
+A review of that fix and of the set reservation that fixes DR-68 found
+DR-83 to DR-92, of which DR-91 and DR-92 are open.
 
 2 Findings
 ==========
@@ -51,6 +51,7 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | ID    | Failing case                       | Severity     | Fix                                | Covered by                     |
 +=======+====================================+==============+====================================+================================+
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-1  | Op B to set S is picked one cycle  | data         | The same-set window runs from      | ``top_same_set_pairs``: pairs  |
 |       | after op A to S, before A reaches  | corruption   | admission's pick to the op's last  | from two partitions at pick    |
 |       | tag read and enters the window. B  |              | tag or replacement write.          | spacings 0 to 4 cycles with    |
@@ -786,26 +787,6 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       |                                    |              | miss checker asserts every         | the class term of DR-87        |
 |       |                                    |              | partition's wait count.            |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-87 | X at MIN 1 in the case of DR-77.   | share target | The turns also apply while a       | ``top_share_min1_writer``. Its |
-|       | The turns applied only beside a    |              | guaranteed and an excess partition | ``_random`` form is a listed   |
-|       | partition with MIN 0, so G's reads |              | both have candidates, from the     | known failure.                 |
-|       | filled ARVALID in every cycle and  |              | regulator's registered classes     | ``top_share_min0_writer`` with |
-|       | the memory never took AW. X's      |              | (section 8.3). G gets 87.2% to     | ``+writer_min`` 4 and 16 in a  |
-|       | writes then held MSHRs that        |              | 87.3% at seeds 195 and 197, and    | run.                           |
-|       | counted as waiting (section 7.6),  |              | with X at MIN 4 or 16 at seeds     |                                |
-|       | X was held in every bank, and G    |              | 195, 1 and 3 the worst window is   |                                |
-|       | got 98.8% of the lines at seed 195 |              | 4.5% (X at MIN 16, seed 3). Not    |                                |
-|       | and 99.2% to 99.4% at seed 197     |              | fixed on a memory that draws AR or |                                |
-|       | against 87.3%.                     |              | AW, where X gets 5.8% to 8.8%      |                                |
-|       |                                    |              | above its share at seeds 196 and   |                                |
-|       |                                    |              | 198, because G's bucket stays near |                                |
-|       |                                    |              | one line and reads as excess in    |                                |
-|       |                                    |              | many cycles, so the turns lapse.   |                                |
-|       |                                    |              | Turns keyed on any partition with  |                                |
-|       |                                    |              | a minimum beside an excess one     |                                |
-|       |                                    |              | fixed that, but a read of          |                                |
-|       |                                    |              | ``memport_backpressure_min`` then  |                                |
-|       |                                    |              | waited over 4,000 cycles.          |                                |
 | DR-83 | Partition p3 (WEIGHT 1) streams    | starvation   | A weighted-class take also passes  | ``admit_window_lone_busy_*``,  |
 |       | hits to set S of bank 0 and p5     |              | over its own partition, so a take  | which fail before the fix      |
 |       | (WEIGHT 8) to eight other sets,    |              | of a younger request of p flags a  |                                |
@@ -849,6 +830,77 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | drains lets p5 take 15 reads       |              |                                    |                                |
 |       | before B, more than the 11 of the  |              |                                    |                                |
 |       | bound.                             |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-87 | X at MIN 1 in the case of DR-77.   | share target | The turns also apply while a       | ``top_share_min1_writer``. Its |
+|       | The turns applied only beside a    |              | guaranteed and an excess partition | ``_random`` form is a listed   |
+|       | partition with MIN 0, so G's reads |              | both have candidates, from the     | known failure.                 |
+|       | filled ARVALID in every cycle and  |              | regulator's registered classes     | ``top_share_min0_writer`` with |
+|       | the memory never took AW. X's      |              | (section 8.3). G gets 87.2% to     | ``+writer_min`` 4 and 16 in a  |
+|       | writes then held MSHRs that        |              | 87.3% at seeds 195 and 197, and    | run.                           |
+|       | counted as waiting (section 7.6),  |              | with X at MIN 4 or 16 at seeds     |                                |
+|       | X was held in every bank, and G    |              | 195, 1 and 3 the worst window is   |                                |
+|       | got 98.8% of the lines at seed 195 |              | 4.5% (X at MIN 16, seed 3). Not    |                                |
+|       | and 99.2% to 99.4% at seed 197     |              | fixed on a memory that draws AR or |                                |
+|       | against 87.3%.                     |              | AW, where X gets 5.8% to 8.8%      |                                |
+|       |                                    |              | above its share at seeds 196 and   |                                |
+|       |                                    |              | 198, because G's bucket stays near |                                |
+|       |                                    |              | one line and reads as excess in    |                                |
+|       |                                    |              | many cycles, so the turns lapse.   |                                |
+|       |                                    |              | Turns keyed on any partition with  |                                |
+|       |                                    |              | a minimum beside an excess one     |                                |
+|       |                                    |              | fixed that, but a read of          |                                |
+|       |                                    |              | ``memport_backpressure_min`` then  |                                |
+|       |                                    |              | waited over 4,000 cycles.          |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-88 | A one-way partition's partial-     | text,        | Such an MSHR counts from the cycle | ``top_one_way_conflict*``,     |
+|       | write misses to one set each       | throughput   | its line is complete until the WBB | ``top_supersede`` and the wait |
+|       | supersede the last. The superseded |              | takes it, and its read in flight   | count assertion, passing       |
+|       | MSHR installs nothing and holds    |              | is not counted (section 7.6).      |                                |
+|       | dirty data, and the first text of  |              |                                    |                                |
+|       | the DR-79 rule counted it as       |              |                                    |                                |
+|       | waiting through its own memory     |              |                                    |                                |
+|       | read, so two such misses held the  |              |                                    |                                |
+|       | partition's grants in the bank for |              |                                    |                                |
+|       | about a read latency.              |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-89 | L (MIN 8) beside X and Y at MIN 0, | text         | Section 8.3 states that under the  | text only                      |
+|       | on a memory that takes a read and  |              | turns the excess is carried one    |                                |
+|       | a write in one cycle and raises    |              | address handshake at a time, with  |                                |
+|       | AxREADY two cycles after AxVALID.  |              | this case.                         |                                |
+|       | Under the excess turns one excess  |              |                                    |                                |
+|       | line is in AxVALID at a time, so   |              |                                    |                                |
+|       | the port carries one every three   |              |                                    |                                |
+|       | cycles, and the text did not say   |              |                                    |                                |
+|       | so.                                |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-90 | G (MIN 192) with ``PART_MSHR.MAX`` | text, share  | A miss refused at its own          | text only                      |
+|       | 1 reads new lines beside X (MIN 0) | target       | partition's ``PART_MSHR.MAX``, or  |                                |
+|       | on a 60-cycle memory at one line   |              | a request held by its own          |                                |
+|       | every two cycles. G moves about    |              | ``PART_REQ_LIMIT``, no longer      |                                |
+|       | 415 of the 4,096 lines of a        |              | makes the partition backlogged     |                                |
+|       | window, but its refused misses     |              | (section 8.6).                     |                                |
+|       | made it backlogged, so section 8.6 |              |                                    |                                |
+|       | expected 87.5%.                    |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-91 | R of p7 holds the reservation of   | starvation   | Open. A reserved request could be  | none                           |
+|       | set U. A latency-class partition   |              | presented when its partition comes |                                |
+|       | reads U one line at a time, each   |              | first even while its set is in the |                                |
+|       | take just before a pick at which   |              | window, or a reservation whose     |                                |
+|       | p7 comes first, so R is passed     |              | holder is passed over again could  |                                |
+|       | over in every round and keeps the  |              | end. Listed in the known issues.   |                                |
+|       | reservation, and the flagged read  |              |                                    |                                |
+|       | B of p4 to another set never gets  |              |                                    |                                |
+|       | it.                                |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-92 | The case of DR-68 with p5's reads  | text         | Open. Flagging only requests whose | none                           |
+|       | as misses. p5's second read of a   |              | set an op of another partition, a  |                                |
+|       | set is released while its first is |              | fill or a walker op keeps busy     |                                |
+|       | still in the window, and p5's own  |              | would restore the bound. Listed in |                                |
+|       | take then flags it, so the 2N + 16 |              | the known issues.                  |                                |
+|       | bound counted from the cycle R is  |              |                                    |                                |
+|       | ready does not apply and its       |              |                                    |                                |
+|       | example of 34 ops is not backed in |              |                                    |                                |
+|       | that form.                         |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 
@@ -971,8 +1023,16 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 | DR-87                                      | ``top_share_min1_writer`` built and passing.   |
 |                                            | ``top_share_min1_writer_random`` is a listed   |
 |                                            | known failure                                  |
++--------------------------------------------+------------------------------------------------+
 | DR-83 to DR-86                             | fixed. ``admit_window_lone_busy_*`` and the    |
 |                                            | reservation properties of the admission        |
 |                                            | checker built and passing. No test that fails  |
 |                                            | before the fix was built for DR-84 or DR-85    |
++--------------------------------------------+------------------------------------------------+
+| DR-88                                      | ``top_one_way_conflict*``, ``top_supersede``   |
+|                                            | and the wait count assertion built and passing |
++--------------------------------------------+------------------------------------------------+
+| DR-89, DR-90                               | text only                                      |
++--------------------------------------------+------------------------------------------------+
+| DR-91, DR-92                               | open, no covering test                         |
 +--------------------------------------------+------------------------------------------------+
