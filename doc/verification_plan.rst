@@ -750,12 +750,37 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | ``_wbb4`` run has four WBB entries a bank and is a listed     |
 |                                      |         | known failure                                                 |
 +--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_share_min0_writer``            | DR-77   | G (MIN 192) reads new lines at drawn banks and sets and X     |
+|                                      |         | (MIN 0, bypass mode) reads or writes new full lines, half     |
+|                                      |         | each, both at MAX 256 with 56 request-table entries and eight |
+|                                      |         | requests waiting at the coherence unit. The memory answers in |
+|                                      |         | 60 cycles and takes one line for each credit, gaining a       |
+|                                      |         | credit every two cycles and keeping two, with AR first. After |
+|                                      |         | 2,000 cycles the ``CNT_MEM_BYTES`` of both, read at the       |
+|                                      |         | bounds of two 8,192-cycle windows, must lie within 5% of the  |
+|                                      |         | expected bytes of specification section 8.6 (87.5% and        |
+|                                      |         | 12.5%). The ``_random`` form draws AR or AW when both are     |
+|                                      |         | valid. ``top_share_min1_writer`` and its ``_random`` form run |
+|                                      |         | X at MIN 1 (DR-87), and the random form is a listed known     |
+|                                      |         | failure                                                       |
++--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_hit_throughput_weighted_b1``   | DR-65   | eight partitions at ``WEIGHT`` 1 in the weighted class read   |
 |                                      |         | resident lines of one bank (``NUM_BANKS`` 1,                  |
 |                                      |         | ``SETS_PER_BANK`` 64), each in sets of its own. R beats per   |
 |                                      |         | cycle over 20,000 cycles must reach 0.9, the figure that the  |
 |                                      |         | requirements give for hits spread over the banks, because the |
 |                                      |         | specification gives none for one bank                         |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_window_lone*``                 | DR-68   | partition 3 keeps six hits to two lines of set S of bank 0    |
+|                                      |         | outstanding and partition 5 (``WEIGHT`` 8) twelve hits to     |
+|                                      |         | eight lines of other sets, and a lone read of partition 4 to  |
+|                                      |         | set S must be answered within the bound of specification      |
+|                                      |         | section 7.1, converted to cycles, in each of four rounds. The |
+|                                      |         | ``_busy`` form gives partition 4 hits of its own in other     |
+|                                      |         | sets, and the ``_two`` form adds a second partition streaming |
+|                                      |         | S, bounded by the reservation turn. Each form runs at the     |
+|                                      |         | default build, at one bank with 8 ways, 8 partitions and 16   |
+|                                      |         | sets, and at two banks with 64 sets                           |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_monitor_curve_*``              |         | loops, Zipf reuse and streams, each group bound to its own    |
 |                                      |         | partition, at the default build and at both ends of           |
@@ -1934,7 +1959,10 @@ the 0.9 of hits spread over the banks, which it is held to for want of a
 one-bank figure.
 
 Of the admission review cases, ``admit_woken_oldest_*``,
-``admit_pool_retry_starve_b4_p64_e128`` and ``admit_window_lone_*`` pass.
+``admit_pool_retry_starve_b4_p64_e128`` and ``admit_window_lone_*`` pass,
+and so do ``top_window_lone*``, ``top_share_min0_writer`` with its
+``_random`` form and ``top_share_min1_writer``.
+``top_share_min1_writer_random`` is a listed known failure.
 
 ``make coverage`` is part of ``make ci``. It fails below 90% of lines or
 branches and on any unhit cover point that is not listed with its reason in
