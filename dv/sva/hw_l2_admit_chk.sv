@@ -599,16 +599,27 @@ module hw_l2_admit_chk #(
     else $error("admit: bank %0d reserved entry %0d waits after %0d takes of other partitions",
                 b, held_entry, other_takes);
 
-    // A retried read that has lost its grant is withdrawn like any other
+    // A retried read that has lost its grant is withdrawn like any other.
+    // The waiting read is registered here, because the same check written
+    // with ##1 and $past failed in Verilator on runs that the simulator
+    // passed.
+    logic stay_armed;
+    logic [ENTRY_W-1:0] stay_entry;
+
+    always_ff @(posedge clk) begin
+      stay_armed <= !rules_off && reserve_valid[b] && m_op_valid[b] && !m_op_ready[b] &&
+          !m_op_urgent[b] && (m_op_entry[b*ENTRY_W+:ENTRY_W] == held_entry) &&
+          (m_op_code[b*3+:3] == OP_READ) &&
+          (!entry_retry[held_entry] || grant_hold[b*NUM_PARTITIONS+int'(held_partition)]);
+      stay_entry <= held_entry;
+    end
+
     a_reserve_stays :
     assert property (@(posedge clk) disable iff (rules_off)
-        reserve_valid[b] && m_op_valid[b] && !m_op_ready[b] && !m_op_urgent[b] &&
-        (m_op_entry[b*ENTRY_W+:ENTRY_W] == held_entry) && (m_op_code[b*3+:3] == OP_READ) &&
-        (!entry_retry[held_entry] || grant_hold[b*NUM_PARTITIONS+int'(held_partition)])
-        ##1 reserve_valid[b] |-> m_op_valid[b] &&
-        ((m_op_entry[b*ENTRY_W+:ENTRY_W] == $past(held_entry)) || m_op_urgent[b]))
+        stay_armed && reserve_valid[b] |-> m_op_valid[b] &&
+        ((m_op_entry[b*ENTRY_W+:ENTRY_W] == stay_entry) || m_op_urgent[b]))
     else $error("admit: bank %0d replaced reserved entry %0d at its input by a weighted op", b,
-                $past(held_entry));
+                stay_entry);
 
     c_reserve :
     cover property (@(posedge clk) disable iff (rules_off)
