@@ -136,23 +136,24 @@ path for wire delay, so a slack of 0 ps or more keeps that margin. The
 slack is the synthesis tool's estimate before placement. Each unit was
 synthesized alone on the revision of its own last RTL change, one unit at a
 time with one or two threads. Admission, miss handling and the memory port
-changed at this revision. Admission and the full top were synthesized at
-revision f67fe61, the full top alone by `make synth` with `SYNTH_UNITS`
-naming only `hw_l2_top`, on two threads. It misses the margin (see known
-issues).
+changed at this revision. Admission's figure is of revision f67fe61,
+whose admission RTL is that of this revision. The full top was synthesized
+alone at this revision by `make synth` with `SYNTH_UNITS` naming only
+`hw_l2_top`, on two threads in 778 s of processor time. It misses the
+margin (see known issues).
 
 | Unit | Cells | Registers | Macros | Worst setup slack after the 235 ps margin | Make target |
 |------|-------|-----------|--------|-------------------------------------------|-------------|
 | `hw_l2_ingress` | 96,179 | 11,527 | 17 | +16 ps | `make synth` |
 | `hw_l2_admit` | 525,501 | 25,969 | 0 | +17 ps | `make synth` |
 | `hw_l2_bank` (one bank) | 48,615 | 12,307 | 136 | +6 ps | `make synth` |
-| `hw_l2_miss` (one bank) | 95,259 | 20,312 | 24 | +6 ps | `make synth` |
+| `hw_l2_miss` (one bank) | 95,461 | 20,311 | 24 | +27 ps | `make synth` |
 | `hw_l2_miss_share` | 16,762 | 2,348 | 0 | +72 ps | `make synth` |
 | `hw_l2_memport` | 66,997 | 10,216 | 0 | +8.3 ps | `make synth` |
 | `hw_l2_umon` | 63,396 | 14,347 | 7 | +68 ps | `make synth` |
 | `hw_l2_alloc` | 16,605 | 3,280 | 0 | +278 ps | `make synth` |
 | `hw_l2_ctrl` | 25,670 | 6,267 | 0 | +244 ps | `make synth` |
-| `hw_l2_top`, default build, units kept whole | 1,386,526 | 204,240 | 664 | -46 ps | `make synth` |
+| `hw_l2_top`, default build, units kept whole | 1,375,235 | 204,247 | 664 | -127 ps | `make synth` |
 
 ### Layout
 
@@ -191,10 +192,10 @@ setup or hold slack at either corner.
 | Block | Build | Revision | Cells, synthesis | Cells, routed | Macros | Setup slack WC | Hold slack WC | Setup slack BC | Hold slack BC | DRC | Equivalence | Make target |
 |-------|-------|----------|------------------|---------------|--------|----------------|---------------|----------------|---------------|-----|-------------|-------------|
 | `hw_l2_ingress` | layout, 64 request-table entries | this revision | 50,309 | 80,920 | 17 | +46.7 ps | +25.2 ps | +1,026.0 ps | +13.2 ps | 0 | proved | `make pnr` |
-| `hw_l2_admit` | 8 partitions, 32 request-table entries | this revision | 82,549 | 102,804 | 0 | +190.1 ps | +46.4 ps | +1,091.1 ps | +10.5 ps | 0 | proved | `make pnr` |
+| `hw_l2_admit` | 8 partitions, 32 request-table entries | this revision | 93,261 | 117,201 | 0 | +179.9 ps | +45.5 ps | +1,106.2 ps | +10.2 ps | 0 | proved | `make pnr` |
 | `hw_l2_bank` (one bank) | layout | this revision | 54,513 | 117,712 | 15 | +116.7 ps | +42.2 ps | +914.4 ps | +3.6 ps | 0 | proved | `make pnr` |
-| `hw_l2_miss` (one bank) | 4 MSHRs, 4 WBB entries, 8 partitions, 32 request-table entries | 9c559ee | 56,342 | 91,700 | 0 | +841.0 ps | +42.0 ps | +1,239.4 ps | +7.8 ps | 0 | proved | `make pnr` |
-| `hw_l2_memport` | layout | 9c559ee | 66,255 | 114,905 | 0 | +287.1 ps | +49.8 ps | +1,068.1 ps | +10.7 ps | 0 | proved | `make pnr` |
+| `hw_l2_miss` (one bank) | 4 MSHRs, 4 WBB entries, 8 partitions, 32 request-table entries | this revision | 56,508 | 90,517 | 0 | +521.9 ps | +36.2 ps | +1,232.5 ps | +6.9 ps | 0 | proved | `make pnr` |
+| `hw_l2_memport` | layout | this revision | 66,997 | 116,728 | 0 | +47.3 ps | +52.2 ps | +1,065.3 ps | +11.6 ps | 0 | proved | `make pnr` |
 | `hw_l2_umon` | layout | this revision | 63,629 | 87,183 | 8 | +828.3 ps | +23.9 ps | +1,421.7 ps | +10.1 ps | 0 | proved | `make pnr` |
 | `hw_l2_alloc` | layout | this revision | 16,605 | 32,118 | 0 | +1,070.0 ps | +49.1 ps | +1,387.2 ps | +11.8 ps | 0 | proved | `make pnr` |
 | `hw_l2_ctrl` | layout | this revision | 25,507 | 41,660 | 0 | +1,026.5 ps | +46.2 ps | +1,296.0 ps | +9.3 ps | 0 | proved | `make pnr` |
@@ -226,13 +227,13 @@ reset).
 Each line below is a check not yet run, a missed target or a weakness found
 and left open.
 
-- Gate-level runs of the full top (`make gate`) cover one test (`top_smoke`, seed 1), on the flat netlist at the layout build rather than the default build that `make synth` times, and at this revision only the start from X was run; `top_smoke` passed on the netlist of the revision before the pool turn's registers were given a reset. The netlist run of `top_smoke` takes about 43 minutes and 11.8 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
-- Timing of the full top: admission synthesized alone keeps the 235 ps margin by 17 ps, but the full top synthesized with its units kept whole misses it by 46 ps at revision f67fe61 (`make synth`), against 48 ps before this revision's changes to miss handling, admission and the memory port. The four latest paths run inside admission, from bank 1's dispatch register (`m_op_partition`) to the held rank of bank 2's pick (`held_rank_reg`), 31 to 46 ps short. The first pick stage orders its groups both without and after a take, so the paths from the take and from `m_op_partition` to the group candidates (`later_cand`) are no longer among the latest. At revision b2aa20b, before the last change to the set reservation, which lets only an urgent lookup replace a reserved op at the bank input, the full top kept the margin by 13 ps with the same kind of latest path. The latest path to the ports keeps 359 ps (`m_axi_awaddr`). Meeting the margin needs a shorter path from admission's dispatch registers to the held rank of its pick.
-- Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 6 ps and the memory port by 8.3 ps.
+- Gate-level runs of the full top (`make gate`) were not repeated at this revision, whose RTL changed in admission, miss handling and the memory port. The last runs, at the revision before the pool turn's registers were given a reset and at the revision of that reset, are described under Layout. They cover one test (`top_smoke`, seed 1) on the flat netlist at the layout build rather than the default build that `make synth` times. The netlist run of `top_smoke` takes about 43 minutes and 11.8 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
+- Timing of the full top: every unit synthesized alone keeps the 235 ps margin (admission by 17 ps, the miss unit by 27 ps, the memory port by 8.3 ps), but the full top synthesized with its units kept whole misses it by 127 ps at this revision (`make synth`, 1,375,235 cells), against 48 ps before this revision's changes to miss handling, admission and the memory port. Its four latest paths run inside admission, from bank 1's dispatch register (`m_op_partition`) to the held rank of the pick of banks 1 and 3 (`held_rank_reg`), 113 to 127 ps short. The same admission RTL, with the memory port and miss handling before their last share changes, missed by 46 ps at revision f67fe61 with the same kind of path, and revision b2aa20b, before a reserved op at the bank input was kept there against weighted ops, kept the margin by 13 ps. The estimate of this path therefore moves by tens of picoseconds with changes elsewhere in the design, and only one run was made at this revision. The fill op now leaves miss handling from registers and the first pick stage orders its groups both without and after a take, so the paths from a bank's selected MSHR and from the take to the group candidates (`later_cand`), which missed by up to 137 ps, are no longer among the latest. The latest path to the ports keeps 423 ps (`m_axi_awaddr`). Meeting the margin needs a shorter path from admission's dispatch registers to the held rank of its pick.
+- Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 27 ps and the memory port by 8.3 ps.
 - `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles and is listed in `dv/known_failures.txt`.
 - Bandwidth shares: six cases miss 5% and are listed in `dv/known_failures.txt`. 64 partitions with one streaming tenant (`top_share_64p_stream`, 19.9%): the 2/256 partitions get up to 35 lines of a window against about 29, and one line is 3.4% of such a partition's window. A partition that wrote alone and then reads (`top_share_owed_turns`, 6.6%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. In the memory port alone, on a memory that takes AR and AW in one cycle, a reader at MIN 192 beside a MIN 0 partition that half reads and half writes gets 77.0% to 78.0% against 87.5% (`memport_hold_split_mixed`): the reader has no read candidate in 12% of the cycles, and the other partition's excess fills them. With that partition at MIN 1 and the whole block on a memory that draws AR or AW, it gets 5.8% to 8.8% above its share (`top_share_min1_writer_random`), because the excess turns of section 8.3 lapse while the reader's minimum bucket reads as excess (DR-87). Two partitions at 192 and 64 whose partial-write misses share their sets, with four WBB entries a bank and bank and set drawn at random (`top_share_2p_write_backs_shared_wbb4`, B 19.1% above its share): A's requests pile up in partition-and-set chains behind lookups retried for want of an MSHR, so two of the banks see few of A's misses and the free entries go to B; the same sets in a fixed order give B 4.0% to 5.7% above at the revision before the pool turn. With four WBB entries and sets of their own (`top_share_2p_write_backs_wbb4`, 1.7%) the port carries about 2,360 lines a window against 2,730, because every entry of a bank is reserved or waits for its B while fills wait; the grant order of section 7.7 keeps the shares but not the rate. `top_share_8p_rate2` passes at 4.8%, `top_share_8p_rate3_write` at 4.3% and `top_share_8p_join` at 4.5%, close to the target. The forced-line charging fault of DR-59 did not show at the default build in `top_share_2p_write_backs` or its shared-set form, so no default-build top-level test fails without that fix; `memport_forced_min0` does.
 - The share hold (Specification, section 7.6) was changed after its design review, and the changed rule was not reviewed again. A partition refused a grant for its own reason (at its `PART_MSHR.MAX`) still counts as having demand and can keep the last quarter of nearly full banks from the others, priority by whole lines owed favours large shares, and no test runs a lightly loaded partition beside a guaranteed one. Minima that reserve every MSHR of a bank hang requests of other partitions that share an AXI ID with a partition that has no minimum (DR-46), which is documented and not refused by the registers. A lowered maximum's first cycle in force is not defined (DR-50).
-- Admission: a retried miss can be starved by its own partition's younger hits, which take every returned grant first (DR-53), and a partition below its minimum makes all its lookups urgent, which can hold back latency-class and non-urgent requests of the bank (DR-54). Neither is fixed or has a test. A weighted request that a take passes over while its set is in the window reserves that set in its bank (DR-68, `admit_window_lone_*`). The bound of section 7.1 of the specification holds only while no urgent lookup, fill or walker op of the set is taken and the request's partition has no older request in the bank. Each departure of section 7.1 that hides the request's group of 16 can add a round of the round-robin, and a bank holds one reservation at a time, which the flagged requests take in turn, so a request can wait for up to `REQ_ENTRIES` - 1 other reservations. No test builds that wait or a weight written while a request waits. Retried requests that need the pool take turns in each bank (DR-67), which bounds their wait behind other partitions in turns rather than cycles, and the admission testbench does not follow the turn, so its order checks skip such a request while the pool is below two.
+- Admission: a retried miss can be starved by its own partition's younger hits, which take every returned grant first (DR-53), and a partition below its minimum makes all its lookups urgent, which can hold back latency-class and non-urgent requests of the bank (DR-54). Neither is fixed or has a test. A weighted request that a take passes over while its set is in the window reserves that set in its bank (DR-68, `admit_window_lone_*`). The bound of section 7.1 of the specification holds only while no urgent lookup, fill or walker op of the set is taken and the request's partition has no older request in the bank. Each departure of section 7.1 that hides the request's group of 16 can add a round of the round-robin, and a bank holds one reservation at a time, which the flagged requests take in turn, so a request can wait for up to `REQ_ENTRIES` - 1 other reservations. No test builds that wait or a weight written while a request waits. Two faults of the reservation found in its design review are open: a latency-class partition that takes the reserved set just before each pick at which the holder's partition comes first keeps the reservation with that holder, so another flagged request never gets it (DR-91), and a partition whose second miss to a set is released while its first is still in the window flags itself, so the bound counted from the cycle the request is ready does not apply to that form (DR-92). Retried requests that need the pool take turns in each bank (DR-67), which bounds their wait behind other partitions in turns rather than cycles, and the admission testbench does not follow the turn, so its order checks skip such a request while the pool is below two.
 - Admission order: every admission test now runs the order checks of section 7.1. The weighted class keeps two orders, for the current pointer and the next partition, and still idles one cycle when the pointer moves on by more than one partition or when the second order's winner is the op at the bank input. Four departures are stated in section 7.1 (a group winner blocked by the window hides its group for one cycle, a partition that leaves the urgent class is in neither class for one pick, a held op stays while the replacing write has no write slot, a reserved op at the input is replaced only by an urgent lookup), and the testbench excuses them over windows of two to four cycles, which could hide a real fault inside them. It excuses in the same way a held op that stays while a woken retried request without a grant stands in a group of 16 beside a ready request. Eight weighted partitions at one bank take 0.886 lines per cycle (`top_hit_throughput_weighted_b1`), against the 0.9 that the requirements set for hits spread over the banks, and the test is listed in `dv/known_failures.txt`.
 - The share unit's owed count O_p departs from the minimum bucket after a forced line taken from a bucket below one line, by up to four lines until the refill repays the debt (Specification, section 7.6, DR-62). An exact signed count was built and made four share tests worse, so it is not used. The excess hold of section 8.3 (no excess pick or issue while an unforced guaranteed line of the other channel is in AxVALID) costs 2.1% to 4.2% of the port's lines on a memory that takes AR and AW in one cycle, and while partitions with and without a minimum, or a guaranteed and an excess partition, both have candidates, the excess turns between the channels let a channel idle while the other has the turn (DR-77, DR-87). The equal split is still missed in the memory port test `memport_hold_split_mixed` (DR-78). The read-wait bound of section 8.5 holds only while the requester's forced lines stay below its share of the issues (DR-61), and no test covers DR-61 or DR-63.
 - The write-back entry grant order of section 7.7 of the specification and the pool turn of section 7.3 were not reviewed after they were built. Under the grant order a fill of a partition with `PART_BW.MIN` 0 takes a free entry only when no owed fill of its bank has been left waiting for 16 cycles, and otherwise waits for a forced drain; no test measures that wait. A pool turn ends whenever its partition is at its maximum or held by the share hold, so a partition whose hold keeps toggling can lose its turns.
@@ -244,7 +245,7 @@ and left open.
 - Forced drain: a fill that needs two write-back entries is now passed over while only its own partition's entries are left, and the entry it held is freed, so such a fill can lose its progress more than once and is bounded only by its tokens.
 - A lone request on an ingress address channel waits one cycle for the registered turn. Its effect on throughput under mixed traffic was not measured.
 - Planted faults: M35 (the walker's set register reset to the last set) is waived, because every walk loads the register before its first op and no port shows the fault. M38 is proved equivalent at the two-partition build only. The sweeper has no planted fault of its own, since the draw over its file fell on operand registers.
-- Layout: miss handling, admission and ingress are laid out only at reduced sizes, so the miss unit's RAM macros are never placed, and the full top is not laid out. The memory port and miss handling were not laid out again after the excess turns of section 8.3 and the waiting count of section 7.6 changed their RTL, so their layout rows are of revision 9c559ee. The thinnest margins are ingress's setup at WC (+46.7 ps) and the bank's hold at BC (+3.6 ps).
+- Layout: miss handling, admission and ingress are laid out only at reduced sizes, so the miss unit's RAM macros are never placed, and the full top is not laid out. The thinnest margins are ingress's setup at WC (+46.7 ps) and the bank's hold at BC (+3.6 ps).
 - The pool induction took 828 s on a loaded machine with the pool turn property, and the reserved-minimum proof up to 490 s. Every proof task is limited to 2,400 s.
 - The reference model is exact up to its limits of serializations per line. Past them a line is checked read by read against the values section 6.3 of the specification allows, without holding all reads to one order or same-ID writes to their order, and bytes covered by more than five overlapping partial writes are not checked until written again. Two reads of one ID to one line are not held to their order.
 - The message protocol model runs with two request table entries, because three did not finish within five minutes. Neither model checks liveness beyond stuck states, and three rules of the specification (write merges into a pending MSHR, released writes merging into a non-installing MSHR, the match-again allocation) are not modelled.
