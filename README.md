@@ -78,13 +78,13 @@ work over `JOBS` processes, which is `nproc` unless set. The tools each
 target uses, with their versions, are listed in `tools/README.rst`.
 
 A clean clone of this revision's RTL and tests ran `.ci/run`, which calls
-`make ci`, with an empty `HOME` in 44 minutes on this eight-core machine,
-while a gate-level run and layout runs took about three of its cores; an
-earlier revision took 30 minutes 32 seconds with no other load. The
-longest steps are the Verilator build of the default top and the
-planted-fault runs. From the processor time of each target, a machine with
-two cores is expected to take about 90 minutes, within CI's two-hour limit;
-that was not run. Each test and coverage build log ends
+`make ci`, with an empty `HOME` in 40 minutes on this eight-core machine,
+while a gate-level run took one core and up to 12 GiB beside it for its
+first 31 minutes; an earlier revision took 30 minutes 32 seconds with no
+other load. The longest steps are the Verilator build of the default top
+and the planted-fault runs. From the processor time of each target, a
+machine with two cores is expected to take about 90 minutes, within CI's
+two-hour limit; that was not run. Each test and coverage build log ends
 with its wall-clock and processor seconds.
 
 | Target | What it does | CI |
@@ -114,13 +114,14 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 | The same streams with dirty victims, R plus W beats per cycle | 85% | 100.0% at every stride, the regulator's cap at its reset shares | `make test` (`top_miss_stride_*_dirty`) |
 | Miss within its partition's reserved minimum, handshake to MSHR entry | 16 cycles | worst 13 cycles, 12 with fills and quota pressure, 12 with every bank saturated and a streaming tenant holding the spare MSHRs; with every condition of the specification judged from port events under a latency-class and a streaming tenant, 234 of 300 misses qualify and the slowest enters in 13 cycles | `make test` (`top_min_entry`, `top_min_entry_stress`, `top_min_entry_loaded`, `top_min_entry_bound`) |
 | Bandwidth shares, memory oversubscribed, worst 8,192-cycle window against the expected share | 5% | 0.5% (90/10, DR-12), 0.1% (two partitions, one line every 3 cycles), 1.2% (two, dirty victims, every 5 cycles), 0.2% (four, every 2 cycles, writes), 0.5% (four, MIN below MAX), 0.4% (four, every 5 cycles, mixed), 0.6% (eight, every 5 cycles), 4.8% (eight, every 2 cycles), 4.3% (eight, writes, every 3 cycles), 4.5% (eight, one partition alone and then joined, after the join), 0.2% (two, partial-write misses over dirty lines, every 3 cycles), 1.7% (the same with four WBB entries a bank), 0.3% (the same with shared sets), 3.2% and 2.5% (a reader at MIN 192 beside a MIN 0 partition that half writes in bypass mode, on a memory that takes AR first and one that draws AR or AW), 1.0% (the same beside a MIN 1 partition, AR first); six cases missed, see known issues | `make test` (`top_share_*`) |
+| Lone weighted read beside another partition's stream of its set, AR handshake to first R beat | the bound of specification section 7.1, 79 cycles in this case | worst 26 cycles over 12 reads at three builds; 68 with its partition's own hits to other sets outstanding; 55 with two partitions streaming the set | `make test` (`top_window_lone*`) |
 | Monitor miss curves against the full-cache LRU figure, every way count with 1,000 misses | 10% | 0.0% for loops, Zipf reuse and streams at 1 in 128, 16 and 4 sampling, with traffic that repeats every set; 33.2% worst with Zipf reuse over lines on random sets at 1 in 128 (missed, see known issues) | `make test` (`top_monitor_curve_*`) |
 | Address-range clean with other partitions' reserved minima holding every miss slot | | done in 811 cycles | `make test` (`top_clean_min_hold`) |
 | Memory port alone, 64 MSHRs recycling, 128-cycle latency | | 88.9% busy | `make test` (`memport_busy_b4_p64`) |
-| Unit and top-level tests | | 305 tests: 294 passed, 0 failed, 11 listed known failures (148 in the simulator and 146 in the Verilator coverage runs passed) | `make test`, `make coverage` |
+| Unit and top-level tests | | 321 tests: 310 passed, 0 failed, 11 listed known failures (162 in the simulator and 148 in the Verilator coverage runs passed) | `make test`, `make coverage` |
 | Planted faults (deliberate test bugs), 36 over the eight units | | 36 in the table: 33 killed, 2 proved equivalent with eqy (M09, M38), 1 waived (M35, see known issues) | `make mutants` |
 | Formal properties of the formal build | | proved by PDR: allocator masks disjoint, miss-slot quotas and reserved grants, request table limits at the flags; by k-induction (depth 4): the pool count; bounded: whole-ingress table limits (10), ingress per-ID order with no loss or duplicate (11), bank placement and same-set window (16), exact occupancy (18), a miss below its reserved minimum entering an MSHR within the bound of the specification, over admission, one bank and its miss unit (24) | `make formal` |
-| Line and branch coverage of the RTL, cover points of the verification plan | 90%, every point | 99.6% of lines (3,863 of 3,877), 99.6% of branches (1,414 of 1,420), 38 of 42 cover-point rows (nine points listed as unhit, see known issues) | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the verification plan | 90%, every point | 99.7% of lines (3,977 of 3,989), 99.7% of branches (1,443 of 1,448), 38 of 42 cover-point rows (nine points listed as unhit, see known issues) | `make coverage` |
 | Message protocol model (two request entries, one set, two ways, three lines, two partitions, two MSHRs, one WBB entry) | | no error, 8,306,157 states | `make model` |
 | Bank pipeline protocol model, cycle by cycle | | no error, 3,561,672 states | `make model` |
 
@@ -202,17 +203,16 @@ setup or hold slack at either corner.
 
 `make gate`, also part of `make pnr`, synthesizes the full top flat at the
 layout build, because the netlist of `make synth` keeps the units whole at
-the default build. On the revision before the pool turn's entry and
-partition registers were given a reset, that netlist has 1,307,070 cells,
-211,501 registers and 181 macros (935 s on two threads). In the top
-testbench, with the ASAP7 cell models, timing checks off and behavioral
-models of the macro cells, it passes `top_smoke` (seed 1, 45 checks,
-2,572 s, a peak of 11.8 GiB), and it failed the start from X: the control
-outputs went unknown once the banks' initialization ended, because those
-two registers started at X. With the reset, the netlist synthesized by
-`make gate` at this revision leaves reset with every control output known
-when every register starts at X (256 cycles checked), run with the
-command of `make gate`. `top_smoke` was not repeated on that netlist.
+the default build. At this revision that netlist has 1,352,785 cells,
+212,517 registers and 181 macros (1,488 s on two threads). With the ASAP7
+cell models, timing checks off and behavioral models of the macro cells,
+it leaves reset with every control output known when every register starts
+at X (256 cycles checked), run with the command of `make gate`. Its
+`top_smoke` run was stopped after 37 minutes, unfinished, to keep memory
+for the CI run beside it, so no top-level test has passed on this
+revision's netlist. The netlist of an earlier revision, before the pool
+turn's registers were given a reset, passed `top_smoke` (seed 1, 45
+checks, 2,572 s, a peak of 11.8 GiB).
 
 The allocation engine is also run at gate level in the simulator, with the
 ASAP7 cell models and their timing checks off. Its synthesized and routed
@@ -227,7 +227,7 @@ reset).
 Each line below is a check not yet run, a missed target or a weakness found
 and left open.
 
-- Gate-level runs of the full top (`make gate`) were not repeated at this revision, whose RTL changed in admission, miss handling and the memory port. The last runs, at the revision before the pool turn's registers were given a reset and at the revision of that reset, are described under Layout. They cover one test (`top_smoke`, seed 1) on the flat netlist at the layout build rather than the default build that `make synth` times. The netlist run of `top_smoke` takes about 43 minutes and 11.8 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
+- Gate-level runs of the full top (`make gate`): at this revision the flat netlist at the layout build leaves reset with every control output known, but its `top_smoke` run was stopped unfinished, so no top-level test has passed on this revision's netlist. The last netlist to pass `top_smoke` (seed 1) is of an earlier revision. The netlist is at the layout build rather than the default build that `make synth` times, and its `top_smoke` run takes about 43 minutes and 11.8 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
 - Timing of the full top: every unit synthesized alone keeps the 235 ps margin (admission by 17 ps, the miss unit by 27 ps, the memory port by 8.3 ps), but the full top synthesized with its units kept whole misses it by 127 ps at this revision (`make synth`, 1,375,235 cells), against 48 ps before this revision's changes to miss handling, admission and the memory port. Its four latest paths run inside admission, from bank 1's dispatch register (`m_op_partition`) to the held rank of the pick of banks 1 and 3 (`held_rank_reg`), 113 to 127 ps short. The same admission RTL, with the memory port and miss handling before their last share changes, missed by 46 ps at revision f67fe61 with the same kind of path, and revision b2aa20b, before a reserved op at the bank input was kept there against weighted ops, kept the margin by 13 ps. The estimate of this path therefore moves by tens of picoseconds with changes elsewhere in the design, and only one run was made at this revision. The fill op now leaves miss handling from registers and the first pick stage orders its groups both without and after a take, so the paths from a bank's selected MSHR and from the take to the group candidates (`later_cand`), which missed by up to 137 ps, are no longer among the latest. The latest path to the ports keeps 423 ps (`m_axi_awaddr`). Meeting the margin needs a shorter path from admission's dispatch registers to the held rank of its pick.
 - Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 27 ps and the memory port by 8.3 ps.
 - `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles and is listed in `dv/known_failures.txt`.
