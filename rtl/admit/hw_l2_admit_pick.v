@@ -456,17 +456,22 @@ module hw_l2_admit_pick #(
   // older urgent lookup before an urgent one, any urgent lookup or a nearer or
   // older normal op before a normal one. A held retried op that has lost its
   // grant is withdrawn, since without one it would retry.
+
+  // The held partition is also kept one-hot, so that its grant and class are
+  // looked up without the fan-out of m_op_partition on the load path.
+  reg [NUM_PARTITIONS-1:0] held_onehot_reg;
+
   wire held_write = (m_op_code == `HW_L2_OP_WRITE) || (m_op_code == `HW_L2_OP_MOVE_WRITE);
   wire held_lookup = (m_op_code == `HW_L2_OP_READ) || (m_op_code == `HW_L2_OP_WRITE);
   wire held_needs_grant = (m_op_code != `HW_L2_OP_MOVE_WRITE);
-  wire held_grant = held_needs_grant && part_bit(grant_hold, m_op_partition);
+  wire held_grant = held_needs_grant && |(grant_hold & held_onehot_reg);
   wire held_ok = waiting && (!retry_reg || held_grant);
 
   wire urgent_first = !urgent_newest && (urgent_pick[RANK_LSB+:ENTRY_W] < held_rank_reg);
   wire read_first = !read_newest && (read_pick[RANK_LSB+:ENTRY_W] < held_rank_reg);
   // The held op is judged by its partition's present urgency, so a partition
   // that leaves the urgent class does not keep its op ahead of urgent ones.
-  wire held_urgent = held_lookup && part_bit(urgent_now, m_op_partition);
+  wire held_urgent = held_lookup && |(urgent_now & held_onehot_reg);
   // A reserved op is replaced only by an urgent lookup. A weighted op of
   // another partition in its place would move the pointer past its
   // partition when taken.
@@ -489,7 +494,7 @@ module hw_l2_admit_pick #(
   wire [OP_W-1:0] first_op = first_pick[OP_LSB+:OP_W];
   wire first_write = (first_op == `HW_L2_OP_WRITE) || (first_op == `HW_L2_OP_MOVE_WRITE);
   wire [CAND_W-1:0] pick = use_read ? read_pick : first_pick;
-  wire pick_newest = use_read ? read_newest : use_urgent ? urgent_newest : normal_newest;
+  wire first_newest = use_urgent ? urgent_newest : normal_newest;
 
   wire [ENTRY_W-1:0] pick_index = pick[ENTRY_LSB+:ENTRY_W];
   wire [OP_W-1:0] pick_op = pick[OP_LSB+:OP_W];
@@ -528,7 +533,7 @@ module hw_l2_admit_pick #(
 
   // Latency bit looked up for both sources, so the load selects last
   wire pick_latency = part_bit(cfg_latency_class, pick_part);
-  wire held_latency = part_bit(cfg_latency_class, m_op_partition);
+  wire held_latency = |(cfg_latency_class & held_onehot_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -554,18 +559,31 @@ module hw_l2_admit_pick #(
     m_op_latency <= load ? pick_latency : held_latency;
   end
 
+  always @(posedge clk) begin
+    if (load) begin
+      held_onehot_reg <= {{(NUM_PARTITIONS - 1) {1'b0}}, 1'b1} << pick_part;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Rank of the held op
   // ---------------------------------------------------------------------------
   // Group winners carry the rank of the previous cycle, so the held rank is
   // kept one cycle behind as well and aged by the completion of the cycle
   // before. The newest candidate already carries the rank of its own cycle.
-  wire [ENTRY_W-1:0] rank_source = load ? pick[RANK_LSB+:ENTRY_W] : held_rank_reg;
-  wire rank_ages = done_valid && (rank_source > done_rank) && !(load && pick_newest);
+  // Every source is aged before the selects, so that the load comes last.
+  wire [ENTRY_W-1:0] read_rank = read_pick[RANK_LSB+:ENTRY_W];
+  wire [ENTRY_W-1:0] first_rank = first_pick[RANK_LSB+:ENTRY_W];
+  wire read_ages = done_valid && (read_rank > done_rank) && !read_newest;
+  wire first_ages = done_valid && (first_rank > done_rank) && !first_newest;
   wire held_ages = done_valid && (held_rank_reg > done_rank);
+  wire [ENTRY_W-1:0] read_rank_aged = read_rank - (read_ages ? RANK_ONE : {ENTRY_W{1'b0}});
+  wire [ENTRY_W-1:0] first_rank_aged = first_rank - (first_ages ? RANK_ONE : {ENTRY_W{1'b0}});
+  wire [ENTRY_W-1:0] held_rank_aged = held_rank_reg - (held_ages ? RANK_ONE : {ENTRY_W{1'b0}});
+  wire [ENTRY_W-1:0] pick_rank_aged = use_read ? read_rank_aged : first_rank_aged;
 
   always @(posedge clk) begin
-    held_rank_reg <= rank_source - (rank_ages ? RANK_ONE : {ENTRY_W{1'b0}});
+    held_rank_reg <= load ? pick_rank_aged : held_rank_aged;
   end
 
   // Recalled op: the dropped op with its aged rank
@@ -582,7 +600,7 @@ module hw_l2_admit_pick #(
     recall_wbb_reg <= held_wbb;
     recall_cand_reg <= {
       m_op_entry,
-      held_rank_reg - (held_ages ? RANK_ONE : {ENTRY_W{1'b0}}),
+      held_rank_aged,
       m_op_partition - rr_base,
       m_op_partition,
       m_op_set,
