@@ -173,10 +173,18 @@ module hw_l2_admit_pick #(
   // previous cycle and against the partition after it. When the base moves
   // further, a group winner of a partition that it passed may hide older
   // entries of any partition, so the weighted class waits one cycle.
+  // Every compare is made for both outcomes of the weight check, which then
+  // only selects.
   wire [PART_W-1:0] base_after = base_used_reg + PART_ONE;
   wire after_idle = (base_idle == base_after);
-  wire after_taken = (base_taken == base_after);
-  wire use_same = taken ? (base_taken == base_used_reg) : (base_idle == base_used_reg);
+  wire same_idle = (base_idle == base_used_reg);
+  wire same_stay = (m_op_partition == base_used_reg);
+  wire same_move = (m_op_partition + PART_ONE == base_used_reg);
+  wire after_stay = (m_op_partition == base_after);
+  wire after_move = (m_op_partition + PART_ONE == base_after);
+  wire after_taken = m_op_urgent ? after_idle : stay_taken ? after_stay : after_move;
+  wire same_taken = m_op_urgent ? same_idle : stay_taken ? same_stay : same_move;
+  wire use_same = taken ? same_taken : same_idle;
   wire use_next = taken ? after_taken : after_idle;
 
   // A group winner that was granted in the request table and has lost its
@@ -346,7 +354,7 @@ module hw_l2_admit_pick #(
   // Nearest partition and oldest normal, in both orders
   // ---------------------------------------------------------------------------
   // Each order is checked and sorted on its own and at most one is in use,
-  // so the take gates only the valid terms and the results merge by OR.
+  // so the take gates only the results of each order, which merge by OR.
   // Candidates carry their distance from the base of the previous cycle,
   // and one less counts from the partition after it.
   wire [PART_W-1:0] held_rel_same = m_op_partition - base_used_reg;
@@ -396,7 +404,7 @@ module hw_l2_admit_pick #(
 
         assign rel[cand*PART_W+:PART_W] = fields[REL_LSB+:PART_W] - rel_offset;
         assign lookup_urgent[cand] = is_lookup && part_bit(urgent_now, fields[PART_LSB+:PART_W]);
-        assign ok[cand] = valid_all[cand] && !in_register && !blocked && granted && in_use;
+        assign ok[cand] = valid_all[cand] && !in_register && !blocked && granted;
       end
 
       for (cand = 0; cand < ALL_CANDS; cand = cand + 1) begin : g_order
@@ -434,10 +442,10 @@ module hw_l2_admit_pick #(
         end
       end
 
-      assign view_any[view] = |ok;
-      assign view_newest[view] = win[NEWEST];
-      assign view_urgent[view] = |(win & lookup_urgent);
-      assign view_pick[view*CAND_W+:CAND_W] = pick_fields;
+      assign view_any[view] = in_use && (|ok);
+      assign view_newest[view] = in_use && win[NEWEST];
+      assign view_urgent[view] = in_use && (|(win & lookup_urgent));
+      assign view_pick[view*CAND_W+:CAND_W] = {CAND_W{in_use}} & pick_fields;
       assign view_first[view] = (pick_rel < held_rel) ||
           ((pick_rel == held_rel) && !win[NEWEST] && (pick_fields[RANK_LSB+:ENTRY_W] < held_rank_reg));
     end
