@@ -466,7 +466,8 @@ module hw_l2_admit_pick #(
   // grant is withdrawn, since without one it would retry.
 
   // The held partition is also kept one-hot, so that its grant and class are
-  // looked up without the fan-out of m_op_partition on the load path.
+  // looked up without the fan-out of m_op_partition on the load path. Like
+  // m_op_partition it has no reset, and it matches it from the first load on.
   reg [NUM_PARTITIONS-1:0] held_onehot_reg;
 
   wire held_write = (m_op_code == `HW_L2_OP_WRITE) || (m_op_code == `HW_L2_OP_MOVE_WRITE);
@@ -567,6 +568,7 @@ module hw_l2_admit_pick #(
     m_op_latency <= load ? pick_latency : held_latency;
   end
 
+  // Held partition, one-hot
   always @(posedge clk) begin
     if (load) begin
       held_onehot_reg <= {{(NUM_PARTITIONS - 1) {1'b0}}, 1'b1} << pick_part;
