@@ -481,9 +481,11 @@ Each bank takes one op per cycle from four sources in this priority:
 
 Admission presents the oldest urgent lookup of a bank at the bank input
 even while its set is in the window (section 6.2), and presents no other op
-to that bank while that lookup waits. While it waits, a fill or walker set
-op of its set is taken ahead of it only when that op was already waiting
-when the previous urgent lookup of the set was taken. The ops of a
+to that bank while that lookup waits. A set reservation holds urgent
+lookups back from the bank input as section 7.1 describes. While the
+lookup waits, a fill or walker set op of its set is taken ahead of it only
+when that op was already waiting when the previous urgent lookup of the
+set was taken. The ops of a
 contended set therefore alternate between urgent lookups and the fills and
 walker ops that yielded to them.
 
@@ -918,22 +920,33 @@ no longer ready in the weighted class. When no reservation stands, the
 bank reserves the set of the flagged request that comes first in entry
 order after the last holder, so reservations go round the flagged requests
 in turn. A reservation starts two cycles after the take that flagged its
-request at the earliest. While it stands, the weighted-class requests of
-other partitions to S in that bank are not dispatchable, so S drains from
-the window. Urgent lookups, fills and walker ops of S are not held. The
-reservation ends in the cycle after R is taken or is no longer ready in the
-weighted class, for example when its partition becomes urgent or a retried
-R loses its grant.
+request at the earliest. While it stands, the weighted-class requests and
+the urgent lookups of other partitions to S in that bank are not
+dispatchable, so S drains from the window. Fills and walker ops of S are
+not held. The reservation ends in the cycle after R is taken or is no
+longer ready in the weighted class, for example when its partition becomes
+urgent or a retried R loses its grant.
+
+Once S is free, R goes ahead of every other request of its bank. The
+reservation becomes due in the cycle after one in which it stands and S is
+neither in the window nor the set of the op at the bank input, and it stays
+due until it ends. While it is due, no request of the bank other than R is
+dispatchable, urgent lookups included. The op at the bank input in the
+first due cycle and the op picked in that cycle can still be taken before
+R, and after them only fills and walker ops go ahead of R (section 5.3). An
+urgent lookup of another partition to S therefore waits behind R's one op
+and the op of S presented when the reservation was set, much as it can wait
+behind any op of S that another partition has taken.
 
 After the reservation is set, at most one op of another partition to S is
 taken, the one already picked or at the bank input, and S leaves the window
 within six cycles of the last take of S (section 5.3). The bounds below
 hold for a read R while it stays ready in the weighted class, its partition
-p has no older request in the bank, no urgent lookup, fill or walker op of
-S is taken and no departure listed below hides R's group of 16 entries. For
-each partition other than p that has a weighted-class request in the bank
-while R waits, take the largest max(``PART_CTRL.WEIGHT``, 1) that it has
-while R waits. N is the sum of these.
+p has no older request in the bank, no fill or walker op of S is taken and
+no departure listed below hides R's group of 16 entries. For each partition
+other than p that has a weighted-class request in the bank while R waits,
+take the largest max(``PART_CTRL.WEIGHT``, 1) that it has while R waits. N
+is the sum of these.
 
 * A flagged R holds the reservation once at most ``REQ_ENTRIES`` - 1
   reservations of other requests of the bank have ended. Each of them ends
@@ -941,11 +954,13 @@ while R waits. N is the sum of these.
   conditions hold for that request, or when its request is no longer ready
   in the weighted class.
 * Once R holds the reservation and S has been out of the window and off the
-  bank input for two cycles, the bank takes at most N + 2 weighted-class
-  ops of other partitions before R.
+  bank input in one cycle, the bank takes at most two ops of admission
+  before R. This bound also holds for a write R and for a partition with
+  older requests in the bank.
 * Counted from the cycle R is ready, and while no other request of the bank
   is flagged or holds the reservation, the bank takes at most 2N + 16
-  weighted-class ops of other partitions before R.
+  weighted-class ops of other partitions before R. A flag set by a take of
+  R's own partition does not void this bound.
 
 With one partition at weight 1 streaming S and one at weight 8 streaming
 other sets, N is 9 and at most 34 weighted-class ops of other partitions
@@ -990,9 +1005,9 @@ Four cases depart from this order:
   write slot, even when an older request of its own partition has become a
   candidate.
 * A reserved op that waits at the bank input is replaced only by an urgent
-  lookup, even when a nearer partition or an older request of its own
-  partition has a candidate. It is still withdrawn when it loses its grant
-  or, as a write, the write slot.
+  lookup, and only at the first pick after its load, even when a nearer
+  partition or an older request of its own partition has a candidate. It is
+  still withdrawn when it loses its grant or, as a write, the write slot.
 * A group winner whose set has entered the window, is the set of the op
   just loaded or has been reserved for another partition since the request
   table judged it is skipped at the pick and hides the rest of its group for
@@ -1119,6 +1134,7 @@ later of the AW and W handshakes.
 * No other urgent lookup of L's set is taken at the bank input from 24
   cycles before L's handshake until L is taken.
 * No mask commit hold that began before cycle 3 is in force in cycle 3.
+* No set reservation of b stands from L's handshake until L is taken.
 * ``STATUS.INIT_DONE`` is set.
 
 Fills, walker set ops and the ops of other partitions in L's set are not
@@ -1126,7 +1142,10 @@ conditions, because the rules of section 5.3 bound them. A commit hold that
 begins in cycle 3 or later does not stop L (section 6.5). One that began
 earlier lasts until the urgent lookup it exempts in every bank has been
 taken and has made its last tag write, which can take eleven cycles, so it
-is a condition. The worst case is listed below.
+is a condition. A set reservation holds L while it is due, and holds L of
+the reserved set until the reserved request has been taken and its window
+has ended (section 7.1), so it is a condition as well. The worst case is
+listed below.
 
 +-------+-------------------------------------------------------------------+
 | Cycle | Step                                                              |
@@ -1169,8 +1188,8 @@ way taken in cycle 2, a walker op and a fill of other sets taken in cycles
 
 A request that fails a condition is still served, without this bound. The
 conditions exclude only other urgent requests that compete with L for the
-same bank input or set, and commit holds that began before L was
-presented.
+same bank input or set, set reservations, and commit holds that began
+before L was presented.
 
 Older urgent lookups are limited by the cycle of their take, not by their
 number. Before cycle 3 the bank input may take any op, so older lookups
@@ -1218,8 +1237,8 @@ grant nor toward the partition's weight.
 The order at the bank input is defined on the candidates of each pick. A
 lookup of bank b is a candidate of the pick of cycle t when its partition
 was urgent in cycle t - 1 and is urgent in cycle t, a retried request has a
-grant possible from the counts at the start of cycle t, and one of the
-following holds:
+grant possible from the counts at the start of cycle t, no set reservation
+of b holds it in cycle t (section 7.1), and one of the following holds:
 
 * in cycle t - 1 the request table held it ready (chains released, write
   data present, a retried request with a grant possible after the events of
