@@ -931,9 +931,9 @@ Once S is free, R goes ahead of every other request of its bank. The
 reservation becomes due in the cycle after one in which it stands and S is
 neither in the window nor the set of the op at the bank input, and it stays
 due until it ends. While it is due, no request of the bank other than R is
-dispatchable, urgent lookups included. The op at the bank input in the
-first due cycle and the op picked in that cycle can still be taken before
-R, and after them only fills and walker ops go ahead of R (section 5.3). An
+dispatchable, urgent lookups included, and no pick loads another op. Only
+the op at the bank input in the first due cycle can still be taken before
+R, and after it only fills and walker ops go ahead of R (section 5.3). An
 urgent lookup of another partition to S therefore waits behind R's one op
 and the op of S presented when the reservation was set, much as it can wait
 behind any op of S that another partition has taken.
@@ -954,7 +954,7 @@ is the sum of these.
   conditions hold for that request, or when its request is no longer ready
   in the weighted class.
 * Once R holds the reservation and S has been out of the window and off the
-  bank input in one cycle, the bank takes at most two ops of admission
+  bank input in one cycle, the bank takes at most one op of admission
   before R. This bound also holds for a write R and for a partition with
   older requests in the bank.
 * Counted from the cycle R is ready, and while no other request of the bank

@@ -156,9 +156,10 @@ module hw_l2_admit_chk #(
   // ---------------------------------------------------------------------------
   // The candidates of a pick come from the request table of the previous
   // cycle, the request accepted then and the op withdrawn then. The oldest
-  // one that is still urgent and granted is expected at the bank input in
-  // the next cycle, unless the op at the input is older and stays, or one of
-  // the three departures of the order applies. Age is the reference order.
+  // one that is still urgent and granted, and not held by a set reservation,
+  // is expected at the bank input in the next cycle, unless the op at the
+  // input is older and stays, or one of the three departures of the order
+  // applies. Age is the reference order.
   localparam int GROUP_SIZE = (REQ_ENTRIES > 16) ? 16 : REQ_ENTRIES;
   localparam int NO_ENTRY = -1;
 
@@ -190,13 +191,53 @@ module hw_l2_admit_chk #(
     return (code == OP_READ) || (code == OP_WRITE);
   endfunction
 
+  // Reservation state, kept here because the urgent order depends on it. A
+  // reservation is due from the cycle after one in which it stood and its
+  // set was neither in the window nor at the bank input, until it ends.
+  logic [NUM_BANKS-1:0] reserve_busy;
+  logic [NUM_BANKS-1:0] reserve_due_q;
+  logic [NUM_BANKS-1:0] reserve_due;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      reserve_busy[b] = m_op_valid[b] &&
+          (m_op_set[b*SET_W+:SET_W] == reserve_set[b*SET_W+:SET_W]);
+      for (int s = 0; s < WIN_SLOTS; s++) begin
+        if (s_window_valid[b*WIN_SLOTS+s] &&
+            (s_window_set[(b*WIN_SLOTS+s)*SET_W+:SET_W] == reserve_set[b*SET_W+:SET_W])) begin
+          reserve_busy[b] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign reserve_due = reserve_valid & reserve_due_q;
+
+  always_ff @(posedge clk) begin
+    reserve_due_q <= rules_off ? '0 : reserve_valid & (reserve_due | ~reserve_busy);
+  end
+
+  // A reservation holds the lookups of other partitions to its set, and a
+  // due one holds every request of its bank but its own
+  function automatic bit reserve_holds(int b, int e);
+    if (!reserve_valid[b]) return 1'b0;
+    if (reserve_due[b]) return e != int'(reserve_entry[b*ENTRY_W+:ENTRY_W]);
+    return (entries[e].set == reserve_set[b*SET_W+:SET_W]) &&
+        (entries[e].partition != reserve_partition[b*6+:6]);
+  endfunction
+
   function automatic bit bank_urgent(int b, int e);
     return urgent_vector[b*NUM_PARTITIONS+int'(entries[e].partition)];
   endfunction
 
-  function automatic bit still_ok(int b, int e);
+  function automatic bit class_ok(int b, int e);
     return bank_urgent(b, e) &&
         (!entry_retry[e] || grant_hold[b*NUM_PARTITIONS+int'(entries[e].partition)]);
+  endfunction
+
+  // An op already at the bank input is not held back by a reservation
+  function automatic bit still_ok(int b, int e);
+    return class_ok(b, e) && !reserve_holds(b, e);
   endfunction
 
   task automatic judge_order();
@@ -262,7 +303,7 @@ module hw_l2_admit_chk #(
           held = now;
           held_write = (m_op_code[b*3+:3] == OP_WRITE);
           held_ok = !taken[b] && is_lookup(m_op_code[b*3+:3]) && entries[now].valid &&
-              still_ok(b, now);
+              class_ok(b, now);
         end
 
         for (int e = 0; e < REQ_ENTRIES; e++) begin
@@ -477,16 +518,13 @@ module hw_l2_admit_chk #(
   // ---------------------------------------------------------------------------
   // A reservation names a request of its bank, partition and set that is in
   // the request table and not in flight, so it never outlives its entry. No
-  // op of the weighted class of another partition is picked for the set
-  // while it stands, and a reserved read at the bank input is replaced only
-  // by an urgent lookup. Once the set has been out of the window and off the
-  // bank input for two cycles, a reserved read of a partition with no older
-  // request in the bank is taken before the bank takes one round of weighted
-  // ops of the other partitions, that is the sum of the largest weights seen
-  // meanwhile of those with weighted requests in the bank (a weight of 0
-  // counts as 1), and two ops picked before its partition came first.
-  // Flagged requests take the reservation in turn, so a flagged request
-  // waits for at most REQ_ENTRIES - 1 reservations of other requests.
+  // op of another partition is picked for the set while it stands, and a
+  // reserved read at the bank input is replaced only by an urgent lookup.
+  // A due reservation lets no pick load another op, so the bank takes at
+  // most the op at its input in the first due cycle before the reserved
+  // request. Flagged requests take the reservation in turn, so a flagged
+  // request waits for at most REQ_ENTRIES - 1 reservations of other
+  // requests.
   bit in_flight[REQ_ENTRIES];
   logic [NUM_BANKS-1:0] reserve_valid_q;
   logic [NUM_BANKS*6-1:0] reserve_partition_q;
@@ -513,66 +551,26 @@ module hw_l2_admit_chk #(
     wire [5:0] held_partition = reserve_partition[b*6+:6];
     wire [SET_W-1:0] held_set = reserve_set[b*SET_W+:SET_W];
     bit names_entry;
-    bit set_busy;
-    bit bounded;
-    logic [NUM_PARTITIONS-1:0] active_now;
-    logic [NUM_PARTITIONS-1:0] active_seen;
-    int round_takes;
-    int free_cycles;
-    int other_takes;
-    int weight_now[NUM_PARTITIONS];
-    int weight_seen[NUM_PARTITIONS];
+    int due_takes;
+    logic due_pick_q;
+    logic [ENTRY_W-1:0] due_entry_q;
 
     always_comb begin
       automatic entry_t held = entries[held_entry];
       names_entry = held.valid && !in_flight[held_entry] && (held.partition == held_partition) &&
           (held.set == held_set) && ((NUM_BANKS == 1) || (int'(held.bank) == b));
-      set_busy = m_op_valid[b] && (m_op_set[b*SET_W+:SET_W] == held_set);
-      for (int s = 0; s < WIN_SLOTS; s++) begin
-        if (s_window_valid[b*WIN_SLOTS+s] &&
-            (s_window_set[(b*WIN_SLOTS+s)*SET_W+:SET_W] == held_set)) begin
-          set_busy = 1'b1;
-        end
-      end
-      bounded = held.valid && !held.write;
-      active_now = '0;
-      for (int e = 0; e < REQ_ENTRIES; e++) begin
-        if (entries[e].valid && ((NUM_BANKS == 1) || (int'(entries[e].bank) == b))) begin
-          if ((entries[e].partition == held_partition) && (entries[e].order < held.order)) begin
-            bounded = 1'b0;
-          end
-          if ((entries[e].partition != held_partition) &&
-              !urgent_vector[b*NUM_PARTITIONS+int'(entries[e].partition)]) begin
-            active_now[entries[e].partition] = 1'b1;
-          end
-        end
-      end
-      round_takes = 0;
-      for (int p = 0; p < NUM_PARTITIONS; p++) begin
-        weight_now[p] = (weight[p*WEIGHT_W+:WEIGHT_W] == '0) ? 1 :
-            int'(weight[p*WEIGHT_W+:WEIGHT_W]);
-        if (weight_seen[p] > weight_now[p]) weight_now[p] = weight_seen[p];
-        if (active_now[p] || active_seen[p]) round_takes += weight_now[p];
-      end
     end
 
-    // Takes of other partitions since the set has been free and the reserved
-    // read has been the oldest request of its partition in the bank
+    // Takes of other ops while the reservation is due, and the pick of a due
+    // cycle with the entry it may load
     always_ff @(posedge clk) begin
-      if (rules_off || !reserve_valid[b] || !reserve_valid_q[b] || set_busy || !bounded) begin
-        free_cycles <= 0;
-        other_takes <= 0;
-        active_seen <= '0;
-        for (int p = 0; p < NUM_PARTITIONS; p++) weight_seen[p] <= 0;
-      end else begin
-        active_seen <= active_seen | active_now;
-        for (int p = 0; p < NUM_PARTITIONS; p++) weight_seen[p] <= weight_now[p];
-        if (free_cycles < 2) free_cycles <= free_cycles + 1;
-        if ((free_cycles >= 2) && taken[b] && !m_op_urgent[b] &&
-            (m_op_partition[b*6+:6] != held_partition)) begin
-          other_takes <= other_takes + 1;
-        end
+      if (rules_off || !reserve_valid[b]) begin
+        due_takes <= 0;
+      end else if (reserve_due[b] && taken[b] && (m_op_entry[b*ENTRY_W+:ENTRY_W] != held_entry)) begin
+        due_takes <= due_takes + 1;
       end
+      due_pick_q  <= !rules_off && pick_valid[b] && reserve_due[b];
+      due_entry_q <= held_entry;
     end
 
     a_reserve_entry :
@@ -587,17 +585,22 @@ module hw_l2_admit_chk #(
 
     a_reserve_blocks :
     assert property (@(posedge clk) disable iff (rules_off)
-        pick_q[b] && reserve_valid_q[b] && !m_op_urgent[b] &&
+        pick_q[b] && reserve_valid_q[b] &&
         (m_op_set[b*SET_W+:SET_W] == reserve_set_q[b*SET_W+:SET_W]) &&
         (m_op_partition[b*6+:6] != reserve_partition_q[b*6+:6]) |-> 1'b0)
     else $error("admit: bank %0d picked set %0d, which is reserved for partition %0d", b,
                 m_op_set[b*SET_W+:SET_W], reserve_partition_q[b*6+:6]);
 
-    a_reserve_bound :
+    a_reserve_due_pick :
     assert property (@(posedge clk) disable iff (rules_off)
-        reserve_valid[b] |-> other_takes <= round_takes + 2)
-    else $error("admit: bank %0d reserved entry %0d waits after %0d takes of other partitions",
-                b, held_entry, other_takes);
+        due_pick_q |-> m_op_entry[b*ENTRY_W+:ENTRY_W] == due_entry_q)
+    else $error("admit: bank %0d loaded entry %0d while the reservation of entry %0d was due", b,
+                m_op_entry[b*ENTRY_W+:ENTRY_W], due_entry_q);
+
+    a_reserve_bound :
+    assert property (@(posedge clk) disable iff (rules_off) reserve_valid[b] |-> due_takes <= 1)
+    else $error("admit: bank %0d reserved entry %0d waits after %0d takes while due", b,
+                held_entry, due_takes);
 
     // A retried read that has lost its grant is withdrawn like any other.
     // The waiting read is registered here, because the same check written

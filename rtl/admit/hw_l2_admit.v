@@ -226,6 +226,7 @@ module hw_l2_admit #(
   reg  [          NUM_BANKS*ENTRY_W-1:0] reserve_entry_reg;
   reg  [           NUM_BANKS*PART_W-1:0] reserve_partition_reg;
   reg  [            NUM_BANKS*SET_W-1:0] reserve_set_reg;
+  reg  [                  NUM_BANKS-1:0] reserve_due_reg;
 
   // Group winners and the newest request, per bank
   wire [       NUM_GROUPS*NUM_BANKS-1:0] group_urgent_valid;
@@ -392,6 +393,7 @@ module hw_l2_admit #(
       .reserve_set       (reserve_set_reg),
       .reserve_partition (reserve_partition_reg),
       .reserve_entry     (reserve_entry_reg),
+      .reserve_due       (reserve_due_reg),
       .req_urgent        (req_urgent),
       .req_normal        (req_normal),
       .entry_woken       (entry_woken),
@@ -629,6 +631,7 @@ module hw_l2_admit #(
           .reserve_set      (reserve_set_reg[bank*SET_W+:SET_W]),
           .reserve_partition(reserve_partition_reg[bank*PART_W+:PART_W]),
           .reserve_entry    (reserve_entry_reg[bank*ENTRY_W+:ENTRY_W]),
+          .reserve_due      (reserve_due_reg[bank]),
           .grant_hold       (grant_hold[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .grant_load       (grant_load[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .urgent_now       (urgent_vector[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
@@ -836,6 +839,33 @@ module hw_l2_admit #(
           reserve_valid_reg[bank] <= reserve_start;
         end else begin
           reserve_valid_reg[bank] <= reserve_kept;
+        end
+      end
+
+      // Due reservation
+      // Once the reserved set is out of the window and off the bank input,
+      // the holder is the only request of the bank offered to the pick until
+      // the reservation ends. The state is registered, so the pick and the
+      // request table see it one cycle after the set is free.
+      wire [SET_W-1:0] reserve_set = reserve_set_reg[bank*SET_W+:SET_W];
+      reg reserve_busy;
+      integer reserve_slot;
+      always @* begin
+        reserve_busy = m_op_valid_int[bank] && (m_op_set[bank*SET_W+:SET_W] == reserve_set);
+        for (reserve_slot = 0; reserve_slot < WIN_SLOTS; reserve_slot = reserve_slot + 1) begin
+          if (s_window_valid[bank*WIN_SLOTS+reserve_slot] &&
+              (s_window_set[(bank*WIN_SLOTS+reserve_slot)*SET_W+:SET_W] == reserve_set)) begin
+            reserve_busy = 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          reserve_due_reg[bank] <= 1'b0;
+        end else begin
+          reserve_due_reg[bank] <= reserve_valid_reg[bank] && reserve_kept &&
+              (reserve_due_reg[bank] || !reserve_busy);
         end
       end
 

@@ -42,6 +42,7 @@ module hw_l2_admit_pick #(
     input  wire [                  SET_W-1:0] reserve_set,
     input  wire [                 PART_W-1:0] reserve_partition,
     input  wire [                ENTRY_W-1:0] reserve_entry,
+    input  wire                               reserve_due,
     // Grants and urgency from the counts at the start of the cycle, grants
     // after the take of the held op, and the write slot
     input  wire [         NUM_PARTITIONS-1:0] grant_hold,
@@ -256,7 +257,9 @@ module hw_l2_admit_pick #(
   // skipped while its set is in the exported window, is the set of the op
   // in the dispatch register, which the bank takes this cycle at the
   // earliest, or is reserved for another partition. A retried candidate
-  // needs a grant.
+  // needs a grant. The reservation checks repeat those of the request
+  // table for the newest request, the recalled op and group winners judged
+  // before the reservation changed.
   //
   // A group winner that fails these checks but has younger urgent entries
   // behind it blocks every younger candidate, because one of those entries
@@ -274,9 +277,12 @@ module hw_l2_admit_pick #(
       wire u_in_register = m_op_valid && (u_fields[ENTRY_LSB+:ENTRY_W] == m_op_entry);
       wire u_granted = !u_fields[RETRY_LSB] || part_bit(grant_hold, u_fields[PART_LSB+:PART_W]);
       wire u_still = part_bit(urgent_now, u_fields[PART_LSB+:PART_W]);
-      assign urgent_ok[cand] = urgent_valid_all[cand] && !u_in_register && u_granted && u_still;
-      assign urgent_block[cand] = urgent_valid_all[cand] && !u_in_register && !(u_granted && u_still) &&
-          urgent_more_all[cand];
+      wire u_free = !reserve_due && !(reserve_valid && (reserve_set == u_fields[SET_LSB+:SET_W]) &&
+          (reserve_partition != u_fields[PART_LSB+:PART_W]));
+      assign urgent_ok[cand] = urgent_valid_all[cand] && !u_in_register && u_granted && u_still &&
+          u_free;
+      assign urgent_block[cand] = urgent_valid_all[cand] && !u_in_register &&
+          !(u_granted && u_still && u_free) && urgent_more_all[cand];
       wire u_write = (u_fields[OP_LSB+:OP_W] == `HW_L2_OP_WRITE);
       assign read_ok[cand] = urgent_ok[cand] && !u_write;
       assign read_block[cand] = urgent_block[cand] || (urgent_ok[cand] && u_write && urgent_more_all[cand]);
@@ -382,11 +388,12 @@ module hw_l2_admit_pick #(
 
         wire reserved_other = reserve_valid && (reserve_set == set) &&
             (reserve_partition != fields[PART_LSB+:PART_W]);
+        wire solo_other = reserve_due && (fields[ENTRY_LSB+:ENTRY_W] != reserve_entry);
 
         reg blocked;
         integer slot;
         always @* begin
-          blocked = (m_op_valid && (m_op_set == set)) || reserved_other;
+          blocked = (m_op_valid && (m_op_set == set)) || reserved_other || solo_other;
           for (slot = 0; slot < WIN_SLOTS; slot = slot + 1) begin
             if (window_valid[slot] && (window_set[slot*SET_W+:SET_W] == set)) begin
               blocked = 1'b1;

@@ -78,6 +78,7 @@ module hw_l2_admit_table #(
     input  wire [          NUM_BANKS*SET_W-1:0] reserve_set,
     input  wire [         NUM_BANKS*PART_W-1:0] reserve_partition,
     input  wire [        NUM_BANKS*ENTRY_W-1:0] reserve_entry,
+    input  wire [                NUM_BANKS-1:0] reserve_due,
     // Per-entry candidates
     output wire [              REQ_ENTRIES-1:0] req_urgent,
     output wire [              REQ_ENTRIES-1:0] req_normal,
@@ -356,6 +357,7 @@ module hw_l2_admit_table #(
       reg     [          SET_W-1:0] bank_reserve_set;
       reg     [         PART_W-1:0] bank_reserve_partition;
       reg     [        ENTRY_W-1:0] bank_reserve_entry;
+      reg                           bank_reserve_due;
       reg                           bank_retry;
       reg                           bank_track_valid;
       reg                           bank_track_grant;
@@ -391,6 +393,7 @@ module hw_l2_admit_table #(
         bank_reserve_set = {SET_W{1'b0}};
         bank_reserve_partition = {PART_W{1'b0}};
         bank_reserve_entry = {ENTRY_W{1'b0}};
+        bank_reserve_due = 1'b0;
         bank_retry = 1'b0;
         bank_track_valid = 1'b0;
         bank_track_grant = 1'b0;
@@ -425,6 +428,7 @@ module hw_l2_admit_table #(
             bank_reserve_set = reserve_set[b*SET_W+:SET_W];
             bank_reserve_partition = reserve_partition[b*PART_W+:PART_W];
             bank_reserve_entry = reserve_entry[b*ENTRY_W+:ENTRY_W];
+            bank_reserve_due = reserve_due[b];
             bank_retry = out_retry[b];
             bank_track_valid = track2_valid_reg[b];
             bank_track_grant = track2_grant_reg[b];
@@ -660,8 +664,12 @@ module hw_l2_admit_table #(
       // waits for the window like every other op. A woken retried request
       // whose grant is not yet possible waits at the second stage among the
       // normal candidates, so that it never hides a younger urgent request.
-      assign req_urgent[entry] = selectable && ready && urgent && !move_reg[entry];
-      assign req_normal[entry] = selectable && !window_hit && !reserved_other &&
+      // A reservation holds urgent lookups of its set as well, and a due
+      // reservation holds every other request of the bank.
+      wire solo_other = bank_reserve_due && !holder;
+      assign req_urgent[entry] = selectable && ready && urgent && !move_reg[entry] &&
+          !reserved_other && !solo_other;
+      assign req_normal[entry] = selectable && !window_hit && !reserved_other && !solo_other &&
           ((ready && weighted) || woken_only);
       assign entry_woken[entry] = woken_only;
       assign entry_ready[entry] = selectable && ready && weighted;

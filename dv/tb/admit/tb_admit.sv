@@ -685,13 +685,17 @@ module tb_admit #(
     return 0;
   endfunction
 
-  // A set reservation of the bank for another partition holds a request of
-  // the weighted class back like the window does, exactly while it stands
+  // A set reservation of the bank for another partition holds a request
+  // back like the window does, exactly while it stands, and a due
+  // reservation holds every other request of the bank. The due state is the
+  // checker's own.
   function automatic bit reserved_other(input int e);
     int b;
     b = e_bank[e];
-    return dut.u_hw_l2_admit_chk.reserve_valid[b] &&
-        int'(dut.u_hw_l2_admit_chk.reserve_set[b*SET_W+:SET_W]) == e_set[e] &&
+    if (!dut.u_hw_l2_admit_chk.reserve_valid[b]) return 0;
+    if (dut.u_hw_l2_admit_chk.reserve_due[b])
+      return int'(dut.u_hw_l2_admit_chk.reserve_entry[b*ENTRY_W+:ENTRY_W]) != e;
+    return int'(dut.u_hw_l2_admit_chk.reserve_set[b*SET_W+:SET_W]) == e_set[e] &&
         int'(dut.u_hw_l2_admit_chk.reserve_partition[b*PART_W+:PART_W]) != e_part[e];
   endfunction
 
@@ -1093,6 +1097,7 @@ module tb_admit #(
     longint oldest_urg_any[NB];
     bit disp[NE];
     bit urg[NE];
+    bit held[NE];
     for (int b = 0; b < NB; b++) begin
       oldest_urg_lookup[b] = -1;
       oldest_urg_ser[b] = 64'h7fff_ffff_ffff_ffff;
@@ -1101,11 +1106,13 @@ module tb_admit #(
     for (int e = 0; e < NE; e++) begin
       disp[e] = 0;
       urg[e] = 0;
+      held[e] = 0;
       if (!e_valid[e]) continue;
       disp[e] = dispatchable(e);
+      held[e] = reserved_other(e);
       // Released data movements are never urgent
       urg[e] = urgent_bp(e_bank[e], e_part[e]) && is_lookup_state(e);
-      if (disp[e] && urg[e]) begin
+      if (disp[e] && urg[e] && !held[e]) begin
         if (e_serial[e] < oldest_urg_any[e_bank[e]]) oldest_urg_any[e_bank[e]] = e_serial[e];
         if (e_serial[e] < oldest_urg_ser[e_bank[e]]) begin
           oldest_urg_ser[e_bank[e]] = e_serial[e];
@@ -1128,19 +1135,20 @@ module tb_admit #(
       // blocks the others of the set like the window does
       blocked = in_list(exp_cur[b], e_set[e]) || (last_take_cyc[b] == cyc && last_take_set[b] == e_set[e]) ||
           (m_op_valid[b] && int'(m_op_set[b*SET_W+:SET_W]) == e_set[e] && int'(m_op_entry[b*ENTRY_W+:ENTRY_W]) != e);
-      if (!urg[e] && reserved_other(e)) blocked = 1;
+      if (held[e]) blocked = 1;
       // The request table releases a set chain a cycle before the model
       // does, so a request blocked in its first dispatchable cycle here may
       // already have won its group
       if (disp[e] && !urg[e] && blocked && (e_run_n[e] > 0 || !e_disp_prev[e])) e_block_cyc[e] = cyc;
       e_disp_prev[e] = disp[e];
-      if (disp[e] && urg[e] && (e == oldest_urg_lookup[b] || !blocked)) e_run_u[e]++;
+      if (disp[e] && urg[e] && !held[e] && (e == oldest_urg_lookup[b] || !blocked)) e_run_u[e]++;
       else e_run_u[e] = 0;
       if (disp[e] && !blocked) e_run_n[e]++;
       else e_run_n[e] = 0;
       urg_lookup_n[e] = urg[e];
       // An older urgent request still to be dispatched spoils the bound of e
       if (e_takes[e] == 0 && oldest_urg_any[b] < e_serial[e]) e_bnd[e] = 0;
+      if (e_takes[e] == 0 && dut.u_hw_l2_admit_chk.reserve_valid[b]) e_bnd[e] = 0;
       // Judged at the handshake as well as at the dispatch: a request that
       // enters its minimum only later cannot be bounded from its handshake
       if (e_takes[e] == 0 && (hg(b, e_part[e]) >= c_min[e_part[e]] || pool_of(b, 0) < 0)) e_bnd[e] = 0;
@@ -2524,6 +2532,155 @@ module tb_admit #(
     for (int p = Q; p < Q + 2 + others && p < NP; p++) c_w[p] = 1 + (p % 4);
   endtask
 
+  // Streams of seq_window_urgent, one request a cycle in turn: A keeps six
+  // hits of set SA outstanding, H twelve hits of other sets and the
+  // latency-class partition L four hits of set SU
+  task automatic window_urgent_cycle(input int a, input int h, input int l, input int b, input int sa,
+                                     input int su, inout int turn, ref int tag, ref int set);
+    req_t r;
+    bit found;
+    found = 0;
+    if (script_q.size() == 0) begin
+      for (int k = 0; k < 3 && !found; k++) begin
+        case ((turn + k) % 3)
+          0: if (part_set_count(a, sa) < 6) begin
+            r = mk(a, 0, 16, b, sa, tag++);
+            found = 1;
+          end
+          1: if (outstanding_of(h) < 12) begin
+            r = mk(h, 0, 48, b, sa + 1 + set++ % 8, tag++);
+            found = 1;
+          end
+          default: if (part_set_count(l, su) < 4) begin
+            r = mk(l, 0, 80, b, su, tag++);
+            found = 1;
+          end
+        endcase
+      end
+      turn++;
+    end
+    if (found) begin
+      r.force_n = 1;
+      r.kinds[0] = F_HIT;
+      script_q.push_back(r);
+    end
+    next_cycle();
+  endtask
+
+  // The latency-class partition L keeps set SU busy while A keeps set SA
+  // busy in the weighted class beside a heavy partition H. A lone read R of
+  // partition 7 to SU and, +gap cycles later, a lone read B of partition 4
+  // to SA must both be taken within WAIT_BOUND_CYCLES of their arrival.
+  // With +lat=0 L streams in the weighted class instead.
+  localparam int WAIT_BOUND_CYCLES = 100;
+
+  task automatic seq_window_urgent();
+    localparam int A = 3;
+    localparam int PB = 4;
+    localparam int H = 5;
+    localparam int L = 6;
+    localparam int PR = 7;
+    localparam int BANK = 0;
+    localparam int SA = 24;
+    localparam int SU = SA + 9;
+    int rounds;
+    int gap;
+    int lat;
+    int turn;
+    int tag;
+    int set;
+    int worst_r;
+    int worst_b;
+    rounds = 4;
+    gap = 4;
+    lat = 1;
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("gap=%d", gap));
+    void'($value$plusargs("lat=%d", lat));
+    quiet_banks();
+    for (int p = A; p <= PR; p++) begin
+      c_lat[p] = 0;
+      c_min[p] = 0;
+      c_w[p] = 1;
+    end
+    c_w[H] = 8;
+    c_lat[L] = lat;
+    wait_cycles(4);
+    turn = 0;
+    tag = 7000;
+    set = 0;
+    worst_r = 0;
+    worst_b = 0;
+
+    for (int round = 0; round < rounds; round++) begin
+      req_t r;
+      longint serial[2];
+      int entry[2];
+      int arrival[2];
+      int take[2];
+      int n;
+
+      repeat (200) window_urgent_cycle(A, H, L, BANK, SA, SU, turn, tag, set);
+
+      for (int k = 0; k < 2; k++) begin
+        entry[k] = -1;
+        arrival[k] = -1;
+        take[k] = -1;
+        serial[k] = 0;
+      end
+      n = 0;
+      while ((take[0] < 0 || take[1] < 0) && n < 6000) begin
+        if (n == 0 || n == gap) begin
+          int k;
+          k = n == 0 ? 0 : 1;
+          while (script_q.size() != 0) next_cycle();
+          r = k == 0 ? mk(PR, 0, 120, BANK, SU, 7900 + round) : mk(PB, 0, 121, BANK, SA, 7950 + round);
+          r.force_n = 1;
+          r.kinds[0] = F_HIT;
+          serial[k] = serial_next;
+          script_q.push_back(r);
+          next_cycle();
+        end else begin
+          window_urgent_cycle(A, H, L, BANK, SA, SU, turn, tag, set);
+        end
+        n++;
+        for (int k = 0; k < 2; k++) begin
+          if (serial[k] != 0 && entry[k] < 0) begin
+            entry[k] = entry_of_serial(serial[k]);
+            if (entry[k] >= 0) arrival[k] = e_arr[entry[k]];
+          end
+          if (entry[k] >= 0 && take[k] < 0 && m_op_valid[BANK] && m_op_ready[BANK] &&
+              op_entry_at(BANK) == entry[k])
+            take[k] = cyc;
+        end
+        if (take[0] >= 0 && arrival[1] >= 0 && take[1] < 0 && cyc - arrival[1] > WAIT_BOUND_CYCLES) break;
+        if (take[1] >= 0 && arrival[0] >= 0 && take[0] < 0 && cyc - arrival[0] > WAIT_BOUND_CYCLES) break;
+      end
+      for (int k = 0; k < 2; k++) begin
+        int wait_cycles_k;
+        wait_cycles_k = arrival[k] < 0 ? -1 : (take[k] >= 0 ? take[k] : cyc) - arrival[k];
+        $display("window urgent round %0d: %s of partition %0d requested in cycle %0d, taken in cycle %0d after %0d cycles (limit %0d)",
+                 round, k == 0 ? "R" : "B", k == 0 ? PR : PB, arrival[k], take[k], wait_cycles_k, WAIT_BOUND_CYCLES);
+        `CHECK(take[k] >= 0 && wait_cycles_k <= WAIT_BOUND_CYCLES,
+               ("window urgent round %0d: %s (serial %0d) not taken within %0d cycles of its arrival (waited %0d)",
+                round, k == 0 ? "R" : "B", serial[k], WAIT_BOUND_CYCLES, wait_cycles_k))
+        if (k == 0 && wait_cycles_k > worst_r) worst_r = wait_cycles_k;
+        if (k == 1 && wait_cycles_k > worst_b) worst_b = wait_cycles_k;
+      end
+      if (take[0] < 0 || take[1] < 0) begin
+        script_q.delete();
+        wait_idle(20000);
+      end
+    end
+    $display("window urgent: %0d rounds, worst wait of R %0d cycles, of B %0d cycles", rounds, worst_r, worst_b);
+    script_q.delete();
+    wait_idle(20000);
+    for (int p = A; p <= PR; p++) begin
+      c_lat[p] = 0;
+      c_w[p] = 1 + (p % 4);
+    end
+  endtask
+
   // ===========================================================================
   // Test control
   // ===========================================================================
@@ -2643,6 +2800,7 @@ module tb_admit #(
       "admit_woken_oldest": seq_woken_oldest();
       "admit_pool_retry_starve": seq_pool_retry_starve();
       "admit_window_lone": seq_window_lone();
+      "admit_window_urgent": seq_window_urgent();
       "admit_random", "admit_bound", "admit_urgent", "admit_quota": begin
         int slice;
         driver_on = 1;
