@@ -914,29 +914,40 @@ every partition that comes before q, counting from the partition that came
 first before the take. When a take passes over partition p while a request
 R of p is ready in the weighted class except that its set S is in the
 window or is the set of the op at the bank input, R is flagged. A take of
-another request of p therefore flags R as well. The flag is set whether or
-not a reservation stands, and it stays until R holds the reservation or is
-no longer ready in the weighted class. When no reservation stands, the
-bank reserves the set of the flagged request that comes first in entry
-order after the last holder, so reservations go round the flagged requests
-in turn. A reservation starts two cycles after the take that flagged its
-request at the earliest. While it stands, the weighted-class requests and
-the urgent lookups of other partitions to S in that bank are not
-dispatchable, so S drains from the window. Fills and walker ops of S are
-not held. The reservation ends in the cycle after R is taken or is no
-longer ready in the weighted class, for example when its partition becomes
-urgent or a retried R loses its grant.
+another request of p therefore flags R as well. In the cycle after an
+urgent lookup of S is taken, every request of the bank that is ready in the
+weighted class with set S and is not at the bank input is flagged too,
+because a bank that takes only urgent lookups makes no weighted-class take.
+The flag is set whether or not a reservation stands, and it stays until R
+holds the reservation or is no longer ready in the weighted class. When no
+reservation stands, the bank reserves the set of the flagged request that
+comes first in entry order after the last holder, so reservations go round
+the flagged requests in turn. A reservation starts two cycles after the
+take that flagged its request at the earliest. While it stands, the
+weighted-class requests of other partitions to S and every urgent lookup of
+S in that bank, those of R's own partition included, are not dispatchable,
+so S drains from the window. Fills and walker ops of S are not held. The
+reservation ends in the cycle after R is taken or is no longer ready in the
+weighted class, for example when its partition becomes urgent or a retried
+R loses its grant.
 
-Once S is free, R goes ahead of every other request of its bank. The
+Once S is free, R goes ahead of the weighted class of its bank. The
 reservation becomes due in the cycle after one in which it stands and S is
 neither in the window nor the set of the op at the bank input, and it stays
-due until it ends. While it is due, no request of the bank other than R is
-dispatchable, urgent lookups included, and no pick loads another op. Only
-the op at the bank input in the first due cycle can still be taken before
-R, and after it only fills and walker ops go ahead of R (section 5.3). An
-urgent lookup of another partition to S therefore waits behind R's one op
-and the op of S presented when the reservation was set, much as it can wait
-behind any op of S that another partition has taken.
+due until it ends. While it is due, no weighted-class request of the bank
+other than R is dispatchable, and no pick loads another op of that class.
+Only the weighted-class op at the bank input in the first due cycle can
+still be taken before R. Urgent lookups of other sets still go first, and
+fills and walker ops go ahead of R as section 5.3 gives. An urgent lookup
+of S therefore waits behind R's one op and the op of S presented when the
+reservation was set, much as it can wait behind any op of S that another
+partition has taken.
+
+A reserved write can be loaded only with the write slot (section 5.3). In
+a cycle after one in which an urgent write of another bank waited at its
+bank input or asked for the slot, a reservation held by a write holds
+nothing, so that a write that cannot be loaded keeps neither S nor the
+weighted class of its bank.
 
 After the reservation is set, at most one op of another partition to S is
 taken, the one already picked or at the bank input, and S leaves the window
@@ -954,9 +965,9 @@ is the sum of these.
   conditions hold for that request, or when its request is no longer ready
   in the weighted class.
 * Once R holds the reservation and S has been out of the window and off the
-  bank input in one cycle, the bank takes at most one op of admission
-  before R. This bound also holds for a write R and for a partition with
-  older requests in the bank.
+  bank input in one cycle, the bank takes at most one weighted-class op
+  before R. This bound also holds for a partition with older requests in
+  the bank, and for a write R while the reservation holds.
 * Counted from the cycle R is ready, and while no other request of the bank
   is flagged or holds the reservation, the bank takes at most 2N + 16
   weighted-class ops of other partitions before R. A flag set by a take of
@@ -1005,9 +1016,9 @@ Four cases depart from this order:
   write slot, even when an older request of its own partition has become a
   candidate.
 * A reserved op that waits at the bank input is replaced only by an urgent
-  lookup, and only at the first pick after its load, even when a nearer
-  partition or an older request of its own partition has a candidate. It is
-  still withdrawn when it loses its grant or, as a write, the write slot.
+  lookup, even when a nearer partition or an older request of its own
+  partition has a candidate. It is still withdrawn when it loses its grant
+  or, as a write, the write slot.
 * A group winner whose set has entered the window, is the set of the op
   just loaded or has been reserved for another partition since the request
   table judged it is skipped at the pick and hides the rest of its group for
@@ -1134,7 +1145,7 @@ later of the AW and W handshakes.
 * No other urgent lookup of L's set is taken at the bank input from 24
   cycles before L's handshake until L is taken.
 * No mask commit hold that began before cycle 3 is in force in cycle 3.
-* No set reservation of b stands from L's handshake until L is taken.
+* L's set is not reserved in b from L's handshake until L is taken.
 * ``STATUS.INIT_DONE`` is set.
 
 Fills, walker set ops and the ops of other partitions in L's set are not
@@ -1142,10 +1153,9 @@ conditions, because the rules of section 5.3 bound them. A commit hold that
 begins in cycle 3 or later does not stop L (section 6.5). One that began
 earlier lasts until the urgent lookup it exempts in every bank has been
 taken and has made its last tag write, which can take eleven cycles, so it
-is a condition. A set reservation holds L while it is due, and holds L of
-the reserved set until the reserved request has been taken and its window
-has ended (section 7.1), so it is a condition as well. The worst case is
-listed below.
+is a condition. A reservation of L's set holds L until the reserved request
+has been taken and its window has ended (section 7.1), so it is a condition
+as well. The worst case is listed below.
 
 +-------+-------------------------------------------------------------------+
 | Cycle | Step                                                              |

@@ -59,6 +59,7 @@ module hw_l2_admit_chk #(
     input logic [              NUM_BANKS*6-1:0] reserve_partition,
     input logic [          NUM_BANKS*SET_W-1:0] reserve_set,
     input logic [              REQ_ENTRIES-1:0] reserve_flag,
+    input logic [                NUM_BANKS-1:0] write_urgent,
     input logic [  NUM_PARTITIONS*WEIGHT_W-1:0] weight
 );
 
@@ -193,10 +194,16 @@ module hw_l2_admit_chk #(
 
   // Reservation state, kept here because the urgent order depends on it. A
   // reservation is due from the cycle after one in which it stood and its
-  // set was neither in the window nor at the bank input, until it ends.
+  // set was neither in the window nor at the bank input, until it ends. A
+  // reserved write holds nothing in a cycle after one in which an urgent
+  // write of another bank waited at its input or asked for the write slot.
   logic [NUM_BANKS-1:0] reserve_busy;
   logic [NUM_BANKS-1:0] reserve_due_q;
   logic [NUM_BANKS-1:0] reserve_due;
+  logic [NUM_BANKS-1:0] write_others_q;
+  logic [NUM_BANKS-1:0] reserve_stall;
+  logic [NUM_BANKS-1:0] reserve_hold;
+  logic [NUM_BANKS-1:0] reserve_solo;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -213,17 +220,33 @@ module hw_l2_admit_chk #(
 
   assign reserve_due = reserve_valid & reserve_due_q;
 
-  always_ff @(posedge clk) begin
-    reserve_due_q <= rules_off ? '0 : reserve_valid & (reserve_due | ~reserve_busy);
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      reserve_stall[b] = reserve_valid[b] && write_others_q[b] &&
+          entries[reserve_entry[b*ENTRY_W+:ENTRY_W]].write;
+    end
   end
 
-  // A reservation holds the lookups of other partitions to its set, and a
-  // due one holds every request of its bank but its own
+  assign reserve_hold = reserve_valid & ~reserve_stall;
+  assign reserve_solo = reserve_due & ~reserve_stall;
+
+  always_ff @(posedge clk) begin
+    reserve_due_q <= rules_off ? '0 : reserve_valid & (reserve_due | ~reserve_busy);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      write_others_q[b] <= 1'b0;
+      for (int k = 0; k < NUM_BANKS; k++) begin
+        if ((k != b) && (write_urgent[k] || (m_op_valid[k] && !m_op_ready[k] && m_op_urgent[k] &&
+                                             (m_op_code[k*3+:3] == OP_WRITE)))) begin
+          write_others_q[b] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A reservation holds every urgent lookup of its set but its own request
   function automatic bit reserve_holds(int b, int e);
-    if (!reserve_valid[b]) return 1'b0;
-    if (reserve_due[b]) return e != int'(reserve_entry[b*ENTRY_W+:ENTRY_W]);
-    return (entries[e].set == reserve_set[b*SET_W+:SET_W]) &&
-        (entries[e].partition != reserve_partition[b*6+:6]);
+    return reserve_hold[b] && (e != int'(reserve_entry[b*ENTRY_W+:ENTRY_W])) &&
+        (entries[e].set == reserve_set[b*SET_W+:SET_W]);
   endfunction
 
   function automatic bit bank_urgent(int b, int e);
@@ -527,6 +550,7 @@ module hw_l2_admit_chk #(
   // requests.
   bit in_flight[REQ_ENTRIES];
   logic [NUM_BANKS-1:0] reserve_valid_q;
+  logic [NUM_BANKS-1:0] reserve_hold_q;
   logic [NUM_BANKS*6-1:0] reserve_partition_q;
   logic [NUM_BANKS*SET_W-1:0] reserve_set_q;
 
@@ -542,6 +566,7 @@ module hw_l2_admit_chk #(
       end
     end
     reserve_valid_q     <= rules_off ? '0 : reserve_valid;
+    reserve_hold_q      <= rules_off ? '0 : reserve_hold;
     reserve_partition_q <= reserve_partition;
     reserve_set_q       <= reserve_set;
   end
@@ -564,12 +589,13 @@ module hw_l2_admit_chk #(
     // Takes of other ops while the reservation is due, and the pick of a due
     // cycle with the entry it may load
     always_ff @(posedge clk) begin
-      if (rules_off || !reserve_valid[b]) begin
+      if (rules_off || !reserve_valid[b] || reserve_stall[b]) begin
         due_takes <= 0;
-      end else if (reserve_due[b] && taken[b] && (m_op_entry[b*ENTRY_W+:ENTRY_W] != held_entry)) begin
+      end else if (reserve_solo[b] && taken[b] && !m_op_urgent[b] &&
+                   (m_op_entry[b*ENTRY_W+:ENTRY_W] != held_entry)) begin
         due_takes <= due_takes + 1;
       end
-      due_pick_q  <= !rules_off && pick_valid[b] && reserve_due[b];
+      due_pick_q  <= !rules_off && pick_valid[b] && reserve_solo[b];
       due_entry_q <= held_entry;
     end
 
@@ -585,7 +611,7 @@ module hw_l2_admit_chk #(
 
     a_reserve_blocks :
     assert property (@(posedge clk) disable iff (rules_off)
-        pick_q[b] && reserve_valid_q[b] &&
+        pick_q[b] && reserve_hold_q[b] &&
         (m_op_set[b*SET_W+:SET_W] == reserve_set_q[b*SET_W+:SET_W]) &&
         (m_op_partition[b*6+:6] != reserve_partition_q[b*6+:6]) |-> 1'b0)
     else $error("admit: bank %0d picked set %0d, which is reserved for partition %0d", b,
@@ -593,7 +619,7 @@ module hw_l2_admit_chk #(
 
     a_reserve_due_pick :
     assert property (@(posedge clk) disable iff (rules_off)
-        due_pick_q |-> m_op_entry[b*ENTRY_W+:ENTRY_W] == due_entry_q)
+        due_pick_q |-> m_op_urgent[b] || (m_op_entry[b*ENTRY_W+:ENTRY_W] == due_entry_q))
     else $error("admit: bank %0d loaded entry %0d while the reservation of entry %0d was due", b,
                 m_op_entry[b*ENTRY_W+:ENTRY_W], due_entry_q);
 
@@ -610,7 +636,7 @@ module hw_l2_admit_chk #(
     logic [ENTRY_W-1:0] stay_entry;
 
     always_ff @(posedge clk) begin
-      stay_armed <= !rules_off && reserve_valid[b] && m_op_valid[b] && !m_op_ready[b] &&
+      stay_armed <= !rules_off && reserve_hold[b] && m_op_valid[b] && !m_op_ready[b] &&
           !m_op_urgent[b] && (m_op_entry[b*ENTRY_W+:ENTRY_W] == held_entry) &&
           (m_op_code[b*3+:3] == OP_READ) &&
           (!entry_retry[held_entry] || grant_hold[b*NUM_PARTITIONS+int'(held_partition)]);
@@ -713,5 +739,6 @@ bind hw_l2_admit hw_l2_admit_chk #(
     .reserve_partition(reserve_partition_reg),
     .reserve_set      (reserve_set_reg),
     .reserve_flag     (entry_watch),
+    .write_urgent     (write_urgent),
     .weight           (weight_reg)
 );

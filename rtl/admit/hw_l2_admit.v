@@ -227,6 +227,12 @@ module hw_l2_admit #(
   reg  [           NUM_BANKS*PART_W-1:0] reserve_partition_reg;
   reg  [            NUM_BANKS*SET_W-1:0] reserve_set_reg;
   reg  [                  NUM_BANKS-1:0] reserve_due_reg;
+  reg  [                  NUM_BANKS-1:0] reserve_write_reg;
+  reg  [                  NUM_BANKS-1:0] reserve_stall_reg;
+  wire [                  NUM_BANKS-1:0] reserve_hold;
+  wire [                  NUM_BANKS-1:0] reserve_solo;
+  reg  [                  NUM_BANKS-1:0] urgent_take_reg;
+  reg  [            NUM_BANKS*SET_W-1:0] urgent_take_set_reg;
 
   // Group winners and the newest request, per bank
   wire [       NUM_GROUPS*NUM_BANKS-1:0] group_urgent_valid;
@@ -393,7 +399,10 @@ module hw_l2_admit #(
       .reserve_set       (reserve_set_reg),
       .reserve_partition (reserve_partition_reg),
       .reserve_entry     (reserve_entry_reg),
-      .reserve_due       (reserve_due_reg),
+      .reserve_hold      (reserve_hold),
+      .reserve_due       (reserve_solo),
+      .urgent_take       (urgent_take_reg),
+      .urgent_take_set   (urgent_take_set_reg),
       .req_urgent        (req_urgent),
       .req_normal        (req_normal),
       .entry_woken       (entry_woken),
@@ -627,11 +636,11 @@ module hw_l2_admit #(
           .done_rank        (done_rank_reg),
           .window_valid     (s_window_valid[bank*WIN_SLOTS+:WIN_SLOTS]),
           .window_set       (s_window_set[bank*WIN_SLOTS*SET_W+:WIN_SLOTS*SET_W]),
-          .reserve_valid    (reserve_valid_reg[bank]),
+          .reserve_valid    (reserve_hold[bank]),
           .reserve_set      (reserve_set_reg[bank*SET_W+:SET_W]),
           .reserve_partition(reserve_partition_reg[bank*PART_W+:PART_W]),
           .reserve_entry    (reserve_entry_reg[bank*ENTRY_W+:ENTRY_W]),
-          .reserve_due      (reserve_due_reg[bank]),
+          .reserve_due      (reserve_solo[bank]),
           .grant_hold       (grant_hold[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .grant_load       (grant_load[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .urgent_now       (urgent_vector[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
@@ -812,9 +821,11 @@ module hw_l2_admit #(
       );
 
       integer reserve_index;
+      reg reserve_select_write;
       always @* begin
         reserve_select_partition = {PART_W{1'b0}};
         reserve_select_set = {SET_W{1'b0}};
+        reserve_select_write = 1'b0;
         for (
             reserve_index = 0; reserve_index < REQ_ENTRIES; reserve_index = reserve_index + 1
         ) begin
@@ -822,6 +833,7 @@ module hw_l2_admit #(
             reserve_select_partition = reserve_select_partition |
                 entry_part[reserve_index*PART_W+:PART_W];
             reserve_select_set = reserve_select_set | entry_set[reserve_index*SET_W+:SET_W];
+            reserve_select_write = reserve_select_write | entry_op[reserve_index*OP_W];
           end
         end
       end
@@ -874,11 +886,45 @@ module hw_l2_admit #(
           reserve_entry_reg[bank*ENTRY_W+:ENTRY_W]   <= {ENTRY_W{1'b0}};
           reserve_partition_reg[bank*PART_W+:PART_W] <= {PART_W{1'b0}};
           reserve_set_reg[bank*SET_W+:SET_W]         <= {SET_W{1'b0}};
+          reserve_write_reg[bank]                    <= 1'b0;
         end else if (!reserve_valid_reg[bank]) begin
           reserve_entry_reg[bank*ENTRY_W+:ENTRY_W]   <= reserve_select_entry;
           reserve_partition_reg[bank*PART_W+:PART_W] <= reserve_select_partition;
           reserve_set_reg[bank*SET_W+:SET_W]         <= reserve_select_set;
+          reserve_write_reg[bank]                    <= reserve_select_write;
         end
+      end
+
+      // A reserved write cannot be loaded while urgent writes of other banks
+      // hold or claim the write slot, so its reservation holds nothing then.
+      // Otherwise a due write would stop its whole bank for as long as they
+      // last.
+      wire [NUM_BANKS-1:0] write_others = (write_hold_urgent | write_urgent) &
+          ~({{(NUM_BANKS - 1) {1'b0}}, 1'b1} << bank);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          reserve_stall_reg[bank] <= 1'b0;
+        end else begin
+          reserve_stall_reg[bank] <= (|write_others) &&
+              (reserve_valid_reg[bank] ? reserve_write_reg[bank] : reserve_select_write);
+        end
+      end
+
+      assign reserve_hold[bank] = reserve_valid_reg[bank] && !reserve_stall_reg[bank];
+      assign reserve_solo[bank] = reserve_due_reg[bank] && !reserve_stall_reg[bank];
+
+      // Urgent take of the bank, which flags the weighted requests of its set
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          urgent_take_reg[bank] <= 1'b0;
+        end else begin
+          urgent_take_reg[bank] <= taken[bank] && m_op_urgent[bank];
+        end
+      end
+
+      always @(posedge clk) begin
+        urgent_take_set_reg[bank*SET_W+:SET_W] <= m_op_set[bank*SET_W+:SET_W];
       end
 
       // Miss-slot accounting

@@ -277,8 +277,8 @@ module hw_l2_admit_pick #(
       wire u_in_register = m_op_valid && (u_fields[ENTRY_LSB+:ENTRY_W] == m_op_entry);
       wire u_granted = !u_fields[RETRY_LSB] || part_bit(grant_hold, u_fields[PART_LSB+:PART_W]);
       wire u_still = part_bit(urgent_now, u_fields[PART_LSB+:PART_W]);
-      wire u_free = !reserve_due && !(reserve_valid && (reserve_set == u_fields[SET_LSB+:SET_W]) &&
-          (reserve_partition != u_fields[PART_LSB+:PART_W]));
+      wire u_free = !(reserve_valid && (reserve_set == u_fields[SET_LSB+:SET_W]) &&
+          (reserve_entry != u_fields[ENTRY_LSB+:ENTRY_W]));
       assign urgent_ok[cand] = urgent_valid_all[cand] && !u_in_register && u_granted && u_still &&
           u_free;
       assign urgent_block[cand] = urgent_valid_all[cand] && !u_in_register &&

@@ -78,7 +78,10 @@ module hw_l2_admit_table #(
     input  wire [          NUM_BANKS*SET_W-1:0] reserve_set,
     input  wire [         NUM_BANKS*PART_W-1:0] reserve_partition,
     input  wire [        NUM_BANKS*ENTRY_W-1:0] reserve_entry,
+    input  wire [                NUM_BANKS-1:0] reserve_hold,
     input  wire [                NUM_BANKS-1:0] reserve_due,
+    input  wire [                NUM_BANKS-1:0] urgent_take,
+    input  wire [          NUM_BANKS*SET_W-1:0] urgent_take_set,
     // Per-entry candidates
     output wire [              REQ_ENTRIES-1:0] req_urgent,
     output wire [              REQ_ENTRIES-1:0] req_normal,
@@ -357,7 +360,10 @@ module hw_l2_admit_table #(
       reg     [          SET_W-1:0] bank_reserve_set;
       reg     [         PART_W-1:0] bank_reserve_partition;
       reg     [        ENTRY_W-1:0] bank_reserve_entry;
+      reg                           bank_reserve_hold;
       reg                           bank_reserve_due;
+      reg                           bank_urgent_take;
+      reg     [          SET_W-1:0] bank_urgent_take_set;
       reg                           bank_retry;
       reg                           bank_track_valid;
       reg                           bank_track_grant;
@@ -393,7 +399,10 @@ module hw_l2_admit_table #(
         bank_reserve_set = {SET_W{1'b0}};
         bank_reserve_partition = {PART_W{1'b0}};
         bank_reserve_entry = {ENTRY_W{1'b0}};
+        bank_reserve_hold = 1'b0;
         bank_reserve_due = 1'b0;
+        bank_urgent_take = 1'b0;
+        bank_urgent_take_set = {SET_W{1'b0}};
         bank_retry = 1'b0;
         bank_track_valid = 1'b0;
         bank_track_grant = 1'b0;
@@ -428,7 +437,10 @@ module hw_l2_admit_table #(
             bank_reserve_set = reserve_set[b*SET_W+:SET_W];
             bank_reserve_partition = reserve_partition[b*PART_W+:PART_W];
             bank_reserve_entry = reserve_entry[b*ENTRY_W+:ENTRY_W];
+            bank_reserve_hold = reserve_hold[b];
             bank_reserve_due = reserve_due[b];
+            bank_urgent_take = urgent_take[b];
+            bank_urgent_take_set = urgent_take_set[b*SET_W+:SET_W];
             bank_retry = out_retry[b];
             bank_track_valid = track2_valid_reg[b];
             bank_track_grant = track2_grant_reg[b];
@@ -639,18 +651,21 @@ module hw_l2_admit_table #(
       wire selectable = init_done && !picked_reg[entry];
       wire ready = ready_lookup || ready_retry || ready_wbb;
       wire weighted = !urgent || move_reg[entry];
-      wire reserved_other = bank_reserve_valid && (bank_reserve_set == set_reg[entry]) &&
-          (bank_reserve_partition != my_part);
+      wire reserved_set = bank_reserve_hold && (bank_reserve_set == set_reg[entry]);
+      wire reserved_other = reserved_set && (bank_reserve_partition != my_part);
 
       // Passed over while held back by the window only
       // The taking partition counts as passed as well, because its take of
-      // a younger request skips this one. The flag stays until the entry
-      // holds the reservation or stops being ready in the weighted class, so
-      // a pass made while another reservation stands is not lost.
+      // a younger request skips this one. An urgent take of the entry's set
+      // in the previous cycle flags it too, because the bank may take no
+      // weighted op at all. The flag stays until the entry holds the
+      // reservation or stops being ready in the weighted class, so a pass
+      // made while another reservation stands is not lost.
       wire [PART_W-1:0] pass_rel = my_part - bank_pass_base;
       wire passed = bank_pass_valid && (pass_rel <= bank_pass_limit);
       wire holder = bank_reserve_valid && (bank_reserve_entry == INDEX);
-      wire pass_held = selectable && window_hit && passed;
+      wire urgent_passed = bank_urgent_take && (bank_urgent_take_set == set_reg[entry]);
+      wire pass_held = selectable && ((window_hit && passed) || urgent_passed);
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -664,11 +679,12 @@ module hw_l2_admit_table #(
       // waits for the window like every other op. A woken retried request
       // whose grant is not yet possible waits at the second stage among the
       // normal candidates, so that it never hides a younger urgent request.
-      // A reservation holds urgent lookups of its set as well, and a due
-      // reservation holds every other request of the bank.
+      // A reservation holds every urgent lookup of its set, its holder's
+      // partition included, and a due reservation holds every other request
+      // of the weighted class in the bank.
       wire solo_other = bank_reserve_due && !holder;
       assign req_urgent[entry] = selectable && ready && urgent && !move_reg[entry] &&
-          !reserved_other && !solo_other;
+          !(reserved_set && !holder);
       assign req_normal[entry] = selectable && !window_hit && !reserved_other && !solo_other &&
           ((ready && weighted) || woken_only);
       assign entry_woken[entry] = woken_only;

@@ -689,14 +689,14 @@ module tb_admit #(
   // back like the window does, exactly while it stands, and a due
   // reservation holds every other request of the bank. The due state is the
   // checker's own.
-  function automatic bit reserved_other(input int e);
+  function automatic bit reserved_other(input int e, input bit urgent);
     int b;
     b = e_bank[e];
-    if (!dut.u_hw_l2_admit_chk.reserve_valid[b]) return 0;
-    if (dut.u_hw_l2_admit_chk.reserve_due[b])
-      return int'(dut.u_hw_l2_admit_chk.reserve_entry[b*ENTRY_W+:ENTRY_W]) != e;
+    if (!dut.u_hw_l2_admit_chk.reserve_hold[b] ||
+        int'(dut.u_hw_l2_admit_chk.reserve_entry[b*ENTRY_W+:ENTRY_W]) == e) return 0;
+    if (!urgent && dut.u_hw_l2_admit_chk.reserve_solo[b]) return 1;
     return int'(dut.u_hw_l2_admit_chk.reserve_set[b*SET_W+:SET_W]) == e_set[e] &&
-        int'(dut.u_hw_l2_admit_chk.reserve_partition[b*PART_W+:PART_W]) != e_part[e];
+        (urgent || int'(dut.u_hw_l2_admit_chk.reserve_partition[b*PART_W+:PART_W]) != e_part[e]);
   endfunction
 
   // Entry holding the set reservation of the bank, or -1
@@ -1109,9 +1109,9 @@ module tb_admit #(
       held[e] = 0;
       if (!e_valid[e]) continue;
       disp[e] = dispatchable(e);
-      held[e] = reserved_other(e);
       // Released data movements are never urgent
       urg[e] = urgent_bp(e_bank[e], e_part[e]) && is_lookup_state(e);
+      held[e] = reserved_other(e, urg[e]);
       if (disp[e] && urg[e] && !held[e]) begin
         if (e_serial[e] < oldest_urg_any[e_bank[e]]) oldest_urg_any[e_bank[e]] = e_serial[e];
         if (e_serial[e] < oldest_urg_ser[e_bank[e]]) begin
@@ -2534,7 +2534,10 @@ module tb_admit #(
 
   // Streams of seq_window_urgent, one request a cycle in turn: A keeps six
   // hits of set SA outstanding, H twelve hits of other sets and the
-  // latency-class partition L four hits of set SU
+  // latency-class partition L four hits of set SU. With +alone=1 only L
+  // streams.
+  int urgent_alone = 0;
+
   task automatic window_urgent_cycle(input int a, input int h, input int l, input int b, input int sa,
                                      input int su, inout int turn, ref int tag, ref int set);
     req_t r;
@@ -2543,11 +2546,11 @@ module tb_admit #(
     if (script_q.size() == 0) begin
       for (int k = 0; k < 3 && !found; k++) begin
         case ((turn + k) % 3)
-          0: if (part_set_count(a, sa) < 6) begin
+          0: if (!urgent_alone && part_set_count(a, sa) < 6) begin
             r = mk(a, 0, 16, b, sa, tag++);
             found = 1;
           end
-          1: if (outstanding_of(h) < 12) begin
+          1: if (!urgent_alone && outstanding_of(h) < 12) begin
             r = mk(h, 0, 48, b, sa + 1 + set++ % 8, tag++);
             found = 1;
           end
@@ -2597,6 +2600,7 @@ module tb_admit #(
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("gap=%d", gap));
     void'($value$plusargs("lat=%d", lat));
+    void'($value$plusargs("alone=%d", urgent_alone));
     quiet_banks();
     for (int p = A; p <= PR; p++) begin
       c_lat[p] = 0;
