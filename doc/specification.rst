@@ -924,9 +924,13 @@ reservation stands, the bank reserves the set of the flagged request that
 comes first in entry order after the last holder, so reservations go round
 the flagged requests in turn. A reservation starts two cycles after the
 take that flagged its request at the earliest. While it stands, the
-weighted-class requests of other partitions to S and every urgent lookup of
-S in that bank, those of R's own partition included, are not dispatchable,
-so S drains from the window. Fills and walker ops of S are not held. The
+weighted-class requests of other partitions to S in that bank are not
+dispatchable. From the 16th cycle after it starts, the reservation is late,
+and every urgent lookup of S in that bank, those of R's own partition
+included, is held as well. S then drains from the window even when urgent
+lookups keep it busy. Most reserved requests are taken in the weighted
+order before the reservation is late, so a latency-class partition keeps
+its set in the common case. Fills and walker ops of S are not held. The
 reservation ends in the cycle after R is taken or is no longer ready in the
 weighted class, for example when its partition becomes urgent or a retried
 R loses its grant.
@@ -939,9 +943,9 @@ other than R is dispatchable, and no pick loads another op of that class.
 Only the weighted-class op at the bank input in the first due cycle can
 still be taken before R. Urgent lookups of other sets still go first, and
 fills and walker ops go ahead of R as section 5.3 gives. An urgent lookup
-of S therefore waits behind R's one op and the op of S presented when the
-reservation was set, much as it can wait behind any op of S that another
-partition has taken.
+of S that a late reservation holds therefore waits behind R's one op and
+the op of S presented when the reservation became late, much as it can
+wait behind any op of S that another partition has taken.
 
 A reserved write can be loaded only with the write slot (section 5.3). In
 a cycle after one in which an urgent write of another bank waited at its
@@ -1145,7 +1149,8 @@ later of the AW and W handshakes.
 * No other urgent lookup of L's set is taken at the bank input from 24
   cycles before L's handshake until L is taken.
 * No mask commit hold that began before cycle 3 is in force in cycle 3.
-* L's set is not reserved in b from L's handshake until L is taken.
+* L's set is not reserved in b from L's handshake until L is taken, or the
+  reservation is not late (section 7.1) in that time.
 * ``STATUS.INIT_DONE`` is set.
 
 Fills, walker set ops and the ops of other partitions in L's set are not
@@ -1153,9 +1158,9 @@ conditions, because the rules of section 5.3 bound them. A commit hold that
 begins in cycle 3 or later does not stop L (section 6.5). One that began
 earlier lasts until the urgent lookup it exempts in every bank has been
 taken and has made its last tag write, which can take eleven cycles, so it
-is a condition. A reservation of L's set holds L until the reserved request
-has been taken and its window has ended (section 7.1), so it is a condition
-as well. The worst case is listed below.
+is a condition. A late reservation of L's set holds L until the reserved
+request has been taken and its window has ended (section 7.1), so it is a
+condition as well. The worst case is listed below.
 
 +-------+-------------------------------------------------------------------+
 | Cycle | Step                                                              |
@@ -1248,7 +1253,8 @@ The order at the bank input is defined on the candidates of each pick. A
 lookup of bank b is a candidate of the pick of cycle t when its partition
 was urgent in cycle t - 1 and is urgent in cycle t, a retried request has a
 grant possible from the counts at the start of cycle t, no set reservation
-of b holds it in cycle t (section 7.1), and one of the following holds:
+of b that is late holds it in cycle t (section 7.1), and one of the
+following holds:
 
 * in cycle t - 1 the request table held it ready (chains released, write
   data present, a retried request with a grant possible after the events of

@@ -204,6 +204,8 @@ module hw_l2_admit_chk #(
   logic [NUM_BANKS-1:0] reserve_stall;
   logic [NUM_BANKS-1:0] reserve_hold;
   logic [NUM_BANKS-1:0] reserve_solo;
+  logic [NUM_BANKS-1:0] reserve_late;
+  int reserve_age[NUM_BANKS];
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -230,6 +232,17 @@ module hw_l2_admit_chk #(
   assign reserve_hold = reserve_valid & ~reserve_stall;
   assign reserve_solo = reserve_due & ~reserve_stall;
 
+  // Urgent lookups of the set are held from the 16th cycle of the reservation
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) reserve_late[b] = reserve_hold[b] && reserve_age[b] >= 16;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      reserve_age[b] <= (rules_off || !reserve_valid[b]) ? 0 : reserve_age[b] + 1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     reserve_due_q <= rules_off ? '0 : reserve_valid & (reserve_due | ~reserve_busy);
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -243,9 +256,10 @@ module hw_l2_admit_chk #(
     end
   end
 
-  // A reservation holds every urgent lookup of its set but its own request
+  // A late reservation holds every urgent lookup of its set but its own
+  // request
   function automatic bit reserve_holds(int b, int e);
-    return reserve_hold[b] && (e != int'(reserve_entry[b*ENTRY_W+:ENTRY_W])) &&
+    return reserve_late[b] && (e != int'(reserve_entry[b*ENTRY_W+:ENTRY_W])) &&
         (entries[e].set == reserve_set[b*SET_W+:SET_W]);
   endfunction
 
@@ -551,6 +565,7 @@ module hw_l2_admit_chk #(
   bit in_flight[REQ_ENTRIES];
   logic [NUM_BANKS-1:0] reserve_valid_q;
   logic [NUM_BANKS-1:0] reserve_hold_q;
+  logic [NUM_BANKS-1:0] reserve_late_q;
   logic [NUM_BANKS*6-1:0] reserve_partition_q;
   logic [NUM_BANKS*SET_W-1:0] reserve_set_q;
 
@@ -567,6 +582,7 @@ module hw_l2_admit_chk #(
     end
     reserve_valid_q     <= rules_off ? '0 : reserve_valid;
     reserve_hold_q      <= rules_off ? '0 : reserve_hold;
+    reserve_late_q      <= rules_off ? '0 : reserve_late;
     reserve_partition_q <= reserve_partition;
     reserve_set_q       <= reserve_set;
   end
@@ -611,7 +627,7 @@ module hw_l2_admit_chk #(
 
     a_reserve_blocks :
     assert property (@(posedge clk) disable iff (rules_off)
-        pick_q[b] && reserve_hold_q[b] &&
+        pick_q[b] && (m_op_urgent[b] ? reserve_late_q[b] : reserve_hold_q[b]) &&
         (m_op_set[b*SET_W+:SET_W] == reserve_set_q[b*SET_W+:SET_W]) &&
         (m_op_partition[b*6+:6] != reserve_partition_q[b*6+:6]) |-> 1'b0)
     else $error("admit: bank %0d picked set %0d, which is reserved for partition %0d", b,

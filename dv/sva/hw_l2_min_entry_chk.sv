@@ -312,7 +312,7 @@ bind hw_l2_top hw_l2_min_entry_chk #(
     .out_entry    (out_entry),
     .out_code     (out_code),
     .commit_hold  (commit_hold),
-    .reserve_valid(u_admit.reserve_valid_reg),
+    .reserve_valid(u_admit.reserve_late),
     .reserve_set  (u_admit.reserve_set_reg),
     .init_done    (cfg_init_done)
 );

@@ -116,6 +116,8 @@ module hw_l2_admit #(
   localparam integer FLIGHT_W = ENTRY_W + PART_W + 2;
   localparam integer FLIGHT_DEPTH = WIN_SLOTS;
   localparam integer FLIGHT_COUNT_W = $clog2(FLIGHT_DEPTH + 1);
+  localparam integer RESERVE_LATE = 16;
+  localparam integer RESERVE_AGE_W = 5;
 
   // ---------------------------------------------------------------------------
   // Configuration copies
@@ -231,6 +233,7 @@ module hw_l2_admit #(
   reg  [                  NUM_BANKS-1:0] reserve_stall_reg;
   wire [                  NUM_BANKS-1:0] reserve_hold;
   wire [                  NUM_BANKS-1:0] reserve_solo;
+  wire [                  NUM_BANKS-1:0] reserve_late;
   reg  [                  NUM_BANKS-1:0] urgent_take_reg;
   reg  [            NUM_BANKS*SET_W-1:0] urgent_take_set_reg;
 
@@ -400,6 +403,7 @@ module hw_l2_admit #(
       .reserve_partition (reserve_partition_reg),
       .reserve_entry     (reserve_entry_reg),
       .reserve_hold      (reserve_hold),
+      .reserve_late      (reserve_late),
       .reserve_due       (reserve_solo),
       .urgent_take       (urgent_take_reg),
       .urgent_take_set   (urgent_take_set_reg),
@@ -641,6 +645,7 @@ module hw_l2_admit #(
           .reserve_partition(reserve_partition_reg[bank*PART_W+:PART_W]),
           .reserve_entry    (reserve_entry_reg[bank*ENTRY_W+:ENTRY_W]),
           .reserve_due      (reserve_solo[bank]),
+          .reserve_late     (reserve_late[bank]),
           .grant_hold       (grant_hold[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .grant_load       (grant_load[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .urgent_now       (urgent_vector[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
@@ -913,6 +918,22 @@ module hw_l2_admit #(
 
       assign reserve_hold[bank] = reserve_valid_reg[bank] && !reserve_stall_reg[bank];
       assign reserve_solo[bank] = reserve_due_reg[bank] && !reserve_stall_reg[bank];
+
+      // Urgent lookups of the reserved set are held only from RESERVE_LATE
+      // cycles after the reservation starts. Most reserved requests are taken
+      // in the weighted order by then, and the latency class keeps its set.
+      reg [RESERVE_AGE_W-1:0] reserve_age_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || !reserve_valid_reg[bank]) begin
+          reserve_age_reg <= {RESERVE_AGE_W{1'b0}};
+        end else if (reserve_age_reg != RESERVE_LATE[RESERVE_AGE_W-1:0]) begin
+          reserve_age_reg <= reserve_age_reg + 1'b1;
+        end
+      end
+
+      assign reserve_late[bank] = reserve_hold[bank] &&
+          (reserve_age_reg == RESERVE_LATE[RESERVE_AGE_W-1:0]);
 
       // Urgent take of the bank, which flags the weighted requests of its set
       always @(posedge clk) begin

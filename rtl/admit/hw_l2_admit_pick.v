@@ -43,6 +43,7 @@ module hw_l2_admit_pick #(
     input  wire [                 PART_W-1:0] reserve_partition,
     input  wire [                ENTRY_W-1:0] reserve_entry,
     input  wire                               reserve_due,
+    input  wire                               reserve_late,
     // Grants and urgency from the counts at the start of the cycle, grants
     // after the take of the held op, and the write slot
     input  wire [         NUM_PARTITIONS-1:0] grant_hold,
@@ -277,7 +278,7 @@ module hw_l2_admit_pick #(
       wire u_in_register = m_op_valid && (u_fields[ENTRY_LSB+:ENTRY_W] == m_op_entry);
       wire u_granted = !u_fields[RETRY_LSB] || part_bit(grant_hold, u_fields[PART_LSB+:PART_W]);
       wire u_still = part_bit(urgent_now, u_fields[PART_LSB+:PART_W]);
-      wire u_free = !(reserve_valid && (reserve_set == u_fields[SET_LSB+:SET_W]) &&
+      wire u_free = !(reserve_late && (reserve_set == u_fields[SET_LSB+:SET_W]) &&
           (reserve_entry != u_fields[ENTRY_LSB+:ENTRY_W]));
       assign urgent_ok[cand] = urgent_valid_all[cand] && !u_in_register && u_granted && u_still &&
           u_free;

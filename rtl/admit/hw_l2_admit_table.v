@@ -79,6 +79,7 @@ module hw_l2_admit_table #(
     input  wire [         NUM_BANKS*PART_W-1:0] reserve_partition,
     input  wire [        NUM_BANKS*ENTRY_W-1:0] reserve_entry,
     input  wire [                NUM_BANKS-1:0] reserve_hold,
+    input  wire [                NUM_BANKS-1:0] reserve_late,
     input  wire [                NUM_BANKS-1:0] reserve_due,
     input  wire [                NUM_BANKS-1:0] urgent_take,
     input  wire [          NUM_BANKS*SET_W-1:0] urgent_take_set,
@@ -361,6 +362,7 @@ module hw_l2_admit_table #(
       reg     [         PART_W-1:0] bank_reserve_partition;
       reg     [        ENTRY_W-1:0] bank_reserve_entry;
       reg                           bank_reserve_hold;
+      reg                           bank_reserve_late;
       reg                           bank_reserve_due;
       reg                           bank_urgent_take;
       reg     [          SET_W-1:0] bank_urgent_take_set;
@@ -400,6 +402,7 @@ module hw_l2_admit_table #(
         bank_reserve_partition = {PART_W{1'b0}};
         bank_reserve_entry = {ENTRY_W{1'b0}};
         bank_reserve_hold = 1'b0;
+        bank_reserve_late = 1'b0;
         bank_reserve_due = 1'b0;
         bank_urgent_take = 1'b0;
         bank_urgent_take_set = {SET_W{1'b0}};
@@ -438,6 +441,7 @@ module hw_l2_admit_table #(
             bank_reserve_partition = reserve_partition[b*PART_W+:PART_W];
             bank_reserve_entry = reserve_entry[b*ENTRY_W+:ENTRY_W];
             bank_reserve_hold = reserve_hold[b];
+            bank_reserve_late = reserve_late[b];
             bank_reserve_due = reserve_due[b];
             bank_urgent_take = urgent_take[b];
             bank_urgent_take_set = urgent_take_set[b*SET_W+:SET_W];
@@ -679,12 +683,12 @@ module hw_l2_admit_table #(
       // waits for the window like every other op. A woken retried request
       // whose grant is not yet possible waits at the second stage among the
       // normal candidates, so that it never hides a younger urgent request.
-      // A reservation holds every urgent lookup of its set, its holder's
-      // partition included, and a due reservation holds every other request
-      // of the weighted class in the bank.
+      // A late reservation holds every urgent lookup of its set, its
+      // holder's partition included, and a due reservation holds every other
+      // request of the weighted class in the bank.
       wire solo_other = bank_reserve_due && !holder;
       assign req_urgent[entry] = selectable && ready && urgent && !move_reg[entry] &&
-          !(reserved_set && !holder);
+          !(reserved_set && bank_reserve_late && !holder);
       assign req_normal[entry] = selectable && !window_hit && !reserved_other && !solo_other &&
           ((ready && weighted) || woken_only);
       assign entry_woken[entry] = woken_only;

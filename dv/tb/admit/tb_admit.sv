@@ -695,6 +695,7 @@ module tb_admit #(
     if (!dut.u_hw_l2_admit_chk.reserve_hold[b] ||
         int'(dut.u_hw_l2_admit_chk.reserve_entry[b*ENTRY_W+:ENTRY_W]) == e) return 0;
     if (!urgent && dut.u_hw_l2_admit_chk.reserve_solo[b]) return 1;
+    if (urgent && !dut.u_hw_l2_admit_chk.reserve_late[b]) return 0;
     return int'(dut.u_hw_l2_admit_chk.reserve_set[b*SET_W+:SET_W]) == e_set[e] &&
         (urgent || int'(dut.u_hw_l2_admit_chk.reserve_partition[b*PART_W+:PART_W]) != e_part[e]);
   endfunction
@@ -1148,7 +1149,8 @@ module tb_admit #(
       urg_lookup_n[e] = urg[e];
       // An older urgent request still to be dispatched spoils the bound of e
       if (e_takes[e] == 0 && oldest_urg_any[b] < e_serial[e]) e_bnd[e] = 0;
-      if (e_takes[e] == 0 && dut.u_hw_l2_admit_chk.reserve_valid[b]) e_bnd[e] = 0;
+      if (e_takes[e] == 0 && dut.u_hw_l2_admit_chk.reserve_late[b] &&
+          int'(dut.u_hw_l2_admit_chk.reserve_set[b*SET_W+:SET_W]) == e_set[e]) e_bnd[e] = 0;
       // Judged at the handshake as well as at the dispatch: a request that
       // enters its minimum only later cannot be bounded from its handshake
       if (e_takes[e] == 0 && (hg(b, e_part[e]) >= c_min[e_part[e]] || pool_of(b, 0) < 0)) e_bnd[e] = 0;
