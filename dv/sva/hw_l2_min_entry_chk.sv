@@ -43,7 +43,7 @@ module hw_l2_min_entry_chk #(
     input logic [NUM_BANKS*ENTRY_W-1:0] out_entry,
     input logic [  NUM_BANKS*OUT_W-1:0] out_code,
     input logic                         commit_hold,
-    input logic [        NUM_BANKS-1:0] reserve_valid,
+    input logic [        NUM_BANKS-1:0] reserve_late,
     input logic [  NUM_BANKS*SET_W-1:0] reserve_set,
     input logic                         init_done
 );
@@ -169,7 +169,7 @@ module hw_l2_min_entry_chk #(
       clear_start = room_reg[req_index] && room[req_index] && init_done &&
           since_urgent_reg[req_set] > AGE_W'(QUIET + 1) && !(take_lookup && op_urgent[b] && b_op_set == req_set) &&
           !(req_write && (other_write_waited || other_write_waits)) &&
-          !(reserve_valid[b] && b_reserve_set == req_set);
+          !(reserve_late[b] && b_reserve_set == req_set);
       for (int e = 0; e < REQ_ENTRIES; e++) begin
         if (busy_reg[e] && !(done_valid && done_entry == e) && bank_reg[e] == req_bank &&
             part_reg[e] == req_partition && set_reg[e] == req_set)
@@ -192,7 +192,7 @@ module hw_l2_min_entry_chk #(
     end
 
     wire other_urgent_of_set = take_lookup && op_urgent[b] && b_op_set == l_set && b_op_entry != l_entry;
-    wire set_reserved = reserve_valid[b] && b_reserve_set == l_set;
+    wire set_reserved = reserve_late[b] && b_reserve_set == l_set;
     wire held_early = age_reg == AGE_W'(3) && commit_hold && hold_reg;
     wire clear_wait = (l_taken_reg || room[l_index]) &&
         !(!l_taken_reg && age_reg >= AGE_W'(3) && urgent_older_due) &&
@@ -312,7 +312,7 @@ bind hw_l2_top hw_l2_min_entry_chk #(
     .out_entry    (out_entry),
     .out_code     (out_code),
     .commit_hold  (commit_hold),
-    .reserve_valid(u_admit.reserve_late),
+    .reserve_late (u_admit.reserve_late),
     .reserve_set  (u_admit.reserve_set_reg),
     .init_done    (cfg_init_done)
 );
