@@ -38,7 +38,8 @@ WBB entries a bank, and a review of the memory port's excess hold found
 DR-71 to DR-73. DR-77 to DR-80 come from a share case measured at the
 ports, a reader with a minimum beside a partition without one that writes.
 A review of that fix and of the set reservation that fixes DR-68 found
-DR-83 to DR-92, of which DR-91 and DR-92 are open.
+DR-83 to DR-92. The held set reservation of DR-91 was then mended, and a
+review of the mended rule found DR-93 to DR-96.
 
 2 Findings
 ==========
@@ -823,10 +824,10 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | its bound did not count such       |              | pass over p4, so the walked case   | built                          |
 |       | cycles.                            |              | was not reproduced.                |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-86 | N was a sum of weights without     | text         | N takes the largest weight that    | text only. ``a_reserve_bound`` |
-|       | saying when they count. With B     |              | each partition has while R waits.  | counts the largest weights     |
-|       | reserved and N = 9, a write of     |              |                                    | seen while the reservation     |
-|       | PART_CTRL(5).WEIGHT = 15 while S   |              |                                    | stands                         |
+| DR-86 | N was a sum of weights without     | text         | N takes the largest weight that    | text only                      |
+|       | saying when they count. With B     |              | each partition has while R waits.  |                                |
+|       | reserved and N = 9, a write of     |              |                                    |                                |
+|       | PART_CTRL(5).WEIGHT = 15 while S   |              |                                    |                                |
 |       | drains lets p5 take 15 reads       |              |                                    |                                |
 |       | before B, more than the 11 of the  |              |                                    |                                |
 |       | bound.                             |              |                                    |                                |
@@ -882,25 +883,71 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | made it backlogged, so section 8.6 |              |                                    |                                |
 |       | expected 87.5%.                    |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-91 | R of p7 holds the reservation of   | starvation   | Open. A reserved request could be  | none                           |
-|       | set U. A latency-class partition   |              | presented when its partition comes |                                |
-|       | reads U one line at a time, each   |              | first even while its set is in the |                                |
-|       | take just before a pick at which   |              | window, or a reservation whose     |                                |
-|       | p7 comes first, so R is passed     |              | holder is passed over again could  |                                |
-|       | over in every round and keeps the  |              | end. Listed in the known issues.   |                                |
-|       | reservation, and the flagged read  |              |                                    |                                |
-|       | B of p4 to another set never gets  |              |                                    |                                |
-|       | it.                                |              |                                    |                                |
+| DR-91 | R of p7 holds the reservation of   | starvation   | A reservation that stands for 16   | ``admit_window_urgent_*``,     |
+|       | set U. A latency-class partition   |              | cycles is late and also holds      | which fail before the fix, and |
+|       | reads U one line at a time, each   |              | every urgent lookup of its set,    | ``a_reserve_due_pick`` and     |
+|       | take just before a pick at which   |              | and a reservation whose set is     | ``a_reserve_bound`` of the     |
+|       | p7 comes first, so R is passed     |              | free is due, so that no other      | admission checker              |
+|       | over in every round and keeps the  |              | weighted request of the bank is    |                                |
+|       | reservation, and the flagged read  |              | dispatched before its holder. The  |                                |
+|       | B of p4 to another set never gets  |              | holder is then taken and the       |                                |
+|       | it.                                |              | reservation passes on. Section 7.1 |                                |
+|       |                                    |              | states the rules and the bound of  |                                |
+|       |                                    |              | one weighted op once the set is    |                                |
+|       |                                    |              | free.                              |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-92 | The case of DR-68 with p5's reads  | text         | Open. Flagging only requests whose | none                           |
-|       | as misses. p5's second read of a   |              | set an op of another partition, a  |                                |
-|       | set is released while its first is |              | fill or a walker op keeps busy     |                                |
-|       | still in the window, and p5's own  |              | would restore the bound. Listed in |                                |
-|       | take then flags it, so the 2N + 16 |              | the known issues.                  |                                |
-|       | bound counted from the cycle R is  |              |                                    |                                |
+| DR-92 | The case of DR-68 with p5's reads  | text         | A flagged R is now taken at most   | ``admit_window_lone_busy_*``,  |
+|       | as misses. p5's second read of a   |              | one weighted op after its set is   | whose own takes flag R, check  |
+|       | set is released while its first is |              | free, whoever flagged it, so the   | the 2N + 16 bound. No miss     |
+|       | still in the window, and p5's own  |              | 2N + 16 bound holds with the       | form was built                 |
+|       | take then flags it, so the 2N + 16 |              | own-partition flag. Section 7.1    |                                |
+|       | bound counted from the cycle R is  |              | says so.                           |                                |
 |       | ready does not apply and its       |              |                                    |                                |
 |       | example of 34 ops is not backed in |              |                                    |                                |
 |       | that form.                         |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-93 | Input A of DR-91 with no weighted  | starvation   | In the cycle after an urgent       | the ``alone`` forms of         |
+|       | traffic in the bank. p6 (LATENCY   |              | lookup of a set is taken, every    | ``admit_window_urgent``, which |
+|       | 1) keeps U busy with urgent hits,  |              | request of the bank ready in the   | fail before the fix            |
+|       | so the bank makes no               |              | weighted class with that set is    |                                |
+|       | weighted-class take, R of p7 is    |              | flagged. Section 7.1 states it.    |                                |
+|       | never flagged and no reservation   |              |                                    |                                |
+|       | of U ever stands.                  |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-94 | A released data movement of the    | starvation   | A late reservation holds every     | ``a_reserve_blocks`` for other |
+|       | latency-class p6 holds the         |              | urgent lookup of its set but its   | partitions. No test of the     |
+|       | reservation of U, and the hold     |              | own request, those of the holder's | data movement case was built   |
+|       | then covered only urgent lookups   |              | partition included.                |                                |
+|       | of other partitions. p6's own hits |              |                                    |                                |
+|       | of U kept U busy, the reservation  |              |                                    |                                |
+|       | never became due and every other   |              |                                    |                                |
+|       | flagged request of the bank waited |              |                                    |                                |
+|       | with it.                           |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-95 | A reserved write whose reservation | starvation   | A due reservation holds only the   | the write-slot terms of the    |
+|       | is due cannot be loaded while      |              | weighted class. A reservation held | admission checker's            |
+|       | urgent writes of another bank wait |              | by a write holds nothing in a      | reservation state. No failing  |
+|       | at their input and keep the write  |              | cycle after one in which an urgent | test was built                 |
+|       | slot. The due hold then stopped    |              | write of another bank waited or    |                                |
+|       | every op of its bank,              |              | asked for the slot. Such a write   |                                |
+|       | latency-class and reserved-minimum |              | is not bounded while that lasts,   |                                |
+|       | lookups included.                  |              | as any weighted write is not       |                                |
+|       |                                    |              | (section 7.4).                     |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-96 | The first form of this rule held   | latency      | Urgent lookups are held only by a  | ``top_latency_class`` (15      |
+|       | urgent lookups of a reserved set   | target, text | late reservation of their set, and | cycles at seed 114) and the    |
+|       | at once and held every urgent      |              | section 7.4 names only that as a   | reserved-minimum checker       |
+|       | lookup of a bank while a           |              | condition. An urgent lookup held   |                                |
+|       | reservation was due.               |              | by a late reservation waits behind |                                |
+|       | ``top_latency_class`` then gave a  |              | its holder, which waits behind     |                                |
+|       | 99th percentile of 17 cycles       |              | urgent lookups of other sets, so a |                                |
+|       | against 16, a weighted stream of   |              | bank input filled by urgent        |                                |
+|       | p7 beside hits of p6 to one set    |              | lookups of other sets at every     |                                |
+|       | cost p6 a drain and a window per   |              | pick keeps it waiting. This is     |                                |
+|       | round (19 cycles), and the section |              | listed in the known issues.        |                                |
+|       | 7.4 condition excluded nearly      |              |                                    |                                |
+|       | every miss of a bank with a        |              |                                    |                                |
+|       | reservation.                       |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 
@@ -1034,5 +1081,10 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 +--------------------------------------------+------------------------------------------------+
 | DR-89, DR-90                               | text only                                      |
 +--------------------------------------------+------------------------------------------------+
-| DR-91, DR-92                               | open, no covering test                         |
+| DR-91, DR-93                               | fixed. ``admit_window_urgent_*`` built and     |
+|                                            | passing, failing before the fix                |
++--------------------------------------------+------------------------------------------------+
+| DR-92, DR-94, DR-95                        | fixed, no failing test built                   |
++--------------------------------------------+------------------------------------------------+
+| DR-96                                      | ``top_latency_class`` passing                  |
 +--------------------------------------------+------------------------------------------------+

@@ -965,17 +965,21 @@ is the sum of these.
 
 * A flagged R holds the reservation once at most ``REQ_ENTRIES`` - 1
   reservations of other requests of the bank have ended. Each of them ends
-  when its request is taken, within the next bound when the same
+  when its request is taken, within the next two bounds when the same
   conditions hold for that request, or when its request is no longer ready
   in the weighted class.
+* From the cycle after R's reservation is late, no op of S other than R is
+  taken from admission except the op at the bank input in that cycle, so S
+  is free at most six cycles after that op is taken (section 5.3).
 * Once R holds the reservation and S has been out of the window and off the
   bank input in one cycle, the bank takes at most one weighted-class op
   before R. This bound also holds for a partition with older requests in
   the bank, and for a write R while the reservation holds.
 * Counted from the cycle R is ready, and while no other request of the bank
-  is flagged or holds the reservation, the bank takes at most 2N + 16
-  weighted-class ops of other partitions before R. A flag set by a take of
-  R's own partition does not void this bound.
+  is flagged or holds the reservation and no urgent lookup of S is taken,
+  the bank takes at most 2N + 16 weighted-class ops of other partitions
+  before R. A flag set by a take of R's own partition does not void this
+  bound.
 
 With one partition at weight 1 streaming S and one at weight 8 streaming
 other sets, N is 9 and at most 34 weighted-class ops of other partitions
