@@ -972,8 +972,8 @@ is the sum of these.
   taken from admission except the op at the bank input in that cycle, so S
   is free at most six cycles after that op is taken (section 5.3).
 * Once R holds the reservation and S has been out of the window and off the
-  bank input in one cycle, the bank takes at most one weighted-class op
-  before R. This bound also holds for a partition with older requests in
+  bank input in one cycle, the bank takes at most one op picked in the
+  weighted class before R. This bound also holds for a partition with older requests in
   the bank, and for a write R while the reservation holds.
 * Counted from the cycle R is ready, and while no other request of the bank
   is flagged or holds the reservation and no urgent lookup of S is taken,

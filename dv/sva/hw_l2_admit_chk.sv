@@ -59,7 +59,6 @@ module hw_l2_admit_chk #(
     input logic [              NUM_BANKS*6-1:0] reserve_partition,
     input logic [          NUM_BANKS*SET_W-1:0] reserve_set,
     input logic [              REQ_ENTRIES-1:0] reserve_flag,
-    input logic [                NUM_BANKS-1:0] write_urgent,
     input logic [  NUM_PARTITIONS*WEIGHT_W-1:0] weight
 );
 
@@ -196,7 +195,7 @@ module hw_l2_admit_chk #(
   // reservation is due from the cycle after one in which it stood and its
   // set was neither in the window nor at the bank input, until it ends. A
   // reserved write holds nothing in a cycle after one in which an urgent
-  // write of another bank waited at its input or asked for the write slot.
+  // write of another bank was at its input.
   logic [NUM_BANKS-1:0] reserve_busy;
   logic [NUM_BANKS-1:0] reserve_due_q;
   logic [NUM_BANKS-1:0] reserve_due;
@@ -206,6 +205,12 @@ module hw_l2_admit_chk #(
   logic [NUM_BANKS-1:0] reserve_solo;
   logic [NUM_BANKS-1:0] reserve_late;
   int reserve_age[NUM_BANKS];
+  logic [NUM_BANKS-1:0] late_p1;
+  logic [NUM_BANKS-1:0] late_p2;
+  logic [NUM_BANKS*SET_W-1:0] late_set_p1;
+  logic [NUM_BANKS*SET_W-1:0] late_set_p2;
+  logic [NUM_BANKS*ENTRY_W-1:0] late_entry_p1;
+  logic [NUM_BANKS*ENTRY_W-1:0] late_entry_p2;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -241,6 +246,12 @@ module hw_l2_admit_chk #(
     for (int b = 0; b < NUM_BANKS; b++) begin
       reserve_age[b] <= (rules_off || !reserve_valid[b]) ? 0 : reserve_age[b] + 1;
     end
+    late_p1       <= rules_off ? '0 : reserve_late;
+    late_p2       <= rules_off ? '0 : late_p1;
+    late_set_p1   <= reserve_set;
+    late_set_p2   <= late_set_p1;
+    late_entry_p1 <= reserve_entry;
+    late_entry_p2 <= late_entry_p1;
   end
 
   always_ff @(posedge clk) begin
@@ -248,19 +259,18 @@ module hw_l2_admit_chk #(
     for (int b = 0; b < NUM_BANKS; b++) begin
       write_others_q[b] <= 1'b0;
       for (int k = 0; k < NUM_BANKS; k++) begin
-        if ((k != b) && (write_urgent[k] || (m_op_valid[k] && !m_op_ready[k] && m_op_urgent[k] &&
-                                             (m_op_code[k*3+:3] == OP_WRITE)))) begin
+        if ((k != b) && m_op_valid[k] && m_op_urgent[k] && (m_op_code[k*3+:3] == OP_WRITE)) begin
           write_others_q[b] <= 1'b1;
         end
       end
     end
   end
 
-  // A late reservation holds every urgent lookup of its set but its own
-  // request
+  // A reservation late in the previous cycle holds every urgent lookup of
+  // its set but its own request from the pick
   function automatic bit reserve_holds(int b, int e);
-    return reserve_late[b] && (e != int'(reserve_entry[b*ENTRY_W+:ENTRY_W])) &&
-        (entries[e].set == reserve_set[b*SET_W+:SET_W]);
+    return late_p1[b] && (e != int'(late_entry_p1[b*ENTRY_W+:ENTRY_W])) &&
+        (entries[e].set == late_set_p1[b*SET_W+:SET_W]);
   endfunction
 
   function automatic bit bank_urgent(int b, int e);
@@ -565,7 +575,6 @@ module hw_l2_admit_chk #(
   bit in_flight[REQ_ENTRIES];
   logic [NUM_BANKS-1:0] reserve_valid_q;
   logic [NUM_BANKS-1:0] reserve_hold_q;
-  logic [NUM_BANKS-1:0] reserve_late_q;
   logic [NUM_BANKS*6-1:0] reserve_partition_q;
   logic [NUM_BANKS*SET_W-1:0] reserve_set_q;
 
@@ -582,7 +591,6 @@ module hw_l2_admit_chk #(
     end
     reserve_valid_q     <= rules_off ? '0 : reserve_valid;
     reserve_hold_q      <= rules_off ? '0 : reserve_hold;
-    reserve_late_q      <= rules_off ? '0 : reserve_late;
     reserve_partition_q <= reserve_partition;
     reserve_set_q       <= reserve_set;
   end
@@ -593,6 +601,7 @@ module hw_l2_admit_chk #(
     wire [SET_W-1:0] held_set = reserve_set[b*SET_W+:SET_W];
     bit names_entry;
     int due_takes;
+    logic load_urgent_q;
     logic due_pick_q;
     logic [ENTRY_W-1:0] due_entry_q;
 
@@ -602,12 +611,16 @@ module hw_l2_admit_chk #(
           (held.set == held_set) && ((NUM_BANKS == 1) || (int'(held.bank) == b));
     end
 
-    // Takes of other ops while the reservation is due, and the pick of a due
-    // cycle with the entry it may load
+    // Takes of other ops picked in the weighted class while the reservation
+    // is due, and the pick of a due cycle with the entry it may load. An op
+    // picked as urgent stays counted as urgent when its mark is cleared.
+    wire load_urgent = pick_q[b] ? m_op_urgent[b] : load_urgent_q;
+
     always_ff @(posedge clk) begin
+      load_urgent_q <= load_urgent;
       if (rules_off || !reserve_valid[b] || reserve_stall[b]) begin
         due_takes <= 0;
-      end else if (reserve_solo[b] && taken[b] && !m_op_urgent[b] &&
+      end else if (reserve_solo[b] && taken[b] && !load_urgent &&
                    (m_op_entry[b*ENTRY_W+:ENTRY_W] != held_entry)) begin
         due_takes <= due_takes + 1;
       end
@@ -627,11 +640,19 @@ module hw_l2_admit_chk #(
 
     a_reserve_blocks :
     assert property (@(posedge clk) disable iff (rules_off)
-        pick_q[b] && (m_op_urgent[b] ? reserve_late_q[b] : reserve_hold_q[b]) &&
+        pick_q[b] && !m_op_urgent[b] && reserve_hold_q[b] &&
         (m_op_set[b*SET_W+:SET_W] == reserve_set_q[b*SET_W+:SET_W]) &&
         (m_op_partition[b*6+:6] != reserve_partition_q[b*6+:6]) |-> 1'b0)
     else $error("admit: bank %0d picked set %0d, which is reserved for partition %0d", b,
                 m_op_set[b*SET_W+:SET_W], reserve_partition_q[b*6+:6]);
+
+    a_reserve_late_blocks :
+    assert property (@(posedge clk) disable iff (rules_off)
+        pick_q[b] && m_op_urgent[b] && late_p2[b] &&
+        (m_op_set[b*SET_W+:SET_W] == late_set_p2[b*SET_W+:SET_W]) &&
+        (m_op_entry[b*ENTRY_W+:ENTRY_W] != late_entry_p2[b*ENTRY_W+:ENTRY_W]) |-> 1'b0)
+    else $error("admit: bank %0d picked an urgent lookup of set %0d, which a late reservation holds",
+                b, m_op_set[b*SET_W+:SET_W]);
 
     a_reserve_due_pick :
     assert property (@(posedge clk) disable iff (rules_off)
@@ -755,6 +776,5 @@ bind hw_l2_admit hw_l2_admit_chk #(
     .reserve_partition(reserve_partition_reg),
     .reserve_set      (reserve_set_reg),
     .reserve_flag     (entry_watch),
-    .write_urgent     (write_urgent),
     .weight           (weight_reg)
 );

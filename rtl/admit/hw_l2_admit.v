@@ -272,6 +272,7 @@ module hw_l2_admit #(
 
   reg                newest_valid_reg;
   reg                newest_urgent_reg;
+  reg                newest_held_reg;
   reg  [ BANK_W-1:0] newest_bank_reg;
   reg  [ CAND_W-1:0] newest_cand_reg;
 
@@ -282,14 +283,20 @@ module hw_l2_admit #(
   wire    [        BANK_W-1:0] newest_bank = s_req_bank & BANK_MASK;
   reg     [NUM_PARTITIONS-1:0] newest_bank_urgent;
   reg     [        PART_W-1:0] newest_base;
+  reg                          newest_late;
+  reg     [         SET_W-1:0] newest_reserve_set;
   integer                      newest_index;
   always @* begin
     newest_bank_urgent = {NUM_PARTITIONS{1'b0}};
     newest_base = {PART_W{1'b0}};
+    newest_late = 1'b0;
+    newest_reserve_set = {SET_W{1'b0}};
     for (newest_index = 0; newest_index < NUM_BANKS; newest_index = newest_index + 1) begin
       if (newest_bank == newest_index[BANK_W-1:0]) begin
         newest_bank_urgent = urgent_vector[newest_index*NUM_PARTITIONS+:NUM_PARTITIONS];
         newest_base = rr_base[newest_index*PART_W+:PART_W];
+        newest_late = reserve_late[newest_index];
+        newest_reserve_set = reserve_set_reg[newest_index*SET_W+:SET_W];
       end
     end
   end
@@ -306,6 +313,7 @@ module hw_l2_admit #(
 
   always @(posedge clk) begin
     newest_urgent_reg <= part_bit(newest_bank_urgent, s_req_partition);
+    newest_held_reg <= newest_late && (newest_reserve_set == s_req_set);
     newest_bank_reg <= newest_bank;
     newest_cand_reg <= {
       s_req_entry,
@@ -601,7 +609,7 @@ module hw_l2_admit #(
             group_next_cand[(index*NUM_BANKS+bank)*CAND_W+:CAND_W];
         assign next_alone[index] = group_next_alone[index*NUM_BANKS+bank];
       end
-      assign urgent_valid[NUM_GROUPS] = newest_here && newest_urgent_reg;
+      assign urgent_valid[NUM_GROUPS] = newest_here && newest_urgent_reg && !newest_held_reg;
       assign urgent_more[NUM_GROUPS] = 1'b0;
       assign normal_valid[NUM_GROUPS] = newest_here && !newest_urgent_reg;
       assign urgent_cand[NUM_GROUPS*CAND_W+:CAND_W] = newest_cand_reg;
@@ -901,17 +909,27 @@ module hw_l2_admit #(
       end
 
       // A reserved write cannot be loaded while urgent writes of other banks
-      // hold or claim the write slot, so its reservation holds nothing then.
-      // Otherwise a due write would stop its whole bank for as long as they
-      // last.
-      wire [NUM_BANKS-1:0] write_others = (write_hold_urgent | write_urgent) &
-          ~({{(NUM_BANKS - 1) {1'b0}}, 1'b1} << bank);
+      // keep the write slot, so its reservation holds nothing then. Otherwise
+      // it would stop the weighted class of its bank for as long as they
+      // last. The urgent writes are taken from the dispatch registers to keep
+      // the write arbiter's nets unloaded.
+      reg write_others;
+      integer other_bank;
+      always @* begin
+        write_others = 1'b0;
+        for (other_bank = 0; other_bank < NUM_BANKS; other_bank = other_bank + 1) begin
+          if ((other_bank != bank) && m_op_valid_int[other_bank] && m_op_urgent[other_bank] &&
+              (m_op_code[other_bank*OP_W+:OP_W] == `HW_L2_OP_WRITE)) begin
+            write_others = 1'b1;
+          end
+        end
+      end
 
       always @(posedge clk) begin
         if (!rst_n) begin
           reserve_stall_reg[bank] <= 1'b0;
         end else begin
-          reserve_stall_reg[bank] <= (|write_others) &&
+          reserve_stall_reg[bank] <= write_others &&
               (reserve_valid_reg[bank] ? reserve_write_reg[bank] : reserve_select_write);
         end
       end

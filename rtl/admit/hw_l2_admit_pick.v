@@ -235,10 +235,13 @@ module hw_l2_admit_pick #(
 
   reg recall_valid_reg;
   reg recall_urgent_reg;
+  reg recall_held_reg;
   reg recall_wbb_reg;
   reg [CAND_W-1:0] recall_cand_reg;
 
-  wire [ALL_CANDS-1:0] urgent_valid_all = {recall_valid_reg && recall_urgent_reg, urgent_valid};
+  wire [ALL_CANDS-1:0] urgent_valid_all = {
+    recall_valid_reg && recall_urgent_reg && !recall_held_reg, urgent_valid
+  };
   wire [ALL_CANDS-1:0] urgent_more_all = {1'b0, urgent_more};
   // A recalled move retried for a full WBB waits for m_wbb_free like its
   // first pick. A released move needs no free entry.
@@ -258,9 +261,11 @@ module hw_l2_admit_pick #(
   // skipped while its set is in the exported window, is the set of the op
   // in the dispatch register, which the bank takes this cycle at the
   // earliest, or is reserved for another partition. A retried candidate
-  // needs a grant. The reservation checks repeat those of the request
-  // table for the newest request, the recalled op and group winners judged
-  // before the reservation changed.
+  // needs a grant. The reservation checks of normal candidates repeat those
+  // of the request table for the newest request, the recalled op and group
+  // winners judged before the reservation changed. Urgent candidates are
+  // checked against a late reservation a cycle earlier, before they reach
+  // this stage, to keep the check off the paths of the dispatch register.
   //
   // A group winner that fails these checks but has younger urgent entries
   // behind it blocks every younger candidate, because one of those entries
@@ -278,12 +283,9 @@ module hw_l2_admit_pick #(
       wire u_in_register = m_op_valid && (u_fields[ENTRY_LSB+:ENTRY_W] == m_op_entry);
       wire u_granted = !u_fields[RETRY_LSB] || part_bit(grant_hold, u_fields[PART_LSB+:PART_W]);
       wire u_still = part_bit(urgent_now, u_fields[PART_LSB+:PART_W]);
-      wire u_free = !(reserve_late && (reserve_set == u_fields[SET_LSB+:SET_W]) &&
-          (reserve_entry != u_fields[ENTRY_LSB+:ENTRY_W]));
-      assign urgent_ok[cand] = urgent_valid_all[cand] && !u_in_register && u_granted && u_still &&
-          u_free;
-      assign urgent_block[cand] = urgent_valid_all[cand] && !u_in_register &&
-          !(u_granted && u_still && u_free) && urgent_more_all[cand];
+      assign urgent_ok[cand] = urgent_valid_all[cand] && !u_in_register && u_granted && u_still;
+      assign urgent_block[cand] = urgent_valid_all[cand] && !u_in_register && !(u_granted && u_still) &&
+          urgent_more_all[cand];
       wire u_write = (u_fields[OP_LSB+:OP_W] == `HW_L2_OP_WRITE);
       assign read_ok[cand] = urgent_ok[cand] && !u_write;
       assign read_block[cand] = urgent_block[cand] || (urgent_ok[cand] && u_write && urgent_more_all[cand]);
@@ -587,6 +589,7 @@ module hw_l2_admit_pick #(
 
   always @(posedge clk) begin
     recall_urgent_reg <= held_urgent;
+    recall_held_reg <= reserve_late && (reserve_set == m_op_set);
     recall_wbb_reg <= held_wbb;
     recall_cand_reg <= {
       m_op_entry,

@@ -692,12 +692,12 @@ module tb_admit #(
   function automatic bit reserved_other(input int e, input bit urgent);
     int b;
     b = e_bank[e];
+    if (urgent) return dut.u_hw_l2_admit_chk.reserve_holds(b, e);
     if (!dut.u_hw_l2_admit_chk.reserve_hold[b] ||
         int'(dut.u_hw_l2_admit_chk.reserve_entry[b*ENTRY_W+:ENTRY_W]) == e) return 0;
-    if (!urgent && dut.u_hw_l2_admit_chk.reserve_solo[b]) return 1;
-    if (urgent && !dut.u_hw_l2_admit_chk.reserve_late[b]) return 0;
+    if (dut.u_hw_l2_admit_chk.reserve_solo[b]) return 1;
     return int'(dut.u_hw_l2_admit_chk.reserve_set[b*SET_W+:SET_W]) == e_set[e] &&
-        (urgent || int'(dut.u_hw_l2_admit_chk.reserve_partition[b*PART_W+:PART_W]) != e_part[e]);
+        int'(dut.u_hw_l2_admit_chk.reserve_partition[b*PART_W+:PART_W]) != e_part[e];
   endfunction
 
   // Entry holding the set reservation of the bank, or -1
