@@ -116,6 +116,8 @@ module hw_l2_admit #(
   localparam integer FLIGHT_W = ENTRY_W + PART_W + 2;
   localparam integer FLIGHT_DEPTH = WIN_SLOTS;
   localparam integer FLIGHT_COUNT_W = $clog2(FLIGHT_DEPTH + 1);
+  localparam integer RESERVE_LATE = 16;
+  localparam integer RESERVE_AGE_W = 5;
 
   // ---------------------------------------------------------------------------
   // Configuration copies
@@ -226,6 +228,14 @@ module hw_l2_admit #(
   reg  [          NUM_BANKS*ENTRY_W-1:0] reserve_entry_reg;
   reg  [           NUM_BANKS*PART_W-1:0] reserve_partition_reg;
   reg  [            NUM_BANKS*SET_W-1:0] reserve_set_reg;
+  reg  [                  NUM_BANKS-1:0] reserve_due_reg;
+  reg  [                  NUM_BANKS-1:0] reserve_write_reg;
+  reg  [                  NUM_BANKS-1:0] reserve_stall_reg;
+  wire [                  NUM_BANKS-1:0] reserve_hold;
+  wire [                  NUM_BANKS-1:0] reserve_solo;
+  wire [                  NUM_BANKS-1:0] reserve_late;
+  reg  [                  NUM_BANKS-1:0] urgent_take_reg;
+  reg  [            NUM_BANKS*SET_W-1:0] urgent_take_set_reg;
 
   // Group winners and the newest request, per bank
   wire [       NUM_GROUPS*NUM_BANKS-1:0] group_urgent_valid;
@@ -262,6 +272,7 @@ module hw_l2_admit #(
 
   reg                newest_valid_reg;
   reg                newest_urgent_reg;
+  reg                newest_held_reg;
   reg  [ BANK_W-1:0] newest_bank_reg;
   reg  [ CAND_W-1:0] newest_cand_reg;
 
@@ -272,14 +283,20 @@ module hw_l2_admit #(
   wire    [        BANK_W-1:0] newest_bank = s_req_bank & BANK_MASK;
   reg     [NUM_PARTITIONS-1:0] newest_bank_urgent;
   reg     [        PART_W-1:0] newest_base;
+  reg                          newest_late;
+  reg     [         SET_W-1:0] newest_reserve_set;
   integer                      newest_index;
   always @* begin
     newest_bank_urgent = {NUM_PARTITIONS{1'b0}};
     newest_base = {PART_W{1'b0}};
+    newest_late = 1'b0;
+    newest_reserve_set = {SET_W{1'b0}};
     for (newest_index = 0; newest_index < NUM_BANKS; newest_index = newest_index + 1) begin
       if (newest_bank == newest_index[BANK_W-1:0]) begin
         newest_bank_urgent = urgent_vector[newest_index*NUM_PARTITIONS+:NUM_PARTITIONS];
         newest_base = rr_base[newest_index*PART_W+:PART_W];
+        newest_late = reserve_late[newest_index];
+        newest_reserve_set = reserve_set_reg[newest_index*SET_W+:SET_W];
       end
     end
   end
@@ -296,6 +313,7 @@ module hw_l2_admit #(
 
   always @(posedge clk) begin
     newest_urgent_reg <= part_bit(newest_bank_urgent, s_req_partition);
+    newest_held_reg <= newest_late && (newest_reserve_set == s_req_set);
     newest_bank_reg <= newest_bank;
     newest_cand_reg <= {
       s_req_entry,
@@ -392,6 +410,11 @@ module hw_l2_admit #(
       .reserve_set       (reserve_set_reg),
       .reserve_partition (reserve_partition_reg),
       .reserve_entry     (reserve_entry_reg),
+      .reserve_hold      (reserve_hold),
+      .reserve_late      (reserve_late),
+      .reserve_due       (reserve_solo),
+      .urgent_take       (urgent_take_reg),
+      .urgent_take_set   (urgent_take_set_reg),
       .req_urgent        (req_urgent),
       .req_normal        (req_normal),
       .entry_woken       (entry_woken),
@@ -586,7 +609,7 @@ module hw_l2_admit #(
             group_next_cand[(index*NUM_BANKS+bank)*CAND_W+:CAND_W];
         assign next_alone[index] = group_next_alone[index*NUM_BANKS+bank];
       end
-      assign urgent_valid[NUM_GROUPS] = newest_here && newest_urgent_reg;
+      assign urgent_valid[NUM_GROUPS] = newest_here && newest_urgent_reg && !newest_held_reg;
       assign urgent_more[NUM_GROUPS] = 1'b0;
       assign normal_valid[NUM_GROUPS] = newest_here && !newest_urgent_reg;
       assign urgent_cand[NUM_GROUPS*CAND_W+:CAND_W] = newest_cand_reg;
@@ -625,10 +648,12 @@ module hw_l2_admit #(
           .done_rank        (done_rank_reg),
           .window_valid     (s_window_valid[bank*WIN_SLOTS+:WIN_SLOTS]),
           .window_set       (s_window_set[bank*WIN_SLOTS*SET_W+:WIN_SLOTS*SET_W]),
-          .reserve_valid    (reserve_valid_reg[bank]),
+          .reserve_valid    (reserve_hold[bank]),
           .reserve_set      (reserve_set_reg[bank*SET_W+:SET_W]),
           .reserve_partition(reserve_partition_reg[bank*PART_W+:PART_W]),
           .reserve_entry    (reserve_entry_reg[bank*ENTRY_W+:ENTRY_W]),
+          .reserve_due      (reserve_solo[bank]),
+          .reserve_late     (reserve_late[bank]),
           .grant_hold       (grant_hold[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .grant_load       (grant_load[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .urgent_now       (urgent_vector[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
@@ -809,9 +834,11 @@ module hw_l2_admit #(
       );
 
       integer reserve_index;
+      reg reserve_select_write;
       always @* begin
         reserve_select_partition = {PART_W{1'b0}};
         reserve_select_set = {SET_W{1'b0}};
+        reserve_select_write = 1'b0;
         for (
             reserve_index = 0; reserve_index < REQ_ENTRIES; reserve_index = reserve_index + 1
         ) begin
@@ -819,6 +846,7 @@ module hw_l2_admit #(
             reserve_select_partition = reserve_select_partition |
                 entry_part[reserve_index*PART_W+:PART_W];
             reserve_select_set = reserve_select_set | entry_set[reserve_index*SET_W+:SET_W];
+            reserve_select_write = reserve_select_write | entry_op[reserve_index*OP_W];
           end
         end
       end
@@ -839,16 +867,103 @@ module hw_l2_admit #(
         end
       end
 
+      // Due reservation
+      // Once the reserved set is out of the window and off the bank input,
+      // the holder is the only request of the bank offered to the pick until
+      // the reservation ends. The state is registered, so the pick and the
+      // request table see it one cycle after the set is free.
+      wire [SET_W-1:0] reserve_set = reserve_set_reg[bank*SET_W+:SET_W];
+      reg reserve_busy;
+      integer reserve_slot;
+      always @* begin
+        reserve_busy = m_op_valid_int[bank] && (m_op_set[bank*SET_W+:SET_W] == reserve_set);
+        for (reserve_slot = 0; reserve_slot < WIN_SLOTS; reserve_slot = reserve_slot + 1) begin
+          if (s_window_valid[bank*WIN_SLOTS+reserve_slot] &&
+              (s_window_set[(bank*WIN_SLOTS+reserve_slot)*SET_W+:SET_W] == reserve_set)) begin
+            reserve_busy = 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          reserve_due_reg[bank] <= 1'b0;
+        end else begin
+          reserve_due_reg[bank] <= reserve_valid_reg[bank] && reserve_kept &&
+              (reserve_due_reg[bank] || !reserve_busy);
+        end
+      end
+
       always @(posedge clk) begin
         if (!rst_n) begin
           reserve_entry_reg[bank*ENTRY_W+:ENTRY_W]   <= {ENTRY_W{1'b0}};
           reserve_partition_reg[bank*PART_W+:PART_W] <= {PART_W{1'b0}};
           reserve_set_reg[bank*SET_W+:SET_W]         <= {SET_W{1'b0}};
+          reserve_write_reg[bank]                    <= 1'b0;
         end else if (!reserve_valid_reg[bank]) begin
           reserve_entry_reg[bank*ENTRY_W+:ENTRY_W]   <= reserve_select_entry;
           reserve_partition_reg[bank*PART_W+:PART_W] <= reserve_select_partition;
           reserve_set_reg[bank*SET_W+:SET_W]         <= reserve_select_set;
+          reserve_write_reg[bank]                    <= reserve_select_write;
         end
+      end
+
+      // A reserved write cannot be loaded while urgent writes of other banks
+      // keep the write slot, so its reservation holds nothing then. Otherwise
+      // it would stop the weighted class of its bank for as long as they
+      // last. The urgent writes are taken from the dispatch registers to keep
+      // the write arbiter's nets unloaded.
+      reg write_others;
+      integer other_bank;
+      always @* begin
+        write_others = 1'b0;
+        for (other_bank = 0; other_bank < NUM_BANKS; other_bank = other_bank + 1) begin
+          if ((other_bank != bank) && m_op_valid_int[other_bank] && m_op_urgent[other_bank] &&
+              (m_op_code[other_bank*OP_W+:OP_W] == `HW_L2_OP_WRITE)) begin
+            write_others = 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          reserve_stall_reg[bank] <= 1'b0;
+        end else begin
+          reserve_stall_reg[bank] <= write_others &&
+              (reserve_valid_reg[bank] ? reserve_write_reg[bank] : reserve_select_write);
+        end
+      end
+
+      assign reserve_hold[bank] = reserve_valid_reg[bank] && !reserve_stall_reg[bank];
+      assign reserve_solo[bank] = reserve_due_reg[bank] && !reserve_stall_reg[bank];
+
+      // Urgent lookups of the reserved set are held only from RESERVE_LATE
+      // cycles after the reservation starts. Most reserved requests are taken
+      // in the weighted order by then, and the latency class keeps its set.
+      reg [RESERVE_AGE_W-1:0] reserve_age_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || !reserve_valid_reg[bank]) begin
+          reserve_age_reg <= {RESERVE_AGE_W{1'b0}};
+        end else if (reserve_age_reg != RESERVE_LATE[RESERVE_AGE_W-1:0]) begin
+          reserve_age_reg <= reserve_age_reg + 1'b1;
+        end
+      end
+
+      assign reserve_late[bank] = reserve_hold[bank] &&
+          (reserve_age_reg == RESERVE_LATE[RESERVE_AGE_W-1:0]);
+
+      // Urgent take of the bank, which flags the weighted requests of its set
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          urgent_take_reg[bank] <= 1'b0;
+        end else begin
+          urgent_take_reg[bank] <= taken[bank] && m_op_urgent[bank];
+        end
+      end
+
+      always @(posedge clk) begin
+        urgent_take_set_reg[bank*SET_W+:SET_W] <= m_op_set[bank*SET_W+:SET_W];
       end
 
       // Miss-slot accounting

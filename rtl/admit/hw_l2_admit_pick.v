@@ -42,6 +42,8 @@ module hw_l2_admit_pick #(
     input  wire [                  SET_W-1:0] reserve_set,
     input  wire [                 PART_W-1:0] reserve_partition,
     input  wire [                ENTRY_W-1:0] reserve_entry,
+    input  wire                               reserve_due,
+    input  wire                               reserve_late,
     // Grants and urgency from the counts at the start of the cycle, grants
     // after the take of the held op, and the write slot
     input  wire [         NUM_PARTITIONS-1:0] grant_hold,
@@ -241,10 +243,13 @@ module hw_l2_admit_pick #(
 
   reg recall_valid_reg;
   reg recall_urgent_reg;
+  reg recall_held_reg;
   reg recall_wbb_reg;
   reg [CAND_W-1:0] recall_cand_reg;
 
-  wire [ALL_CANDS-1:0] urgent_valid_all = {recall_valid_reg && recall_urgent_reg, urgent_valid};
+  wire [ALL_CANDS-1:0] urgent_valid_all = {
+    recall_valid_reg && recall_urgent_reg && !recall_held_reg, urgent_valid
+  };
   wire [ALL_CANDS-1:0] urgent_more_all = {1'b0, urgent_more};
   // A recalled move retried for a full WBB waits for m_wbb_free like its
   // first pick. A released move needs no free entry.
@@ -264,7 +269,11 @@ module hw_l2_admit_pick #(
   // skipped while its set is in the exported window, is the set of the op
   // in the dispatch register, which the bank takes this cycle at the
   // earliest, or is reserved for another partition. A retried candidate
-  // needs a grant.
+  // needs a grant. The reservation checks of normal candidates repeat those
+  // of the request table for the newest request, the recalled op and group
+  // winners judged before the reservation changed. Urgent candidates are
+  // checked against a late reservation a cycle earlier, before they reach
+  // this stage, to keep the check off the paths of the dispatch register.
   //
   // A group winner that fails these checks but has younger urgent entries
   // behind it blocks every younger candidate, because one of those entries
@@ -390,11 +399,12 @@ module hw_l2_admit_pick #(
 
         wire reserved_other = reserve_valid && (reserve_set == set) &&
             (reserve_partition != fields[PART_LSB+:PART_W]);
+        wire solo_other = reserve_due && (fields[ENTRY_LSB+:ENTRY_W] != reserve_entry);
 
         reg blocked;
         integer slot;
         always @* begin
-          blocked = (m_op_valid && (m_op_set == set)) || reserved_other;
+          blocked = (m_op_valid && (m_op_set == set)) || reserved_other || solo_other;
           for (slot = 0; slot < WIN_SLOTS; slot = slot + 1) begin
             if (window_valid[slot] && (window_set[slot*SET_W+:SET_W] == set)) begin
               blocked = 1'b1;
@@ -607,6 +617,7 @@ module hw_l2_admit_pick #(
 
   always @(posedge clk) begin
     recall_urgent_reg <= held_urgent;
+    recall_held_reg <= reserve_late && (reserve_set == m_op_set);
     recall_wbb_reg <= held_wbb;
     recall_cand_reg <= {
       m_op_entry,
