@@ -1593,22 +1593,28 @@ issued only when it is forced. While an unforced guaranteed line is in
 AxVALID on one channel, the other channel is under an excess hold. It picks
 no excess candidate and issues no excess winner picked earlier, and such a
 winner is kept until the hold ends unless a forced or guaranteed pick
-replaces it. While a partition with a nonzero ``MIN`` and one with ``MIN``
-0, or a partition whose class was guaranteed and another whose class was
-excess, both had a candidate in the previous cycle, a channel is also under
-the excess hold when an unforced excess line is in AxVALID on the other
-channel, or when the other channel has the excess turn and has excess
-candidates. These are the partitions with a candidate in the previous cycle
-whose class is now excess, and an unforced excess winner that waits for the
-port. The turn passes to the other channel with every issued line that is
-not guaranteed, forced lines included, and is at AR after reset. Among the
-guaranteed candidates, those of partitions whose minimum bucket is more than
-B less one line go first, round-robin among themselves. A write that leaves
-the minimum bucket unchanged (table below) makes its partition owe one
-excess turn on AR, and the excess round-robin on AR passes over a partition
-until it has paid its owed turns. A partition owes at most 15 turns. When
-every excess read candidate belongs to a partition that owes turns, the turn
-is served as usual and each of those partitions pays one. Within a
+replaces it. While two or more partitions had a candidate in the previous
+cycle and at least one of them has a nonzero ``MIN``, the channels also
+take the excess in turns. A channel is then under the excess hold when the
+other channel has the excess turn and has excess candidates. These are the
+partitions with a candidate in the previous cycle whose class is now
+excess, and an unforced excess winner that waits for the port. The turn
+passes to the other channel with every issued line that is not guaranteed,
+forced lines included, and is at AR after reset. Among the guaranteed
+candidates, those of partitions whose minimum bucket is more than B less
+one line go first, round-robin among themselves. A write that leaves the
+minimum bucket unchanged (table below) makes its partition owe one excess
+turn on AR, and the excess round-robin on AR passes over a partition until
+it has paid its owed turns. A partition owes at most 15 turns. When every
+excess read candidate belongs to a partition that owes turns, the turn is
+served as usual and each of those partitions pays one.
+
+The excess round-robin of a channel moves past a partition when it picks
+that partition's candidate. An excess winner that a forced or guaranteed
+pick replaces before it issues gives its turn back. The round-robin returns
+to where it stood before that winner was picked, and the owed turns that
+the pick paid are owed again. An excess winner that is dropped because its
+partition has no maximum tokens left keeps its turn spent. Within a
 partition, candidates are taken in the order of bank and then MSHR or WBB
 entry, starting after the one the partition issued last. Reads and writes
 draw on the same buckets. An issued line takes from the buckets of its
@@ -1673,28 +1679,32 @@ channels are picked independently.
 
 The turns exist because a memory that prefers one channel would otherwise
 decide the split of the excess. A memory that takes AR first gives AW every
-cycle in which ARVALID is low, and the excess writes of a partition without
-a minimum then fill every gap between the guaranteed reads of another
-partition. Where reads fill ARVALID in every cycle, the same memory never
-takes an excess write, and the MSHRs that the writes hold then keep their
-partition out of every bank (section 7.6). The turns also follow the class,
-because a partition with a small minimum has excess lines almost only and
-meets both faults alike. The ``MIN`` term keeps them on while the partition
-with the minimum has run out of guaranteed bytes, so that two excess lines
-still do not issue together then. With one excess line in AxVALID at a time
-and the channels taking turns, an excess line of one channel is followed by
-one of the other whenever both have excess candidates, and the owed AR turns
-split the AR excess among partitions. Neither condition outlasts the traffic
-of the other channel: an excess line in AxVALID leaves when the memory takes
-it, and the turn passes when its channel issues a line that is not
-guaranteed, so a channel waits for the turn only while the other has excess
-candidates and is busy with guaranteed lines. Where no partition with
-candidates has a minimum, or every one has a minimum and all are of one
-class, the channels stay independent, so the port's rate at the reset
-settings is unchanged. While the turns apply, the excess is carried one
-address handshake at a time. A memory that could take an excess line on each
-channel in the same cycle then carries fewer, and one that raises AxREADY
-two cycles after AxVALID takes one excess line every three cycles.
+cycle in which ARVALID is low, and the excess writes of one partition then
+fill every gap between the reads of another. Where reads fill ARVALID in
+every cycle, the same memory never takes an excess write, and the MSHRs
+that the writes hold then keep their partition out of every bank (section
+7.6). With the turns, an excess line of one channel is followed by one of
+the other whenever both have excess candidates, and the owed AR turns split
+the AR excess among partitions, so every partition's excess is counted over
+both channels together. A turn does not outlast the traffic of the other
+channel, because it passes when that channel issues a line that is not
+guaranteed. A channel therefore waits for the turn only while the other has
+excess candidates and is busy with guaranteed lines.
+
+The turns do not depend on the classes of the partitions. A backlogged
+partition with a large minimum spends its bucket as soon as it fills, so it
+reads as excess in many cycles, and a partition with a small minimum reads
+as excess in nearly all of them. Where no partition with candidates has a
+minimum, or only one partition has candidates, the channels stay
+independent, so the port's rate at the reset settings is unchanged. An
+excess line can wait in AxVALID on each channel at once, so a memory that
+takes AR and AW in one cycle still carries two excess lines in that cycle.
+
+A guaranteed pick replaces a waiting excess winner most often when the
+winner's own bucket has just reached a line. A partition with a minimum
+would otherwise lose an excess turn each time, while one without a minimum
+has no guaranteed picks of its own and never does. Giving the turn back
+keeps the excess turns of both equal.
 
 The class of a candidate is taken when it is picked, from bucket values at
 most one cycle old, and an unforced line is charged by that class. A forced
@@ -1857,14 +1867,12 @@ c = ``PART_BW.MAX`` x T / 8 bytes is the refill of its maximum bucket.
 3. The expected bytes of the partition are g + e.
 
 Step 2 splits the excess equally because the excess class is served
-round-robin, and every write that leaves the minimum bucket unchanged,
-forced or not, takes its partition's next excess turn on AR (section 8.3).
-While partitions with and without a minimum, or a guaranteed and an excess
-partition, have candidates, the two channels also take the excess in turns,
-so the split does not depend on the order in which the memory takes AR and
-AW. Beside a partition with a small nonzero ``MIN`` the turns lapse in the
-cycles in which every other partition with candidates reads as excess, so
-there the split still depends on that order. It is exact when every
+round-robin, an excess winner replaced by a guaranteed or forced pick keeps
+its turn, and every write that leaves the minimum bucket unchanged, forced
+or not, takes its partition's next excess turn on AR (section 8.3). While
+two or more partitions have candidates and one of them has a minimum, the
+two channels also take the excess in turns, so the split does not depend on
+the order in which the memory takes AR and AW. It is exact when every
 backlogged partition has a read candidate in every cycle. When some
 backlogged partitions have writes alone, the excess of AW goes to those, and
 each partition is then checked only to lie between g and c.
@@ -1910,7 +1918,8 @@ every three cycles (21.3 bytes per cycle) unless they say otherwise.
 |                               | mode half reads and half writes full lines, both at ``MAX``  |
 |                               | 256, get 87.5% and 12.5% on a memory that takes one line     |
 |                               | every two cycles, whether it takes AR first or picks AR or   |
-|                               | AW at random.                                                |
+|                               | AW at random. With X at ``MIN`` 1 they get 87.3% and 12.7%   |
+|                               | on the same memories.                                        |
 +-------------------------------+--------------------------------------------------------------+
 | MSHRs short                   | the shares still hold. With eight partitions at 56, 48, 40,  |
 |                               | 32, 24, 20, 18 and 18 (``MIN`` equal to ``MAX``), one line   |
