@@ -100,6 +100,7 @@ module hw_l2_memport_chk #(
     input logic [                 NUM_PARTITIONS-1:0] min_room,
     input logic [                 NUM_PARTITIONS-1:0] rd_owed,
     input logic [                 NUM_PARTITIONS-1:0] rd_owed_paid,
+    input logic [                 NUM_PARTITIONS-1:0] rd_owed_refund,
     input logic [                                3:0] owed_reg             [NUM_PARTITIONS],
     // Excess hold and the class of each stage-1 load
     input logic                                       rd_issue,
@@ -122,7 +123,12 @@ module hw_l2_memport_chk #(
     input logic                                       wr_win_valid,
     input logic                                       wr_win_guaranteed,
     input logic [       NUM_BANKS*MSHRS_PER_BANK-1:0] rd_busy,
-    input logic [          NUM_BANKS*WBB_ENTRIES-1:0] wr_busy
+    input logic [          NUM_BANKS*WBB_ENTRIES-1:0] wr_busy,
+    // Excess round-robin picks
+    input logic [                         PART_W-1:0] rd_load_partition,
+    input logic [                         PART_W-1:0] wr_load_partition,
+    input logic [                         PART_W-1:0] rd_win_partition,
+    input logic [                         PART_W-1:0] wr_win_partition
 );
 
   localparam int READS = NUM_BANKS * MSHRS_PER_BANK;
@@ -648,16 +654,13 @@ module hw_l2_memport_chk #(
 
   // An unforced line charged to the minimum bucket is guaranteed, and while
   // one waits in AxVALID the other channel neither picks nor issues excess.
-  // While partitions with and without a minimum, or a guaranteed and an
-  // excess partition, both had candidates in the previous cycle, an excess
-  // line waits for one in AxVALID on the other channel, and a channel whose
-  // turn it is not waits while the other has excess candidates. The turn
-  // passes to the other channel with every line that is not guaranteed,
-  // starting with AR.
+  // While two or more partitions had candidates in the previous cycle and
+  // one of them has a minimum, an excess line waits for one in AxVALID on
+  // the other channel, and a channel whose turn it is not waits while the
+  // other has excess candidates. The turn passes to the other channel with
+  // every line that is not guaranteed, starting with AR.
   logic                      ar_guaranteed_line;
   logic                      aw_guaranteed_line;
-  logic                      ar_excess_line;
-  logic                      aw_excess_line;
   logic                      excess_shared;
   logic                      turn_aw;
   logic [NUM_PARTITIONS-1:0] rd_candidate_before;
@@ -686,38 +689,27 @@ module hw_l2_memport_chk #(
     if (!rst_n) begin
       ar_guaranteed_line <= 1'b0;
       aw_guaranteed_line <= 1'b0;
-      ar_excess_line     <= 1'b0;
-      aw_excess_line     <= 1'b0;
       excess_shared      <= 1'b0;
       turn_aw            <= 1'b0;
     end else begin
       if (rd_issue) begin
         ar_guaranteed_line <= rd_pick_charge_min;
-        ar_excess_line     <= !rd_pick_charge_min;
       end
       if (wr_issue) begin
         aw_guaranteed_line <= !wr_win_forced && wr_pick_charge_min;
-        aw_excess_line     <= !wr_win_forced && !wr_pick_charge_min;
       end
       begin
         logic with_minimum;
-        logic without_minimum;
-        logic guaranteed_candidate;
-        logic excess_candidate;
-        with_minimum         = 1'b0;
-        without_minimum      = 1'b0;
-        guaranteed_candidate = 1'b0;
-        excess_candidate     = 1'b0;
+        int   with_candidate;
+        with_minimum   = 1'b0;
+        with_candidate = 0;
         for (int p = 0; p < NUM_PARTITIONS; p++) begin
           if (rd_candidate_before[p] || wr_candidate_before[p]) begin
+            with_candidate++;
             if (cfg_bw_min[p*9+:9] != 9'd0) with_minimum = 1'b1;
-            else without_minimum = 1'b1;
-            if (max_ok[p] && min_ok[p]) guaranteed_candidate = 1'b1;
-            if (max_ok[p] && !min_ok[p]) excess_candidate = 1'b1;
           end
         end
-        excess_shared <= (with_minimum && without_minimum) ||
-            (guaranteed_candidate && excess_candidate);
+        excess_shared <= with_minimum && with_candidate >= 2;
       end
       if (rd_issue && !rd_pick_charge_min) turn_aw <= 1'b1;
       else if (wr_issue && (wr_win_forced || !wr_pick_charge_min)) turn_aw <= 1'b0;
@@ -729,10 +721,10 @@ module hw_l2_memport_chk #(
   assign wr_excess_candidates = |(wr_candidate_before & ~min_ok & max_ok) ||
       (wr_win_valid && !wr_win_guaranteed && !wr_win_forced);
 
-  assign rd_hold_expected = (m_axi_awvalid && aw_guaranteed_line) || (excess_shared &&
-      ((m_axi_awvalid && aw_excess_line) || (wr_excess_candidates && turn_aw)));
-  assign wr_hold_expected = (m_axi_arvalid && ar_guaranteed_line) || (excess_shared &&
-      ((m_axi_arvalid && ar_excess_line) || (rd_excess_candidates && !turn_aw)));
+  assign rd_hold_expected = (m_axi_awvalid && aw_guaranteed_line) ||
+      (excess_shared && wr_excess_candidates && turn_aw);
+  assign wr_hold_expected = (m_axi_arvalid && ar_guaranteed_line) ||
+      (excess_shared && rd_excess_candidates && !turn_aw);
 
   a_rd_hold_cause :
   assert property (@(posedge clk) disable iff (!rst_n) rd_excess_hold == rd_hold_expected)
@@ -760,21 +752,25 @@ module hw_l2_memport_chk #(
         )
     );
 
-  // While the turns apply, an excess line never issues beside an excess line
-  // of the other channel in AxVALID, and the two channels never issue excess
-  // lines in one cycle
-  a_excess_single_ar :
+  // While the turns apply, the two channels never issue excess lines in one
+  // cycle, and an excess line issues only on the channel holding the turn
+  // or while the other channel has no excess candidate
+  a_excess_single :
   assert property (@(posedge clk) disable iff (!rst_n)
       excess_shared && rd_issue && !rd_pick_charge_min |->
-      !(wr_issue && !wr_win_forced && !wr_pick_charge_min) &&
-      !(m_axi_awvalid && aw_excess_line))
-  else $error("memport: excess read issued beside an excess write");
+      !(wr_issue && !wr_win_forced && !wr_pick_charge_min))
+  else $error("memport: excess read and excess write issued in one cycle");
 
-  a_excess_single_aw :
+  a_excess_turn_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      excess_shared && rd_issue && !rd_pick_charge_min |-> !turn_aw || !wr_excess_candidates)
+  else $error("memport: excess read issued on the turn of AW");
+
+  a_excess_turn_aw :
   assert property (@(posedge clk) disable iff (!rst_n)
       excess_shared && wr_issue && !wr_win_forced && !wr_pick_charge_min |->
-      !(m_axi_arvalid && ar_excess_line))
-  else $error("memport: excess write issued beside an excess read");
+      turn_aw || !rd_excess_candidates)
+  else $error("memport: excess write issued on the turn of AR");
 
   a_rd_hold_load :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -797,10 +793,154 @@ module hw_l2_memport_chk #(
   else $error("memport: excess write issued while the AW excess hold is set");
 
   // ===========================================================================
+  // Excess turns given back
+  // ===========================================================================
+  // Each channel's excess round-robin starts after the partition of its last
+  // excess winner that no forced or guaranteed pick replaced. A replaced
+  // winner's pick is undone, and the owed turns paid by it are refunded. The
+  // expected grant is rebuilt here from the candidates, the classes and the
+  // owed flags.
+  logic [NUM_PARTITIONS-1:0] rd_candidate_now;
+  logic [NUM_PARTITIONS-1:0] wr_candidate_now;
+  logic [NUM_PARTITIONS-1:0] rd_excess_ready;
+  logic [NUM_PARTITIONS-1:0] rd_excess_fresh;
+  logic [NUM_PARTITIONS-1:0] rd_excess_request;
+  logic [NUM_PARTITIONS-1:0] wr_excess_request;
+  logic [        PART_W-1:0] rd_turn_last;
+  logic [        PART_W-1:0] rd_turn_before;
+  logic                      rd_turn_started;
+  logic                      rd_turn_started_before;
+  logic [        PART_W-1:0] wr_turn_last;
+  logic [        PART_W-1:0] wr_turn_before;
+  logic                      wr_turn_started;
+  logic                      wr_turn_started_before;
+  logic [NUM_PARTITIONS-1:0] rd_paid_at_pick;
+  logic                      rd_excess_load;
+  logic                      wr_excess_load;
+  logic                      rd_excess_replaced;
+  logic                      wr_excess_replaced;
+  logic [        PART_W-1:0] rd_turn_expected;
+  logic [        PART_W-1:0] wr_turn_expected;
+
+  always_comb begin
+    rd_candidate_now = '0;
+    wr_candidate_now = '0;
+    for (int c = 0; c < READS; c++) begin
+      if (s_rd_pending[c] && !rd_busy[c]) rd_candidate_now[s_rd_partition[c*PART_W+:PART_W]] = 1'b1;
+    end
+    for (int c = 0; c < WRITES; c++) begin
+      if (s_wr_pending[c] && !wr_busy[c]) wr_candidate_now[s_wr_partition[c*PART_W+:PART_W]] = 1'b1;
+    end
+  end
+
+  assign rd_excess_ready = rd_candidate_now & ~min_ok & max_ok;
+  assign rd_excess_fresh = rd_excess_ready & ~rd_owed;
+  assign rd_excess_request = (rd_excess_fresh != '0) ? rd_excess_fresh : rd_excess_ready;
+  assign wr_excess_request = wr_candidate_now & ~min_ok & max_ok;
+
+  assign rd_excess_load = rd_load && !rd_load_forced && !rd_load_guaranteed;
+  assign wr_excess_load = wr_load && !wr_load_forced && !wr_load_guaranteed;
+  assign rd_excess_replaced = rd_load && (rd_load_forced || rd_load_guaranteed) &&
+      rd_win_valid && !rd_win_guaranteed && !rd_issue;
+  assign wr_excess_replaced = wr_load && (wr_load_forced || wr_load_guaranteed) &&
+      wr_win_valid && !wr_win_guaranteed && !wr_win_forced && !wr_issue;
+
+  // First requester after the last partition, wrapping, or the lowest one
+  // before any excess pick
+  function automatic logic [PART_W-1:0] next_after(input logic [NUM_PARTITIONS-1:0] request,
+                                                   input logic [PART_W-1:0] last,
+                                                   input logic started);
+    for (int step = 1; step <= NUM_PARTITIONS; step++) begin
+      int p;
+      p = started ? (int'(last) + step) % NUM_PARTITIONS : step - 1;
+      if (request[p]) return PART_W'(p);
+    end
+    return '0;
+  endfunction
+
+  assign rd_turn_expected = next_after(rd_excess_request, rd_turn_last, rd_turn_started);
+  assign wr_turn_expected = next_after(wr_excess_request, wr_turn_last, wr_turn_started);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_turn_started        <= 1'b0;
+      rd_turn_started_before <= 1'b0;
+      rd_turn_last           <= '0;
+      rd_turn_before         <= '0;
+      wr_turn_started        <= 1'b0;
+      wr_turn_started_before <= 1'b0;
+      wr_turn_last           <= '0;
+      wr_turn_before         <= '0;
+      rd_paid_at_pick        <= '0;
+    end else begin
+      if (rd_excess_load) begin
+        rd_turn_started        <= 1'b1;
+        rd_turn_started_before <= rd_turn_started;
+        rd_turn_last           <= rd_load_partition;
+        rd_turn_before         <= rd_turn_last;
+        rd_paid_at_pick        <= rd_owed_paid;
+      end else if (rd_excess_replaced) begin
+        rd_turn_started <= rd_turn_started_before;
+        rd_turn_last    <= rd_turn_before;
+      end
+      if (wr_excess_load) begin
+        wr_turn_started        <= 1'b1;
+        wr_turn_started_before <= wr_turn_started;
+        wr_turn_last           <= wr_load_partition;
+        wr_turn_before         <= wr_turn_last;
+      end else if (wr_excess_replaced) begin
+        wr_turn_started <= wr_turn_started_before;
+        wr_turn_last    <= wr_turn_before;
+      end
+    end
+  end
+
+  a_rd_excess_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_excess_load |-> rd_load_partition == rd_turn_expected)
+  else
+    $error(
+        "memport: AR excess pick of partition %0d, the turn rule gives %0d",
+        $sampled(
+            rd_load_partition
+        ),
+        $sampled(
+            rd_turn_expected
+        )
+    );
+
+  a_wr_excess_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_excess_load |-> wr_load_partition == wr_turn_expected)
+  else
+    $error(
+        "memport: AW excess pick of partition %0d, the turn rule gives %0d",
+        $sampled(
+            wr_load_partition
+        ),
+        $sampled(
+            wr_turn_expected
+        )
+    );
+
+  a_rd_owed_refund :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_owed_refund == (rd_excess_replaced ? rd_paid_at_pick : '0))
+  else $error("memport: owed turns refunded that the replaced pick did not pay");
+
+  // A refund comes only from a forced or guaranteed pick and a payment only
+  // from an excess pick
+  a_rd_owed_refund_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_owed_refund != '0 |-> rd_owed_paid == '0)
+  else $error("memport: owed turns refunded and paid in one cycle");
+
+  // ===========================================================================
   // Owed AR turns
   // ===========================================================================
   // An issued excess write adds one turn up to the limit, and a turn passed
-  // over on AR pays one. Both in one cycle leave the count as it was.
+  // over on AR pays one. Both in one cycle leave the count as it was. A
+  // refunded turn adds one like a write.
   localparam int OWED_LIMIT = 15;
 
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_owed
@@ -820,13 +960,13 @@ module hw_l2_memport_chk #(
     logic       owed_expected_valid;
 
     always_ff @(posedge clk) begin
+      int raised;
+      raised = int'(owed_now) + int'(owed_add) + int'(rd_owed_refund[p]);
       owed_expected_valid <= rst_n;
-      if (owed_add && !rd_owed_paid[p]) begin
-        owed_expected <= (owed_now == 4'(OWED_LIMIT)) ? 4'(OWED_LIMIT) : owed_now + 4'd1;
-      end else if (!owed_add && rd_owed_paid[p]) begin
-        owed_expected <= owed_now - 4'd1;
+      if (rd_owed_paid[p]) begin
+        owed_expected <= owed_add ? owed_now : owed_now - 4'd1;
       end else begin
-        owed_expected <= owed_now;
+        owed_expected <= (raised > OWED_LIMIT) ? 4'(OWED_LIMIT) : 4'(raised);
       end
     end
 
@@ -869,5 +1009,9 @@ bind hw_l2_memport hw_l2_memport_chk #(
     .wr_win_valid      (u_wr_select.win_valid_reg),
     .wr_win_guaranteed (u_wr_select.win_guaranteed_reg),
     .rd_busy           (u_rd_select.busy_reg),
-    .wr_busy           (u_wr_select.busy_reg)
+    .wr_busy           (u_wr_select.busy_reg),
+    .rd_load_partition (u_rd_select.pick_partition),
+    .wr_load_partition (u_wr_select.pick_partition),
+    .rd_win_partition  (u_rd_select.win_partition_reg),
+    .wr_win_partition  (u_wr_select.win_partition_reg)
 );

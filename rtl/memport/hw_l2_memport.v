@@ -171,7 +171,9 @@ module hw_l2_memport #(
   wire [NUM_PARTITIONS-1:0] rd_owed;
   wire [NUM_PARTITIONS-1:0] rd_owed_paid;
   wire [NUM_PARTITIONS-1:0] wr_owed_paid;
-  wire                      unused_wr_owed_paid = ^wr_owed_paid;
+  wire [NUM_PARTITIONS-1:0] rd_owed_refund;
+  wire [NUM_PARTITIONS-1:0] wr_owed_refund;
+  wire                      unused_wr_owed = ^{wr_owed_paid, wr_owed_refund};
   reg                       ar_guaranteed_reg;
   reg                       aw_guaranteed_reg;
   wire                      rd_excess_hold;
@@ -223,6 +225,7 @@ module hw_l2_memport #(
       .m_guaranteed    (rd_pick_guaranteed),
       .m_excess_waiting(rd_pick_excess_waiting),
       .m_owed_paid     (rd_owed_paid),
+      .m_owed_refund   (rd_owed_refund),
       .m_backlog       (rd_backlog)
   );
 
@@ -340,6 +343,7 @@ module hw_l2_memport #(
       .m_guaranteed    (wr_pick_guaranteed),
       .m_excess_waiting(wr_pick_excess_waiting),
       .m_owed_paid     (wr_owed_paid),
+      .m_owed_refund   (wr_owed_refund),
       .m_backlog       (wr_backlog)
   );
 
@@ -402,8 +406,6 @@ module hw_l2_memport #(
   // channel, picked or already won. Holding only after a refused cycle let an
   // excess line reach AxVALID beside the next guaranteed line, and a memory
   // that takes both channels at once then split its bandwidth evenly.
-  reg                          ar_excess_reg;
-  reg                          aw_excess_reg;
   reg                          excess_turn_reg;
   reg                          excess_shared_reg;
   wire                         rd_excess_backlog;
@@ -416,26 +418,21 @@ module hw_l2_memport #(
     if (!rst_n) begin
       ar_guaranteed_reg <= 1'b0;
       aw_guaranteed_reg <= 1'b0;
-      ar_excess_reg     <= 1'b0;
-      aw_excess_reg     <= 1'b0;
     end else begin
       if (rd_issue) begin
         ar_guaranteed_reg <= rd_pick_guaranteed;
-        ar_excess_reg     <= rd_pick_excess_waiting;
       end
       if (wr_issue) begin
         aw_guaranteed_reg <= wr_pick_guaranteed;
-        aw_excess_reg     <= wr_pick_excess_waiting;
       end
     end
   end
 
-  // While partitions with and without a minimum, or a guaranteed and an
-  // excess partition, both have candidates, an excess line waits for one in
-  // AxVALID on the other channel, and the channels take turns while both
-  // have excess candidates. A memory that prefers one channel would
-  // otherwise decide the split of the excess. The class term covers a
-  // partition with a small minimum, whose lines are nearly all excess.
+  // While two or more partitions have candidates and one of them has a
+  // minimum, the channels take the excess in turns whenever both have excess
+  // candidates. A memory that prefers one channel would otherwise decide the
+  // split. The classes are left out, because a partition with a minimum
+  // reads as excess whenever its bucket is short of a line.
   assign backlog_any = rd_backlog | wr_backlog;
 
   always @* begin
@@ -449,8 +446,8 @@ module hw_l2_memport #(
       excess_shared_reg <= 1'b0;
       excess_turn_reg   <= 1'b0;
     end else begin
-      excess_shared_reg <= ((|(backlog_any & minimum_set)) && (|(backlog_any & ~minimum_set))) ||
-          ((|(backlog_any & min_ok & max_ok)) && (|(backlog_any & ~min_ok & max_ok)));
+      excess_shared_reg <= (|(backlog_any & minimum_set)) &&
+          (|(backlog_any & (backlog_any - 1'b1)));
       if (rd_issue && !rd_pick_guaranteed) begin
         excess_turn_reg <= 1'b1;
       end else if (wr_issue && !wr_pick_guaranteed) begin
@@ -465,26 +462,29 @@ module hw_l2_memport #(
   assign wr_excess_backlog = (|(wr_backlog & ~min_ok & max_ok)) || wr_pick_excess_waiting;
 
   assign rd_excess_hold = (awvalid_reg && aw_guaranteed_reg) ||
-      (excess_shared_reg && ((awvalid_reg && aw_excess_reg) ||
-                             (wr_excess_backlog && excess_turn_reg)));
+      (excess_shared_reg && wr_excess_backlog && excess_turn_reg);
   assign wr_excess_hold = (arvalid_reg && ar_guaranteed_reg) ||
-      (excess_shared_reg && ((arvalid_reg && ar_excess_reg) ||
-                             (rd_excess_backlog && !excess_turn_reg)));
+      (excess_shared_reg && rd_excess_backlog && !excess_turn_reg);
 
   // ===========================================================================
   // Excess turns owed on AR
   // ===========================================================================
   // An excess write makes its partition owe one excess turn on AR. Writes
   // issue as their victims come, and without this the AW excess would follow
-  // the partition with more dirty lines rather than split equally.
-  reg     [OWED_W-1:0] owed_reg  [0:NUM_PARTITIONS-1];
-  reg                  owed_add  [0:NUM_PARTITIONS-1];
+  // the partition with more dirty lines rather than split equally. A refund
+  // never meets a payment, because only an excess pick pays and only a
+  // forced or guaranteed pick refunds.
+  reg     [OWED_W-1:0] owed_reg   [0:NUM_PARTITIONS-1];
+  reg     [       1:0] owed_add   [0:NUM_PARTITIONS-1];
+  reg     [  OWED_W:0] owed_raised[0:NUM_PARTITIONS-1];
   integer              owed_part;
 
   always @* begin
     for (owed_part = 0; owed_part < NUM_PARTITIONS; owed_part = owed_part + 1) begin
-      owed_add[owed_part] = wr_issue && !wr_pick_charge_min &&
-          (wr_pick_partition == owed_part[PART_W-1:0]);
+      owed_add[owed_part] = {1'b0, wr_issue && !wr_pick_charge_min &&
+          (wr_pick_partition == owed_part[PART_W-1:0])} + {1'b0, rd_owed_refund[owed_part]};
+      owed_raised[owed_part] = {1'b0, owed_reg[owed_part]} +
+          {{(OWED_W - 1) {1'b0}}, owed_add[owed_part]};
     end
   end
 
@@ -492,11 +492,14 @@ module hw_l2_memport #(
     for (owed_part = 0; owed_part < NUM_PARTITIONS; owed_part = owed_part + 1) begin
       if (!rst_n) begin
         owed_reg[owed_part] <= {OWED_W{1'b0}};
-      end else if (owed_add[owed_part] && !rd_owed_paid[owed_part] && !(&owed_reg[owed_part])) begin
-        owed_reg[owed_part] <= owed_reg[owed_part] + 1'b1;
-      end else if (!owed_add[owed_part] && rd_owed_paid[owed_part] &&
-                   (owed_reg[owed_part] != {OWED_W{1'b0}})) begin
-        owed_reg[owed_part] <= owed_reg[owed_part] - 1'b1;
+      end else if (rd_owed_paid[owed_part]) begin
+        if (owed_add[owed_part] == 2'd0 && owed_reg[owed_part] != {OWED_W{1'b0}}) begin
+          owed_reg[owed_part] <= owed_reg[owed_part] - 1'b1;
+        end
+      end else if (owed_raised[owed_part][OWED_W]) begin
+        owed_reg[owed_part] <= {OWED_W{1'b1}};
+      end else begin
+        owed_reg[owed_part] <= owed_raised[owed_part][OWED_W-1:0];
       end
     end
   end

@@ -9,9 +9,12 @@ module hw_l2_memport_rr #(
     input  wire         rst_n,
     input  wire [N-1:0] request,
     input  wire         advance,
+    input  wire         restore,
+    input  wire [N-1:0] restore_above,
     output wire [N-1:0] grant,
     output wire [N-1:0] passed,
-    output wire         any
+    output wire         any,
+    output wire [N-1:0] above
 );
 
   // Requesters above the last grant
@@ -34,6 +37,7 @@ module hw_l2_memport_rr #(
 
   assign grant          = doubled_first[N-1:0] | doubled_first[2*N-1:N];
   assign any            = |request;
+  assign above          = above_reg;
 
   // Positions from the turn pointer up to the grant, wrapping past the top
   // when no request sits above the last grant
@@ -43,6 +47,8 @@ module hw_l2_memport_rr #(
   always @(posedge clk) begin
     if (!rst_n) begin
       above_reg <= {N{1'b1}};
+    end else if (restore) begin
+      above_reg <= restore_above;
     end else if (advance && any) begin
       above_reg <= (masked_any ? doubled_prefix[N-1:0] : doubled_prefix[2*N-1:N]) << 1;
     end

@@ -36,6 +36,7 @@ module hw_l2_memport_select #(
     output wire                                   m_guaranteed,
     output wire                                   m_excess_waiting,
     output wire [             NUM_PARTITIONS-1:0] m_owed_paid,
+    output wire [             NUM_PARTITIONS-1:0] m_owed_refund,
     // Partitions with a candidate left to issue
     output wire [             NUM_PARTITIONS-1:0] m_backlog
 );
@@ -93,6 +94,9 @@ module hw_l2_memport_select #(
   wire [       NUM_PARTITIONS-1:0] guaranteed_passed;
   wire                             excess_load;
   wire                             unused_passed = ^{forced_passed, guaranteed_passed};
+  wire [           CANDIDATES-1:0] forced_above;
+  wire [       NUM_PARTITIONS-1:0] guaranteed_above;
+  wire                             unused_above = ^{forced_above, guaranteed_above};
   wire [           CANDIDATES-1:0] forced_grant;
   wire [       NUM_PARTITIONS-1:0] guaranteed_grant;
   wire [       NUM_PARTITIONS-1:0] excess_grant;
@@ -103,6 +107,9 @@ module hw_l2_memport_select #(
   wire                             excess_pick;
   wire                             pick_any;
   wire                             load;
+  wire                             issue;
+  wire [       NUM_PARTITIONS-1:0] excess_above;
+  wire                             excess_restore;
 
   reg                              win_valid_reg;
   wire                             excess_held;
@@ -114,6 +121,8 @@ module hw_l2_memport_select #(
   reg  [               CAND_W-1:0] pick_last;
   reg  [               CAND_W-1:0] win_last_reg;
   reg  [NUM_PARTITIONS*CAND_W-1:0] last_issued_reg;
+  reg  [       NUM_PARTITIONS-1:0] excess_above_reg;
+  reg  [       NUM_PARTITIONS-1:0] owed_paid_reg;
 
   assign forced_request = eligible & s_forced;
   assign guaranteed_ready = has_candidate & s_min_ok & s_max_ok;
@@ -150,38 +159,64 @@ module hw_l2_memport_select #(
   hw_l2_memport_rr #(
       .N(CANDIDATES)
   ) u_forced_rr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(forced_request),
-      .advance(load),
-      .grant  (forced_grant),
-      .passed (forced_passed),
-      .any    (forced_any)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .request      (forced_request),
+      .advance      (load),
+      .restore      (1'b0),
+      .restore_above({CANDIDATES{1'b0}}),
+      .grant        (forced_grant),
+      .passed       (forced_passed),
+      .any          (forced_any),
+      .above        (forced_above)
   );
 
   hw_l2_memport_rr #(
       .N(NUM_PARTITIONS)
   ) u_guaranteed_rr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(guaranteed_request),
-      .advance(load && !forced_any),
-      .grant  (guaranteed_grant),
-      .passed (guaranteed_passed),
-      .any    (guaranteed_any)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .request      (guaranteed_request),
+      .advance      (load && !forced_any),
+      .restore      (1'b0),
+      .restore_above({NUM_PARTITIONS{1'b0}}),
+      .grant        (guaranteed_grant),
+      .passed       (guaranteed_passed),
+      .any          (guaranteed_any),
+      .above        (guaranteed_above)
   );
 
   hw_l2_memport_rr #(
       .N(NUM_PARTITIONS)
   ) u_excess_rr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(excess_request),
-      .advance(load && !forced_any && !guaranteed_any),
-      .grant  (excess_grant),
-      .passed (excess_passed),
-      .any    (excess_any)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .request      (excess_request),
+      .advance      (load && !forced_any && !guaranteed_any),
+      .restore      (excess_restore),
+      .restore_above(excess_above_reg),
+      .grant        (excess_grant),
+      .passed       (excess_passed),
+      .any          (excess_any),
+      .above        (excess_above)
   );
+
+  // An excess winner that a forced or guaranteed pick replaces before it
+  // issues gives its turn back. The pointer returns to where it stood before
+  // that pick, and the owed turns paid by it are refunded, so a partition
+  // does not lose excess turns to its own guaranteed lines.
+  assign excess_restore = load && (forced_any || guaranteed_any) && m_excess_waiting && !issue;
+  assign m_owed_refund  = excess_restore ? owed_paid_reg : {NUM_PARTITIONS{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      excess_above_reg <= {NUM_PARTITIONS{1'b1}};
+      owed_paid_reg    <= {NUM_PARTITIONS{1'b0}};
+    end else if (excess_load) begin
+      excess_above_reg <= excess_above;
+      owed_paid_reg    <= m_owed_paid;
+    end
+  end
 
   // Winner's partition and the candidate it issued last
   always @* begin
@@ -237,7 +272,6 @@ module hw_l2_memport_select #(
   wire                  min_room_now;
   wire                  class_ok;
   wire                  allowed;
-  wire                  issue;
 
   always @* begin
     for (c = 0; c < CANDIDATES; c = c + 1) begin
