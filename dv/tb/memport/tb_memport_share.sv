@@ -544,6 +544,34 @@ module tb_memport_share #(
     else check_windows(1, 4, parts);
   endtask
 
+  // A (partition 1) with a minimum beside B (partition 2), each with its own
+  // write percent, on a memory that takes AR first or draws AR or AW. Reads
+  // return in 20 to 40 cycles, so that both partitions have a read candidate
+  // in every cycle and section 8.6 is exact.
+  task automatic test_order_split(input int unsigned interval, input int unsigned order,
+                                  input int unsigned a_min, input int unsigned b_min,
+                                  input int unsigned a_writes, input int unsigned b_writes);
+    int parts[$];
+    parts = '{1, 2};
+    set_share(1, a_min, 256);
+    set_share(2, b_min, 256);
+    partition_write_percent[1] = int'(a_writes);
+    partition_write_percent[2] = int'(b_writes);
+    foreach (parts[i]) begin
+      share_model.backlogged[parts[i]] = 1;
+      active[parts[i]] = 1;
+    end
+    assign_partitions(parts);
+    u_ddr.set_read_latency(20, 40, 0);
+    u_ddr.address_order = order;
+    u_ddr.set_line_interval(interval);
+    wait_cycles(2000);
+    share_model.start();
+    wait_windows(5);
+    share_model.stop();
+    check_windows(1, 4, parts);
+  endtask
+
   // The memory refuses AR for 400 cycles while G's guaranteed read waits in
   // ARVALID, and takes every AW. At most the one excess write of X already in
   // AWVALID may be taken, and X's writes resume once AR is free again.
@@ -653,6 +681,9 @@ module tb_memport_share #(
       "memport_hold_split_rev": test_hold_split(2, 100, 0);
       "memport_hold_split_mixed": test_hold_split(2, 0, 50);
       "memport_hold_ar_stall": test_hold_ar_stall();
+      "memport_split_replaced": test_order_split(3, ADDRESS_DRAWN, 192, 0, 50, 50);
+      "memport_split_min1_drawn": test_order_split(2, ADDRESS_DRAWN, 192, 1, 0, 50);
+      "memport_split_min1_ar_first": test_order_split(2, ADDRESS_AR_FIRST, 192, 1, 0, 50);
       "memport_late_start": test_late_start();
       "memport_forced_own": test_forced_debt();
       "memport_burst_cap": test_burst_cap();
