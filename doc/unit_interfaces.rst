@@ -515,17 +515,18 @@ guaranteed candidates, a partition whose minimum bucket is above B - 512
 goes first, read from the same bucket values as the class. Held candidates
 that are not forced wait. While an unforced guaranteed line is in AWVALID,
 no excess candidate is picked or issued on AR, and the same holds on AW
-while such a line is in ARVALID. While partitions with and without a
-minimum both have candidates, the two channels also take the excess one
-line at a time and in turns (Highworth-L2 Specification, section 8.3).
-Reads and writes are
-selected separately and draw on the same buckets. Each write that leaves
-the minimum bucket unchanged adds one to an owed count of its partition
-(at most 15).
-The excess round-robin on AR passes over a partition whose count is not
-zero, and every turn it passes over takes one from the count. When every
-excess read candidate belongs to a partition with owed turns, the pick is
-made as usual and each of those partitions pays one. The settings below
+while such a line is in ARVALID. While two or more partitions have
+candidates and one of them has a minimum, the two channels also take the
+excess in turns (Highworth-L2 Specification, section 8.3). Reads and
+writes are selected separately and draw on the same buckets. Each write
+that leaves the minimum bucket unchanged adds one to an owed count of its
+partition (at most 15). The excess round-robin on AR passes over a
+partition whose count is not zero, and every turn it passes over takes one
+from the count. When every excess read candidate belongs to a partition
+with owed turns, the pick is made as usual and each of those partitions
+pays one. An excess winner that a forced or guaranteed pick replaces
+before it issues gives its round-robin turn back, and the owed turns its
+pick took are added again. The settings below
 come from the control unit (section 8.1).
 
 .. list-table:: Regulator configuration (control unit to memory port)

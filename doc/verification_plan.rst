@@ -248,6 +248,18 @@ pay for, beyond three lines and eight cycles of refill, fails the test.
 |                              | 400 cycles with AW free, then AR at 90%  | AWVALID taken during the refusal, and    |
 |                              |                                          | X's writes resumed after it              |
 +------------------------------+------------------------------------------+------------------------------------------+
+| ``memport_split_replaced``   | A (``MIN`` 192) beside B (``MIN`` 0),    | both shares within 5% of the rule in     |
+|                              | each half reads and half writes, on a    | every window after the first, with the   |
+|                              | memory that draws AR or AW and takes one | excess turn properties of the checker on |
+|                              | line every 3 cycles, reads in 20 to 40   |                                          |
+|                              | cycles                                   |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``memport_split_min1_*``     | G (``MIN`` 192) reading beside X         | both shares within 5% of the rule in     |
+|                              | (``MIN`` 1) that half reads and half     | every window after the first, which      |
+|                              | writes, one line every 2 cycles, on a    | fails if the channel turns lapse while G |
+|                              | memory that draws AR or AW or takes AR   | reads as excess                          |
+|                              | first, reads in 20 to 40 cycles          |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
 | ``memport_read_error``       | SLVERR and DECERR on R beats             | code routed to the MSHR with the beat    |
 +------------------------------+------------------------------------------+------------------------------------------+
 | ``memport_write_error``      | error on B                               | error event with the line address        |
@@ -413,10 +425,12 @@ array from its write ports.
 | ``hw_l2_apb_chk``      | APB            | access phases, PSLVERR cases, no PREADY in reset                     |
 +------------------------+----------------+----------------------------------------------------------------------+
 | ``hw_l2_memport_chk``  | memory port    | fixed fields, each candidate issued once, no valid or ready in reset |
-|                        |                | owed AR turns raised by an excess write up to 15, lowered only by a  |
-|                        |                | turn passed over, never below 0, excess hold set exactly while an    |
-|                        |                | unforced guaranteed line is in AxVALID of the other channel, and no  |
-|                        |                | excess pick or issue while it is set                                 |
+|                        |                | owed AR turns raised by an excess write or a refund up to 15,        |
+|                        |                | lowered only by a turn passed over, never below 0, excess hold set   |
+|                        |                | exactly as the hold and turn rule gives, no excess pick or issue     |
+|                        |                | while it is set, each excess pick the next requester after the last  |
+|                        |                | excess winner not replaced, and a refund of exactly the turns paid   |
+|                        |                | by a replaced pick                                                   |
 +------------------------+----------------+----------------------------------------------------------------------+
 | placement              | bank           | every tag write that installs a line with owner p writes a way of    |
 |                        |                | p's live mask in that cycle                                          |
