@@ -1872,7 +1872,10 @@ its turn, and every write that leaves the minimum bucket unchanged, forced
 or not, takes its partition's next excess turn on AR (section 8.3). While
 two or more partitions have candidates and one of them has a minimum, the
 two channels also take the excess in turns, so the split does not depend on
-the order in which the memory takes AR and AW. It is exact when every
+the order in which the memory takes AR and AW. Where no partition with
+candidates has a minimum, as at the reset settings, the channels are
+picked independently, and the excess of AW goes to the partitions with
+writes at the rate the memory takes AW. It is exact when every
 backlogged partition has a read candidate in every cycle. When some
 backlogged partitions have writes alone, the excess of AW goes to those, and
 each partition is then checked only to lie between g and c.
