@@ -38,7 +38,10 @@ WBB entries a bank, and a review of the memory port's excess hold found
 DR-71 to DR-73. DR-77 to DR-80 come from a share case measured at the
 ports, a reader with a minimum beside a partition without one that writes.
 A review of that fix and of the set reservation that fixes DR-68 found
-DR-83 to DR-92, of which DR-91 and DR-92 are open.
+DR-83 to DR-92, of which DR-91 and DR-92 are open. The rule that gives a
+replaced excess winner its turn back and keys the channel turns on a
+minimum was worked through the memory port unit tests and by reasoning,
+which found DR-100 to DR-102.
 
 2 Findings
 ==========
@@ -831,26 +834,22 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | before B, more than the 11 of the  |              |                                    |                                |
 |       | bound.                             |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-87 | X at MIN 1 in the case of DR-77.   | share target | The turns also apply while a       | ``top_share_min1_writer``. Its |
-|       | The turns applied only beside a    |              | guaranteed and an excess partition | ``_random`` form is a listed   |
-|       | partition with MIN 0, so G's reads |              | both have candidates, from the     | known failure.                 |
-|       | filled ARVALID in every cycle and  |              | regulator's registered classes     | ``top_share_min0_writer`` with |
-|       | the memory never took AW. X's      |              | (section 8.3). G gets 87.2% to     | ``+writer_min`` 4 and 16 in a  |
-|       | writes then held MSHRs that        |              | 87.3% at seeds 195 and 197, and    | run.                           |
-|       | counted as waiting (section 7.6),  |              | with X at MIN 4 or 16 at seeds     |                                |
-|       | X was held in every bank, and G    |              | 195, 1 and 3 the worst window is   |                                |
-|       | got 98.8% of the lines at seed 195 |              | 4.5% (X at MIN 16, seed 3). Not    |                                |
-|       | and 99.2% to 99.4% at seed 197     |              | fixed on a memory that draws AR or |                                |
-|       | against 87.3%.                     |              | AW, where X gets 5.8% to 8.8%      |                                |
-|       |                                    |              | above its share at seeds 196 and   |                                |
-|       |                                    |              | 198, because G's bucket stays near |                                |
-|       |                                    |              | one line and reads as excess in    |                                |
-|       |                                    |              | many cycles, so the turns lapse.   |                                |
-|       |                                    |              | Turns keyed on any partition with  |                                |
-|       |                                    |              | a minimum beside an excess one     |                                |
-|       |                                    |              | fixed that, but a read of          |                                |
-|       |                                    |              | ``memport_backpressure_min`` then  |                                |
-|       |                                    |              | waited over 4,000 cycles.          |                                |
+| DR-87 | X at MIN 1 in the case of DR-77.   | share target | The turns apply while two or more  | ``top_share_min1_writer``, its |
+|       | The turns applied only beside a    |              | partitions have candidates and one | ``_random`` form,              |
+|       | partition with MIN 0, so G's reads |              | of them has a minimum, whatever    | ``memport_split_min1_*`` and   |
+|       | filled ARVALID in every cycle and  |              | their classes (section 8.3). A     | the turn properties of the     |
+|       | the memory never took AW. X's      |              | class term alone let them lapse on | memory port checker            |
+|       | writes then held MSHRs that        |              | a memory that draws AR or AW,      |                                |
+|       | counted as waiting (section 7.6),  |              | because G's bucket stays near one  |                                |
+|       | X was held in every bank, and G    |              | line and reads as excess in many   |                                |
+|       | got 98.8% of the lines at seed 195 |              | cycles, and X then got 5.8% to     |                                |
+|       | and 99.2% to 99.4% at seed 197     |              | 8.8% above its share at seeds 196  |                                |
+|       | against 87.3%.                     |              | and 198. With the wider turns X is |                                |
+|       |                                    |              | 1.9% above its share at seed 198   |                                |
+|       |                                    |              | and G 0.3% below, and              |                                |
+|       |                                    |              | ``memport_split_min1_drawn`` gives |                                |
+|       |                                    |              | 0.1% where the class term gave     |                                |
+|       |                                    |              | 22.5%.                             |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-88 | A one-way partition's partial-     | text,        | Such an MSHR counts from the cycle | ``top_one_way_conflict*``,     |
 |       | write misses to one set each       | throughput   | its line is complete until the WBB | ``top_supersede`` and the wait |
@@ -863,13 +862,13 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | partition's grants in the bank for |              |                                    |                                |
 |       | about a read latency.              |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-89 | L (MIN 8) beside X and Y at MIN 0, | text         | Section 8.3 states that under the  | text only                      |
-|       | on a memory that takes a read and  |              | turns the excess is carried one    |                                |
-|       | a write in one cycle and raises    |              | address handshake at a time, with  |                                |
-|       | AxREADY two cycles after AxVALID.  |              | this case.                         |                                |
-|       | Under the excess turns one excess  |              |                                    |                                |
-|       | line is in AxVALID at a time, so   |              |                                    |                                |
-|       | the port carries one every three   |              |                                    |                                |
+| DR-89 | L (MIN 8) beside X and Y at MIN 0, | text         | No longer applies. The excess hold | text only                      |
+|       | on a memory that takes a read and  |              | no longer waits for an excess line |                                |
+|       | a write in one cycle and raises    |              | in AxVALID of the other channel,   |                                |
+|       | AxREADY two cycles after AxVALID.  |              | so each channel can hold an excess |                                |
+|       | Under the excess turns one excess  |              | line at once (section 8.3). The    |                                |
+|       | line was in AxVALID at a time, so  |              | case was not run again.            |                                |
+|       | the port carried one every three   |              |                                    |                                |
 |       | cycles, and the text did not say   |              |                                    |                                |
 |       | so.                                |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
@@ -901,6 +900,46 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | ready does not apply and its       |              |                                    |                                |
 |       | example of 34 ops is not backed in |              |                                    |                                |
 |       | that form.                         |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-   | Two partitions at MIN 0, as at the | share target | Open. The channels stay            | none                           |
+| 100   | reset settings, one reading and    |              | independent there so that the      |                                |
+|       | one writing, on a memory that      |              | port's rate at the reset settings  |                                |
+|       | takes AR first. No partition with  |              | is unchanged, and section 8.6      |                                |
+|       | candidates has a minimum, so the   |              | states how the AW excess is split. |                                |
+|       | channels are picked independently, |              | Found by reasoning and not run.    |                                |
+|       | and the writer gets the cycles in  |              |                                    |                                |
+|       | which ARVALID is low rather than   |              |                                    |                                |
+|       | half of the excess.                |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-   | G (MIN 192) reading beside X (MIN  | share target | Open. Section 8.6 is exact only    | ``memport_hold_split_mixed``   |
+| 101   | 0) that half reads and half        |              | for partitions with a read         | is a listed known failure      |
+|       | writes, on a memory that takes AR  |              | candidate in every cycle.          |                                |
+|       | and AW in one cycle. G has no read |              | Restoring the hold on an excess    |                                |
+|       | candidate in about an eighth of    |              | line in AxVALID brings back the    |                                |
+|       | the cycles, and an excess line of  |              | delay of DR-102.                   |                                |
+|       | X can now wait in AxVALID on each  |              |                                    |                                |
+|       | channel, so X fills those cycles   |              |                                    |                                |
+|       | with two lines at a time. G gets   |              |                                    |                                |
+|       | 74.5% to 77.2% of the port against |              |                                    |                                |
+|       | 87.5%, where it got 77.0% to 78.0% |              |                                    |                                |
+|       | while one excess line at a time    |              |                                    |                                |
+|       | was in AxVALID.                    |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-   | Every partition at MIN 4 with      | throughput   | The excess hold waits only for a   | ``memport_backpressure_min``   |
+| 102   | reads and writes on a memory that  |              | guaranteed line in AxVALID and for |                                |
+|       | raises each ready in 20% to 30% of |              | the other channel's turn (section  |                                |
+|       | cycles                             |              | 8.3). The port then carries 8,679  |                                |
+|       | (``memport_backpressure_min``,     |              | lines and the longest read wait is |                                |
+|       | seed 19). Channel turns keyed on a |              | 3,638 cycles, against 3,440 before |                                |
+|       | minimum apply in nearly every      |              | the change.                        |                                |
+|       | cycle there. With an excess line   |              |                                    |                                |
+|       | in AxVALID also holding the other  |              |                                    |                                |
+|       | channel, one excess line moved per |              |                                    |                                |
+|       | handshake, the port carried 7,733  |              |                                    |                                |
+|       | lines in 30,000 cycles against     |              |                                    |                                |
+|       | 8,730 before the change, and a     |              |                                    |                                |
+|       | read waited 4,069 cycles against   |              |                                    |                                |
+|       | the testbench's limit of 4,000.    |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 
@@ -1020,9 +1059,9 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 | DR-78                                      | ``memport_hold_split_mixed`` is a listed known |
 |                                            | failure                                        |
 +--------------------------------------------+------------------------------------------------+
-| DR-87                                      | ``top_share_min1_writer`` built and passing.   |
-|                                            | ``top_share_min1_writer_random`` is a listed   |
-|                                            | known failure                                  |
+| DR-87                                      | ``top_share_min1_writer``, its ``_random``     |
+|                                            | form and ``memport_split_min1_*`` built and    |
+|                                            | passing                                        |
 +--------------------------------------------+------------------------------------------------+
 | DR-83 to DR-86                             | fixed. ``admit_window_lone_busy_*`` and the    |
 |                                            | reservation properties of the admission        |
@@ -1035,4 +1074,11 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 | DR-89, DR-90                               | text only                                      |
 +--------------------------------------------+------------------------------------------------+
 | DR-91, DR-92                               | open, no covering test                         |
++--------------------------------------------+------------------------------------------------+
+| DR-100                                     | open, no covering test                         |
++--------------------------------------------+------------------------------------------------+
+| DR-101                                     | ``memport_hold_split_mixed`` is a listed known |
+|                                            | failure                                        |
++--------------------------------------------+------------------------------------------------+
+| DR-102                                     | ``memport_backpressure_min`` built and passing |
 +--------------------------------------------+------------------------------------------------+
