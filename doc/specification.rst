@@ -1611,10 +1611,13 @@ served as usual and each of those partitions pays one.
 
 The excess round-robin of a channel moves past a partition when it picks
 that partition's candidate. An excess winner that a forced or guaranteed
-pick replaces before it issues gives its turn back. The round-robin returns
-to where it stood before that winner was picked, and the owed turns that
-the pick paid are owed again. An excess winner that is dropped because its
-partition has no maximum tokens left keeps its turn spent. Within a
+pick replaces before it issues gives its turn back, whatever kept it from
+issuing (the excess hold, a busy channel or a maximum bucket emptied since
+the pick). The round-robin returns to where it stood before that winner
+was picked, and the owed turns that the pick paid are owed again. An
+excess winner dropped for want of maximum tokens in a cycle without a
+forced or guaranteed pick is replaced by a new excess pick, which moves
+past it, so its turn stays spent. Within a
 partition, candidates are taken in the order of bank and then MSHR or WBB
 entry, starting after the one the partition issued last. Reads and writes
 draw on the same buckets. An issued line takes from the buckets of its
