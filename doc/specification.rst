@@ -1616,8 +1616,8 @@ issuing (the excess hold, a busy channel or a maximum bucket emptied since
 the pick). The round-robin returns to where it stood before that winner
 was picked, and the owed turns that the pick paid are owed again. An
 excess winner dropped for want of maximum tokens in a cycle without a
-forced or guaranteed pick is replaced by a new excess pick, which moves
-past it, so its turn stays spent. Within a
+forced or guaranteed pick keeps its turn spent, and the next excess pick
+starts after it. Within a
 partition, candidates are taken in the order of bank and then MSHR or WBB
 entry, starting after the one the partition issued last. Reads and writes
 draw on the same buckets. An issued line takes from the buckets of its
