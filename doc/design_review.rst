@@ -41,7 +41,8 @@ A review of that fix and of the set reservation that fixes DR-68 found
 DR-83 to DR-92, of which DR-91 and DR-92 are open. The rule that gives a
 replaced excess winner its turn back and keys the channel turns on a
 minimum was worked through the memory port unit tests and by reasoning,
-which found DR-100 to DR-102.
+which found DR-100 to DR-102. DR-103 was found by the top-level share
+tests of the same change.
 
 2 Findings
 ==========
@@ -941,6 +942,24 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | read waited 4,069 cycles against   |              |                                    |                                |
 |       | the testbench's limit of 4,000.    |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-   | A (MIN 192) beside B (MIN 0), both | share target | Open, cause not found. Giving a    | the top-level share tests of   |
+| 103   | with partial-write misses to       |              | replaced excess winner its turn    | this case, on the verification |
+|       | shared sets that read their line   |              | back lowered B's mean excess over  | branch                         |
+|       | and write back a dirty victim, on  |              | these seeds but not its worst      |                                |
+|       | a memory that takes one line every |              | window. Listed in the known        |                                |
+|       | three cycles and draws AR or AW. B |              | issues.                            |                                |
+|       | gets 5.2% to 9.3% more than its    |              |                                    |                                |
+|       | expected bytes in one window at    |              |                                    |                                |
+|       | four of six seeds. Over three      |              |                                    |                                |
+|       | windows at seed 271, A issued 512  |              |                                    |                                |
+|       | excess reads and 454 excess        |              |                                    |                                |
+|       | writes, and B 556 excess reads,    |              |                                    |                                |
+|       | 333 excess writes and 191 forced   |              |                                    |                                |
+|       | writes charged as excess. No owed  |              |                                    |                                |
+|       | count reached its limit, so B won  |              |                                    |                                |
+|       | more AR excess turns although it   |              |                                    |                                |
+|       | owed more.                         |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 
 3 Status of the Covering Tests
@@ -1081,4 +1100,6 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 |                                            | failure                                        |
 +--------------------------------------------+------------------------------------------------+
 | DR-102                                     | ``memport_backpressure_min`` built and passing |
++--------------------------------------------+------------------------------------------------+
+| DR-103                                     | open, failing at the top level                 |
 +--------------------------------------------+------------------------------------------------+
