@@ -942,9 +942,9 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | read waited 4,069 cycles against   |              |                                    |                                |
 |       | the testbench's limit of 4,000.    |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-   | A (MIN 192) beside B (MIN 0), both | share target | Open, cause not found. Giving a    | the top-level share tests of   |
-| 103   | with partial-write misses to       |              | replaced excess winner its turn    | this case, on the verification |
-|       | shared sets that read their line   |              | back lowered B's mean excess over  | branch                         |
+| DR-   | A (MIN 192) beside B (MIN 0), both | share target | Open, cause not found. Giving a    | ``top_share_min0_write_backs`` |
+| 103   | with partial-write misses to       |              | replaced excess winner its turn    |                                |
+|       | shared sets that read their line   |              | back lowered B's mean excess over  |                                |
 |       | and write back a dirty victim, on  |              | these seeds but not its worst      |                                |
 |       | a memory that takes one line every |              | window. Listed in the known        |                                |
 |       | three cycles and draws AR or AW. B |              | issues.                            |                                |
