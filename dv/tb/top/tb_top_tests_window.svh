@@ -321,11 +321,365 @@ task automatic test_window_lone(input bit lone_busy, input bit second_stream);
 endtask
 
 // =============================================================================
+// Watched reads beside a latency-class stream
+// =============================================================================
+// Each watched read is the only request on its ID. Its handshake and first R
+// beat are taken from the slave port, and the streams' reads answered while
+// it waits are counted by core. Every stream read's latency is kept as well,
+// since a stream ID has one read outstanding at a time.
+localparam int WATCHED_READS = 2;
+
+int          watched_id      [WATCHED_READS];
+bit          watched_accepted[WATCHED_READS];
+bit          watched_answered[WATCHED_READS];
+longint      watched_ar_cycle[WATCHED_READS];
+longint      watched_r_cycle [WATCHED_READS];
+int unsigned watched_answers [WATCHED_READS] [NUM_CORES];
+longint      stream_ar_cycle [256];
+int unsigned stream_worst    [NUM_CORES];
+int unsigned stream_answered [NUM_CORES];
+
+initial begin
+  foreach (watched_id[w]) begin
+    watched_id[w]       = -1;
+    watched_accepted[w] = 0;
+    watched_answered[w] = 0;
+  end
+end
+
+function automatic int stream_core_of(input int id);
+  /*verilator no_inline_task*/
+  foreach (stream_lines[c])
+  if (stream_lines[c].size() != 0 && id >= stream_id_base[c] && id < stream_id_base[c] + STREAM_IDS)
+    return c;
+  return -1;
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (s_axi_arvalid && s_axi_arready) begin
+      foreach (watched_id[w]) begin
+        if (int'(s_axi_arid) == watched_id[w] && !watched_accepted[w]) begin
+          watched_accepted[w] = 1;
+          watched_ar_cycle[w] = cycle;
+        end
+      end
+      stream_ar_cycle[int'(s_axi_arid)] = cycle;
+    end
+    if (s_axi_rvalid && s_axi_rready) begin
+      int core;
+      core = stream_core_of(int'(s_axi_rid));
+      foreach (watched_id[w]) begin
+        if (int'(s_axi_rid) == watched_id[w] && watched_accepted[w] && !watched_answered[w]) begin
+          watched_answered[w] = 1;
+          watched_r_cycle[w]  = cycle;
+        end
+        if (core >= 0 && s_axi_rlast && watched_accepted[w] && !watched_answered[w])
+          watched_answers[w][core]++;
+      end
+      if (core >= 0 && s_axi_rlast) begin
+        int unsigned latency;
+        latency = int'(cycle - stream_ar_cycle[int'(s_axi_rid)]);
+        if (latency > stream_worst[core]) stream_worst[core] = latency;
+        stream_answered[core]++;
+      end
+    end
+  end
+end
+
+function automatic void watch_read(input int slot, input int id);
+  /*verilator no_inline_task*/
+  watched_id[slot]       = id;
+  watched_accepted[slot] = 0;
+  watched_answered[slot] = 0;
+  foreach (watched_answers[slot][c]) watched_answers[slot][c] = 0;
+endfunction
+
+function automatic bit watched_waiting(input int slot);
+  /*verilator no_inline_task*/
+  return watched_accepted[slot] && !watched_answered[slot];
+endfunction
+
+// Reads of weighted partitions other than the watched read's own, answered
+// while it waited
+function automatic int unsigned weighted_answers(input int slot, input int own_partition);
+  /*verilator no_inline_task*/
+  int unsigned total;
+  total = 0;
+  foreach (stream_lines[c])
+  if (stream_lines[c].size() != 0 && stream_partition[c] != own_partition &&
+        stream_weight[c] != 0)
+    total += watched_answers[slot][c];
+  return total;
+endfunction
+
+function automatic string answers_text(input int slot);
+  /*verilator no_inline_task*/
+  string text;
+  text = "";
+  foreach (stream_lines[c])
+  if (stream_lines[c].size() != 0)
+    text = {text, $sformatf(", partition %0d %0d", stream_partition[c], watched_answers[slot][c])};
+  return text;
+endfunction
+
+// =============================================================================
+// Reads beside a latency-class stream of their set
+// =============================================================================
+// Partition 6 (LATENCY 1, WEIGHT 1) keeps four hits to lines L0 and L1 of
+// set U in bank 0 outstanding, and partition 7 reads its resident line R of
+// set U once a round. R must be answered within the bound of every round.
+//
+// The two-stream form keeps the streams of top_window_lone beside it, with
+// set S = U - 9: partition 3 keeps six hits to A0 and A1 of S outstanding
+// and partition 5 (WEIGHT 8) twelve to its lines of S + 1 to S + 8. In every
+// round partition 7 reads R and, 200 to 400 cycles later, partition 4 reads
+// its line B of S, and each must be answered within its bound.
+//
+// A read that is still unanswered +give_up cycles after its handshake, or
+// after its bound if that is later, is released by stopping the streams.
+localparam int URGENT_R_ID   = 100;
+localparam int URGENT_TWO_R  = 120;
+localparam int URGENT_TWO_B  = 121;
+localparam int URGENT_DEPTH  = 4;
+
+// Cycle bound of a weighted read from the op bound of section 7.1. Every op,
+// the read's own included, is given two cycles as in test_window_lone, and
+// the nine cycles of the hit pipeline are added. An urgent lookup of another
+// set takes the bank input for one cycle at most once every six cycles, so
+// the wait is stretched by a sixth and one cycle.
+function automatic int unsigned urgent_cycle_bound(input int unsigned ops, input bit urgent_beside);
+  /*verilator no_inline_task*/
+  int unsigned cycles;
+  cycles = 2 * (ops + 1) + 9;
+  if (urgent_beside) cycles = (6 * cycles + 5) / 5 + 1;
+  return cycles;
+endfunction
+
+task automatic test_window_urgent(input bit two_streams);
+  /*verilator no_inline_task*/
+  int unsigned            rounds;
+  int unsigned            give_up;
+  int                     set_u;
+  int                     set_s;
+  logic            [63:0] line_r;
+  logic            [63:0] line_b;
+  logic            [63:0] warm_lines     [$];
+  int                     warm_partitions[$];
+  longint unsigned        start_reads;
+  int unsigned            weights;
+  int unsigned            ops_r;
+  int unsigned            ops_b;
+  int unsigned            bound_r;
+  int unsigned            bound_b;
+  int unsigned            worst_r;
+  int unsigned            worst_b;
+  int unsigned            missed;
+
+  wait_init_done();
+  rounds  = plusarg_int("rounds", 4);
+  give_up = plusarg_int("give_up", 6000);
+
+  // Lines and streams of the case
+  foreach (stream_lines[c]) stream_lines[c].delete();
+  foreach (stream_weight[c]) stream_weight[c] = 0;
+  if (two_streams) begin
+    set_s = int'($urandom % (SETS_PER_BANK - 9));
+    set_u = set_s + 9;
+    stream_lines[0].push_back(line_addr(0, set_s, part_tag(3, 0)));
+    stream_lines[0].push_back(line_addr(0, set_s, part_tag(3, 1)));
+    for (int k = 0; k < 8; k++)
+      stream_lines[1].push_back(line_addr(0, set_s + 1 + k, part_tag(5, k)));
+    add_window_stream(0, 3, 16, 6, 1);
+    add_window_stream(1, 5, 48, 12, 8);
+    stream_lines[4].push_back(line_addr(0, set_u, part_tag(6, 0)));
+    stream_lines[4].push_back(line_addr(0, set_u, part_tag(6, 1)));
+    add_window_stream(4, 6, 80, URGENT_DEPTH, 1);
+    stream_weight[4] = 0;
+  end else begin
+    set_s = -1;
+    set_u = int'($urandom % SETS_PER_BANK);
+    stream_lines[0].push_back(line_addr(0, set_u, part_tag(6, 0)));
+    stream_lines[0].push_back(line_addr(0, set_u, part_tag(6, 1)));
+    add_window_stream(0, 6, 16, URGENT_DEPTH, 1);
+    stream_weight[0] = 0;
+  end
+  set_ctrl(6, 1, 0, 1);
+  line_r = line_addr(0, set_u, part_tag(7, 0));
+  line_b = two_streams ? line_addr(0, set_s, part_tag(4, 0)) : '0;
+  $display("tb_top: R in set %0d of bank 0%s", set_u,
+           two_streams ? $sformatf(", B in set %0d", set_s) : "");
+
+  // Bounds
+  weights = 0;
+  foreach (stream_lines[c]) if (stream_lines[c].size() != 0) weights += stream_weight[c];
+  ops_r   = 2 * weights + 16;
+  ops_b   = 2 * weights + 16;
+  bound_r = urgent_cycle_bound(ops_r, 1);
+  bound_b = urgent_cycle_bound(ops_b, 1);
+  $display("tb_top: N = %0d, R bound %0d cycles%s", weights, bound_r,
+           two_streams ? $sformatf(", B bound %0d cycles", bound_b) : "");
+
+  // Memory at 20 cycles
+  quiet_ddr();
+  u_ddr.set_read_latency(20, 20, 0);
+
+  // Warm-up: one read of every line
+  warm_lines.push_back(line_r);
+  warm_partitions.push_back(7);
+  if (two_streams) begin
+    warm_lines.push_back(line_b);
+    warm_partitions.push_back(4);
+  end
+  foreach (stream_lines[c]) begin
+    foreach (stream_lines[c][k]) begin
+      warm_lines.push_back(stream_lines[c][k]);
+      warm_partitions.push_back(stream_partition[c]);
+    end
+  end
+  foreach (warm_lines[k]) read_req(2, k % 16, warm_lines[k], warm_partitions[k]);
+  drain();
+  drain_memory();
+  foreach (warm_lines[k])
+    check(reads_of(warm_lines[k]) == 1, $sformatf(
+          "line %h read %0d times from memory at the warm-up", line_of(warm_lines[k]),
+          reads_of(warm_lines[k])));
+
+  // Streams of hits
+  start_reads = total_reads;
+  worst_r = 0;
+  worst_b = 0;
+  missed = 0;
+  foreach (stream_worst[c]) begin
+    stream_worst[c]    = 0;
+    stream_answered[c] = 0;
+  end
+  start_window_streams();
+
+  for (int round = 0; round < int'(rounds); round++) begin
+    int unsigned waited;
+    int unsigned latency_r;
+    int unsigned latency_b;
+    int unsigned round_bound_b;
+    bit          r_waited_for_b;
+
+    watch_read(0, two_streams ? URGENT_TWO_R : URGENT_R_ID);
+    watch_read(1, -1);
+    if (two_streams) wait_cycles($urandom_range(400, 200));
+    else wait_cycles($urandom_range(300, 100));
+    read_req(2, watched_id[0], line_r, 7);
+
+    // Handshakes
+    waited = 0;
+    while (!watched_accepted[0] && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(watched_accepted[0], $sformatf("round %0d: read of R not accepted in 1000 cycles", round));
+    r_waited_for_b = 0;
+    round_bound_b  = bound_b;
+    if (two_streams) begin
+      wait_cycles($urandom_range(400, 200));
+      watch_read(1, URGENT_TWO_B);
+      read_req(3, watched_id[1], line_b, 4);
+      waited = 0;
+      while (!watched_accepted[1] && waited < 1000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(watched_accepted[1], $sformatf(
+            "round %0d: read of B not accepted in 1000 cycles", round));
+
+      // R still waiting adds partition 7 to N, and its reservation can stand
+      // ahead of B's for the rest of R's wait
+      r_waited_for_b = watched_waiting(0);
+      if (r_waited_for_b) round_bound_b = urgent_cycle_bound(ops_b + 2, 1) + bound_r;
+    end
+
+    // First R beats
+    waited = 0;
+    while ((watched_waiting(0) || watched_waiting(1)) &&
+           (waited < give_up || waited <= bound_r || waited <= round_bound_b)) begin
+      @(posedge clk);
+      waited++;
+    end
+
+    latency_r = watched_answered[0] ? int'(watched_r_cycle[0] - watched_ar_cycle[0]) :
+        int'(cycle - watched_ar_cycle[0]);
+    if (latency_r > worst_r) worst_r = latency_r;
+    $display("tb_top: round %0d: R %s %0d cycles after its handshake, reads answered meanwhile%s",
+             round, watched_answered[0] ? "answered" : "not answered", latency_r,
+             answers_text(0));
+    if (watched_answered[0])
+      check(latency_r <= bound_r, $sformatf(
+            "round %0d: R answered %0d cycles after its handshake, bound %0d", round, latency_r,
+            bound_r));
+    else
+      fail($sformatf("round %0d: R not answered %0d cycles after its handshake, bound %0d", round,
+                     latency_r, bound_r));
+    if (!watched_answered[0] || latency_r > bound_r) missed++;
+
+    if (two_streams) begin
+      latency_b = watched_answered[1] ? int'(watched_r_cycle[1] - watched_ar_cycle[1]) :
+          int'(cycle - watched_ar_cycle[1]);
+      if (latency_b > worst_b) worst_b = latency_b;
+      $display(
+          "tb_top: round %0d: B %s %0d cycles after its handshake, R %s at it, reads answered meanwhile%s",
+          round, watched_answered[1] ? "answered" : "not answered", latency_b,
+          r_waited_for_b ? "waiting" : "answered", answers_text(1));
+      if (watched_answered[1])
+        check(latency_b <= round_bound_b, $sformatf(
+              "round %0d: B answered %0d cycles after its handshake, bound %0d", round, latency_b,
+              round_bound_b));
+      else
+        fail($sformatf("round %0d: B not answered %0d cycles after its handshake, bound %0d",
+                       round, latency_b, round_bound_b));
+      if (!watched_answered[1] || latency_b > round_bound_b) missed++;
+    end
+
+    // Release the reads by stopping the streams
+    if (watched_waiting(0) || watched_waiting(1)) begin
+      stop_window_streams();
+      drain_core(2, 20000);
+      drain_core(3, 20000);
+      check(watched_answered[0], $sformatf("round %0d: R unanswered after the streams stopped",
+                                           round));
+      if (two_streams)
+        check(watched_answered[1], $sformatf(
+              "round %0d: B unanswered after the streams stopped", round));
+      start_window_streams();
+    end else begin
+      drain_core(2, 20000);
+      drain_core(3, 20000);
+    end
+  end
+
+  // Streams' own answers
+  stop_window_streams();
+  drain();
+  foreach (stream_lines[c]) begin
+    if (stream_lines[c].size() != 0) begin
+      $display("tb_top: partition %0d: %0d reads answered, worst %0d cycles", stream_partition[c],
+               stream_answered[c], stream_worst[c]);
+      check(stream_answered[c] != 0, $sformatf("partition %0d: no stream read answered",
+                                               stream_partition[c]));
+    end
+  end
+  check(total_reads == start_reads, $sformatf(
+        "%0d memory reads while the resident lines were read", total_reads - start_reads));
+  $display(
+      "tb_top: reads beside a latency-class stream: worst R %0d cycles (bound %0d)%s, %0d reads over their bounds",
+      worst_r, bound_r, two_streams ? $sformatf(", worst B %0d cycles (bound %0d)", worst_b,
+                                                bound_b) : "", missed);
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 function automatic bit is_window_test(input string name);
   /*verilator no_inline_task*/
-  return name inside {"top_window_lone", "top_window_lone_busy", "top_window_lone_two"};
+  return name inside {"top_window_lone", "top_window_lone_busy", "top_window_lone_two",
+                      "top_window_urgent", "top_window_urgent_two"};
 endfunction
 
 task automatic run_window_test(input string name);
@@ -334,6 +688,8 @@ task automatic run_window_test(input string name);
     "top_window_lone":      test_window_lone(0, 0);
     "top_window_lone_busy": test_window_lone(1, 0);
     "top_window_lone_two":  test_window_lone(0, 1);
+    "top_window_urgent":     test_window_urgent(0);
+    "top_window_urgent_two": test_window_urgent(1);
     default:                $fatal(1, "tb_top: unknown test %s", name);
   endcase
 endtask
