@@ -782,6 +782,17 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | default build, at one bank with 8 ways, 8 partitions and 16   |
 |                                      |         | sets, and at two banks with 64 sets                           |
 +--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_window_urgent*``               | DR-91   | partition 6 (``LATENCY`` 1) keeps four hits to two lines of   |
+|                                      |         | set U of bank 0 outstanding, and a read of partition 7 to its |
+|                                      |         | resident line of U must be answered within the bound of       |
+|                                      |         | specification section 7.1, converted to cycles, in each of    |
+|                                      |         | four rounds. The ``_two`` form adds the streams of            |
+|                                      |         | ``top_window_lone`` in set S = U - 9, and the read of         |
+|                                      |         | partition 4 to S that follows partition 7's read by 200 to    |
+|                                      |         | 400 cycles must meet its own bound. Both forms run at the     |
+|                                      |         | builds of ``top_window_lone*``, and every stream read must    |
+|                                      |         | hit                                                           |
++--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_monitor_curve_*``              |         | loops, Zipf reuse and streams, each group bound to its own    |
 |                                      |         | partition, at the default build and at both ends of           |
 |                                      |         | ``SAMPLED_SETS``                                              |
