@@ -438,22 +438,53 @@ endfunction
 //
 // A read that is still unanswered +give_up cycles after its handshake, or
 // after its bound if that is later, is released by stopping the streams.
-localparam int URGENT_R_ID   = 100;
-localparam int URGENT_TWO_R  = 120;
-localparam int URGENT_TWO_B  = 121;
-localparam int URGENT_DEPTH  = 4;
+//
+// The bounds follow section 7.1 of the specification. R becomes ready at the
+// pick two cycles after its handshake, and its first R beat follows its pick
+// by seven cycles (section 13.2). A reservation starts two cycles after the
+// take that flags its request. The op of the reserved set already at the bank
+// input is taken within six cycles, and the set leaves the window within six
+// cycles of that take. The reservation is due one cycle later, and at most
+// one op of admission, holding the bank input for up to three cycles, goes
+// before the holder. One reservation therefore lasts up to 19 cycles, or 20
+// with the cycle in which it ends.
+//
+// In the two-stream form R is flagged by the first weighted-class take that
+// passes over partition 7, within N + 1 takes of two cycles each, and up to
+// REQ_ENTRIES - 1 reservations of other requests can stand before its own.
+// Partition 6's lookups of U take the bank input for one cycle at most once
+// every six cycles, so this wait is stretched by a sixth and one cycle. N
+// counts partitions 3, 5 and 4 (weights 1, 8 and 1).
+//
+// In the single form no weighted-class take occurs in the bank, and section
+// 7.1 sets no flag for R. The test holds R to a flag at the first take of U
+// after R is ready, which comes within six cycles because U leaves the window
+// that often, and no other request of the bank is weighted.
+//
+// B is held to the bound of top_window_lone, 4N + 43 cycles with N = 9,
+// stretched for partition 6 as above, and to 2N + 25 reads of partitions 3
+// and 5 answered while it waits. When R still waits at B's handshake, R's
+// reservation can stand ahead of B, so R's bound is added to B's.
+localparam int URGENT_R_ID        = 100;
+localparam int URGENT_TWO_R       = 120;
+localparam int URGENT_TWO_B       = 121;
+localparam int URGENT_DEPTH       = 4;
+localparam int RESERVATION_CYCLES = 19;
+localparam int PICK_CYCLES        = 2;
+localparam int ANSWER_CYCLES      = 7;
 
-// Cycle bound of a weighted read from the op bound of section 7.1. Every op,
-// the read's own included, is given two cycles as in test_window_lone, and
-// the nine cycles of the hit pipeline are added. An urgent lookup of another
-// set takes the bank input for one cycle at most once every six cycles, so
-// the wait is stretched by a sixth and one cycle.
-function automatic int unsigned urgent_cycle_bound(input int unsigned ops, input bit urgent_beside);
+function automatic int unsigned stretch_for_urgent(input int unsigned cycles);
+  /*verilator no_inline_task*/
+  return (6 * cycles + 4) / 5 + 1;
+endfunction
+
+function automatic int unsigned urgent_read_bound(input bit two_streams, input int unsigned weights);
   /*verilator no_inline_task*/
   int unsigned cycles;
-  cycles = 2 * (ops + 1) + 9;
-  if (urgent_beside) cycles = (6 * cycles + 5) / 5 + 1;
-  return cycles;
+  if (!two_streams) return PICK_CYCLES + 6 + RESERVATION_CYCLES + ANSWER_CYCLES;
+  cycles = PICK_CYCLES + 2 * (weights + 1) + (REQ_ENTRIES - 1) * (RESERVATION_CYCLES + 1) +
+      RESERVATION_CYCLES + ANSWER_CYCLES;
+  return stretch_for_urgent(cycles);
 endfunction
 
 task automatic test_window_urgent(input bit two_streams);
@@ -468,7 +499,6 @@ task automatic test_window_urgent(input bit two_streams);
   int                     warm_partitions[$];
   longint unsigned        start_reads;
   int unsigned            weights;
-  int unsigned            ops_r;
   int unsigned            ops_b;
   int unsigned            bound_r;
   int unsigned            bound_b;
@@ -513,12 +543,11 @@ task automatic test_window_urgent(input bit two_streams);
   // Bounds
   weights = 0;
   foreach (stream_lines[c]) if (stream_lines[c].size() != 0) weights += stream_weight[c];
-  ops_r   = 2 * weights + 16;
-  ops_b   = 2 * weights + 16;
-  bound_r = urgent_cycle_bound(ops_r, 1);
-  bound_b = urgent_cycle_bound(ops_b, 1);
+  bound_r = urgent_read_bound(two_streams, two_streams ? weights + 1 : weights);
+  bound_b = stretch_for_urgent(4 * weights + 43);
+  ops_b   = 2 * weights + 16 + 9;
   $display("tb_top: N = %0d, R bound %0d cycles%s", weights, bound_r,
-           two_streams ? $sformatf(", B bound %0d cycles", bound_b) : "");
+           two_streams ? $sformatf(", B bound %0d cycles and %0d reads", bound_b, ops_b) : "");
 
   // Memory at 20 cycles
   quiet_ddr();
@@ -561,6 +590,7 @@ task automatic test_window_urgent(input bit two_streams);
     int unsigned latency_r;
     int unsigned latency_b;
     int unsigned round_bound_b;
+    int unsigned others;
     bit          r_waited_for_b;
 
     watch_read(0, two_streams ? URGENT_TWO_R : URGENT_R_ID);
@@ -590,10 +620,8 @@ task automatic test_window_urgent(input bit two_streams);
       check(watched_accepted[1], $sformatf(
             "round %0d: read of B not accepted in 1000 cycles", round));
 
-      // R still waiting adds partition 7 to N, and its reservation can stand
-      // ahead of B's for the rest of R's wait
       r_waited_for_b = watched_waiting(0);
-      if (r_waited_for_b) round_bound_b = urgent_cycle_bound(ops_b + 2, 1) + bound_r;
+      if (r_waited_for_b) round_bound_b = bound_b + bound_r;
     end
 
     // First R beats
@@ -627,14 +655,20 @@ task automatic test_window_urgent(input bit two_streams);
           "tb_top: round %0d: B %s %0d cycles after its handshake, R %s at it, reads answered meanwhile%s",
           round, watched_answered[1] ? "answered" : "not answered", latency_b,
           r_waited_for_b ? "waiting" : "answered", answers_text(1));
-      if (watched_answered[1])
+      others = weighted_answers(1, 4);
+      if (watched_answered[1]) begin
         check(latency_b <= round_bound_b, $sformatf(
               "round %0d: B answered %0d cycles after its handshake, bound %0d", round, latency_b,
               round_bound_b));
-      else
+        if (!r_waited_for_b)
+          check(others <= ops_b, $sformatf(
+                "round %0d: %0d reads of partitions 3 and 5 answered while B waited, bound %0d",
+                round, others, ops_b));
+      end else
         fail($sformatf("round %0d: B not answered %0d cycles after its handshake, bound %0d",
                        round, latency_b, round_bound_b));
-      if (!watched_answered[1] || latency_b > round_bound_b) missed++;
+      if (!watched_answered[1] || latency_b > round_bound_b || (!r_waited_for_b && others > ops_b))
+        missed++;
     end
 
     // Release the reads by stopping the streams
