@@ -783,15 +783,18 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | sets, and at two banks with 64 sets                           |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_window_urgent*``               | DR-91   | partition 6 (``LATENCY`` 1) keeps four hits to two lines of   |
-|                                      |         | set U of bank 0 outstanding, and a read of partition 7 to its |
-|                                      |         | resident line of U must be answered within the bound of       |
-|                                      |         | specification section 7.1, converted to cycles, in each of    |
-|                                      |         | four rounds. The ``_two`` form adds the streams of            |
-|                                      |         | ``top_window_lone`` in set S = U - 9, and the read of         |
-|                                      |         | partition 4 to S that follows partition 7's read by 200 to    |
-|                                      |         | 400 cycles must meet its own bound. Both forms run at the     |
-|                                      |         | builds of ``top_window_lone*``, and every stream read must    |
-|                                      |         | hit                                                           |
+|                                      |         | set U of bank 0 outstanding, and a read R of partition 7 to   |
+|                                      |         | its resident line of U must be answered within 34 cycles in   |
+|                                      |         | each of four rounds. That is the reservation of specification |
+|                                      |         | section 7.1 converted to cycles, with R flagged at the first  |
+|                                      |         | take of U after it is ready. The ``_two`` form adds the       |
+|                                      |         | streams of ``top_window_lone`` in set S = U - 9 and a read B  |
+|                                      |         | of partition 4 to S, 200 to 400 cycles after R. R is bounded  |
+|                                      |         | by ``REQ_ENTRIES`` - 1 reservations of other requests before  |
+|                                      |         | its own, and B by the bound of ``top_window_lone`` (96 cycles |
+|                                      |         | with partition 6 beside it, and 43 reads of partitions 3 and  |
+|                                      |         | 5). Both forms run at the builds of ``top_window_lone*``, and |
+|                                      |         | every stream read must hit                                    |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_monitor_curve_*``              |         | loops, Zipf reuse and streams, each group bound to its own    |
 |                                      |         | partition, at the default build and at both ends of           |

@@ -546,8 +546,8 @@ task automatic test_window_urgent(input bit two_streams);
   bound_r = urgent_read_bound(two_streams, two_streams ? weights + 1 : weights);
   bound_b = stretch_for_urgent(4 * weights + 43);
   ops_b   = 2 * weights + 16 + 9;
-  $display("tb_top: N = %0d, R bound %0d cycles%s", weights, bound_r,
-           two_streams ? $sformatf(", B bound %0d cycles and %0d reads", bound_b, ops_b) : "");
+  $display("tb_top: R bound %0d cycles%s", bound_r, two_streams ? $sformatf(
+           ", N = %0d for B, B bound %0d cycles and %0d reads", weights, bound_b, ops_b) : "");
 
   // Memory at 20 cycles
   quiet_ddr();
