@@ -784,17 +784,17 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_window_urgent*``               | DR-91   | partition 6 (``LATENCY`` 1) keeps four hits to two lines of   |
 |                                      |         | set U of bank 0 outstanding, and a read R of partition 7 to   |
-|                                      |         | its resident line of U must be answered within 34 cycles in   |
-|                                      |         | each of four rounds. That is the reservation of specification |
-|                                      |         | section 7.1 converted to cycles, with R flagged at the first  |
-|                                      |         | take of U after it is ready. The ``_two`` form adds the       |
+|                                      |         | its resident line of U must be answered within 50 cycles in   |
+|                                      |         | each of four rounds, the late reservation of specification    |
+|                                      |         | section 7.1 converted to cycles. The ``_two`` form adds the   |
 |                                      |         | streams of ``top_window_lone`` in set S = U - 9 and a read B  |
-|                                      |         | of partition 4 to S, 200 to 400 cycles after R. R is bounded  |
-|                                      |         | by ``REQ_ENTRIES`` - 1 reservations of other requests before  |
-|                                      |         | its own, and B by the bound of ``top_window_lone`` (96 cycles |
-|                                      |         | with partition 6 beside it, and 43 reads of partitions 3 and  |
-|                                      |         | 5). Both forms run at the builds of ``top_window_lone*``, and |
-|                                      |         | every stream read must hit                                    |
+|                                      |         | of partition 4 to S, 200 to 400 cycles after R. R may then    |
+|                                      |         | wait for ``REQ_ENTRIES`` - 1 reservations of other requests   |
+|                                      |         | before its own (5,567 cycles), and B is held to the bound of  |
+|                                      |         | ``top_window_lone`` (96 cycles with partition 6 beside it,    |
+|                                      |         | and 43 reads of partitions 3 and 5). Both forms run at the    |
+|                                      |         | builds of ``top_window_lone*``, and every stream read must    |
+|                                      |         | hit                                                           |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_monitor_curve_*``              |         | loops, Zipf reuse and streams, each group bound to its own    |
 |                                      |         | partition, at the default build and at both ends of           |

@@ -441,25 +441,26 @@ endfunction
 //
 // The bounds follow section 7.1 of the specification. R becomes ready at the
 // pick two cycles after its handshake, and its first R beat follows its pick
-// by seven cycles (section 13.2). A reservation starts two cycles after the
-// take that flags its request. The op of the reserved set already at the bank
-// input is taken within six cycles, and the set leaves the window within six
-// cycles of that take. The reservation is due one cycle later, and at most
-// one op of admission, holding the bank input for up to three cycles, goes
-// before the holder. One reservation therefore lasts up to 19 cycles, or 20
-// with the cycle in which it ends.
+// by seven cycles (section 13.2). While U is busy, the next take of U comes
+// within six cycles, and an urgent take of U flags R. A weighted-class take
+// that passes over partition 7 flags it too, within N + 1 takes of two
+// cycles each.
 //
-// In the two-stream form R is flagged by the first weighted-class take that
-// passes over partition 7, within N + 1 takes of two cycles each, and up to
-// REQ_ENTRIES - 1 reservations of other requests can stand before its own.
-// Partition 6's lookups of U take the bank input for one cycle at most once
-// every six cycles, so this wait is stretched by a sixth and one cycle. N
-// counts partitions 3, 5 and 4 (weights 1, 8 and 1).
+// A reservation starts two cycles after the take that flags its request and
+// is late 16 cycles after it starts, when urgent lookups of its set are held
+// as well. The op of the set already at the bank input is then taken within
+// six cycles, and the set leaves the window within six cycles of that take.
+// The reservation is due one cycle later, and at most one weighted-class op,
+// holding the bank input for up to three cycles, goes before the holder's
+// pick. One reservation therefore lasts up to 35 cycles from the flagging
+// take, or 36 with the cycle in which it ends. That gives R 50 cycles in the
+// single form, where no other request of the bank is weighted.
 //
-// In the single form no weighted-class take occurs in the bank, and section
-// 7.1 sets no flag for R. The test holds R to a flag at the first take of U
-// after R is ready, which comes within six cycles because U leaves the window
-// that often, and no other request of the bank is weighted.
+// In the two-stream form up to REQ_ENTRIES - 1 reservations of other
+// requests can stand before R's own. Partition 6's lookups of U take the
+// bank input for one cycle at most once every six cycles, so this wait is
+// stretched by a sixth and one cycle. N counts partitions 3, 5 and 4
+// (weights 1, 8 and 1).
 //
 // B is held to the bound of top_window_lone, 4N + 43 cycles with N = 9,
 // stretched for partition 6 as above, and to 2N + 25 reads of partitions 3
@@ -469,7 +470,8 @@ localparam int URGENT_R_ID        = 100;
 localparam int URGENT_TWO_R       = 120;
 localparam int URGENT_TWO_B       = 121;
 localparam int URGENT_DEPTH       = 4;
-localparam int RESERVATION_CYCLES = 19;
+localparam int RESERVATION_CYCLES = 35;
+localparam int FLAG_CYCLES        = 6;
 localparam int PICK_CYCLES        = 2;
 localparam int ANSWER_CYCLES      = 7;
 
@@ -481,7 +483,7 @@ endfunction
 function automatic int unsigned urgent_read_bound(input bit two_streams, input int unsigned weights);
   /*verilator no_inline_task*/
   int unsigned cycles;
-  if (!two_streams) return PICK_CYCLES + 6 + RESERVATION_CYCLES + ANSWER_CYCLES;
+  if (!two_streams) return PICK_CYCLES + FLAG_CYCLES + RESERVATION_CYCLES + ANSWER_CYCLES;
   cycles = PICK_CYCLES + 2 * (weights + 1) + (REQ_ENTRIES - 1) * (RESERVATION_CYCLES + 1) +
       RESERVATION_CYCLES + ANSWER_CYCLES;
   return stretch_for_urgent(cycles);
