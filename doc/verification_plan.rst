@@ -782,8 +782,8 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | default build, at one bank with 8 ways, 8 partitions and 16   |
 |                                      |         | sets, and at two banks with 64 sets                           |
 +--------------------------------------+---------+---------------------------------------------------------------+
-| ``top_window_urgent*``               | DR-91   | partition 6 (``LATENCY`` 1) keeps four hits to two lines of   |
-|                                      |         | set U of bank 0 outstanding, and a read R of partition 7 to   |
+| ``top_window_urgent*``               | DR-91,  | partition 6 (``LATENCY`` 1) keeps four hits to two lines of   |
+|                                      | DR-93   | set U of bank 0 outstanding, and a read R of partition 7 to   |
 |                                      |         | its resident line of U must be answered within 50 cycles in   |
 |                                      |         | each of four rounds, the late reservation of specification    |
 |                                      |         | section 7.1 converted to cycles. The ``_two`` form adds the   |
