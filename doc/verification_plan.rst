@@ -764,6 +764,28 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | X at MIN 1 (DR-87), and the random form is a listed known     |
 |                                      |         | failure                                                       |
 +--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_share_min0_write_backs*``      |         | A (partition 3, MIN 192) and B (partition 9, MIN 0) at MAX    |
+|                                      |         | 256 write partial lines (``WSTRB`` 0x00FFFF0000FFFF00) to new |
+|                                      |         | addresses in sets 0, 128 to 896 of every bank, bank and set   |
+|                                      |         | drawn for each write, with the reset masks, 56 request-table  |
+|                                      |         | entries each and six writes of each waiting at the coherence  |
+|                                      |         | unit. The memory takes a line every 3 cycles, picks AR or AW  |
+|                                      |         | at random when both are valid, and answers reads 60 cycles    |
+|                                      |         | after AR and writes 31 cycles after the last W beat. Every    |
+|                                      |         | window must hold the ``CNT_MEM_BYTES`` of A and B within 5%   |
+|                                      |         | of the expected bytes of specification section 8.6 (87.5% and |
+|                                      |         | 12.5%), and the end checks of                                 |
+|                                      |         | ``top_share_2p_write_backs_shared`` apply. The rows differ    |
+|                                      |         | only in the seed                                              |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_share_min*_writer*_seed*``     |         | ``top_share_min0_writer`` with X at MIN 1, 2, 4 or 16 as the  |
+|                                      |         | name gives, on a memory that takes one line every two cycles  |
+|                                      |         | without saving credit and answers writes 31 cycles after the  |
+|                                      |         | last W beat. The ``_random`` rows draw AR or AW when both are |
+|                                      |         | valid, and the others take AR first. The expected bytes of    |
+|                                      |         | specification section 8.6 must hold within 5% on either       |
+|                                      |         | memory and at every minimum                                   |
++--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_hit_throughput_weighted_b1``   | DR-65   | eight partitions at ``WEIGHT`` 1 in the weighted class read   |
 |                                      |         | resident lines of one bank (``NUM_BANKS`` 1,                  |
 |                                      |         | ``SETS_PER_BANK`` 64), each in sets of its own. R beats per   |

@@ -10,18 +10,6 @@ longint unsigned drawn_next[64];
 longint unsigned drawn_reads[64];
 longint unsigned drawn_writes[64];
 
-// Cycles in which the memory took lines against its address order
-longint unsigned order_breaks;
-
-always @(posedge clk) begin
-  if (rst_n && u_ddr.address_order_reg != ADDRESS_BOTH) begin
-    if (m_axi_arvalid && m_axi_arready && m_axi_awvalid && m_axi_awready) order_breaks++;
-    if (u_ddr.address_order_reg == ADDRESS_AR_FIRST && m_axi_arvalid && m_axi_awvalid &&
-        m_axi_awready)
-      order_breaks++;
-  end
-end
-
 // Line k of a partition at a bank and set drawn from the whole cache. The
 // tag counts the lines of the partition, so every line is new.
 function automatic logic [63:0] drawn_line(input int partition, input longint unsigned index);
@@ -67,7 +55,8 @@ endtask
 // new lines, half each, both with MAX 256 and 56 request table entries. The
 // memory takes one line per credit, gains a credit every two cycles and
 // keeps two. It takes AR first, or picks AR or AW at random when both are
-// valid. G is owed 75% of the lines and half the excess, so 87.5%.
+// valid. G is owed 75% of the lines and half the excess, so 87.5%, less
+// half of X's own minimum when +writer_min= gives it one.
 task automatic test_share_min0_writer(input bit drawn_order);
   /*verilator no_inline_task*/
   int                     partitions    [$];
@@ -110,7 +99,7 @@ task automatic test_share_min0_writer(input bit drawn_order);
   u_ddr.address_order =
       plusarg_int("address_order", drawn_order ? ADDRESS_DRAWN : ADDRESS_AR_FIRST);
   u_ddr.set_read_latency(60, 60, 0);
-  u_ddr.set_write_latency(60, 60);
+  u_ddr.set_write_latency(plusarg_int("write_latency", 60), plusarg_int("write_latency", 60));
 
   order_breaks  = 0;
   drawn_feeding = 1;

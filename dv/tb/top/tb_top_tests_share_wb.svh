@@ -58,6 +58,18 @@ task automatic feed_write_backs(input int core, input int partition, input int s
   end
 endtask
 
+// Cycles in which the memory took lines against its address order
+longint unsigned order_breaks;
+
+always @(posedge clk) begin
+  if (rst_n && u_ddr.address_order_reg != ADDRESS_BOTH) begin
+    if (m_axi_arvalid && m_axi_arready && m_axi_awvalid && m_axi_awready) order_breaks++;
+    if (u_ddr.address_order_reg == ADDRESS_AR_FIRST && m_axi_arvalid && m_axi_awvalid &&
+        m_axi_awready)
+      order_breaks++;
+  end
+end
+
 // Memory lines of a partition's addresses seen at the memory port
 function automatic longint unsigned lines_seen(input int partition);
   /*verilator no_inline_task*/

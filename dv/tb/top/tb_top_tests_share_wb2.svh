@@ -89,7 +89,12 @@ endtask
 // +order= says otherwise. Once the sets are full every write misses, reads
 // its line and evicts a dirty line of either partition, so A's fills also
 // force out B's entries and the other way round.
-task automatic test_share_2p_write_backs_shared();
+//
+// The form beside a partition without a minimum puts A at partition 3 and B
+// at partition 9 with MIN 0, on a memory that takes AR or AW at random when
+// both are valid and answers writes 31 cycles after their last W beat. A is
+// then owed 87.5% of the lines and B 12.5%.
+task automatic test_share_2p_write_backs_shared(input bit beside_min0);
   /*verilator no_inline_task*/
   int              partitions      [$];
   int unsigned     minimum         [2];
@@ -107,15 +112,19 @@ task automatic test_share_2p_write_backs_shared();
   int              counter_window  [2];
   logic            [31:0] occupancy[2];
   logic            [31:0] charged_end[2];
+  int unsigned     write_latency;
+  int unsigned     order_of_address;
 
   wait_init_done();
-  partitions.push_back(2 % NUM_PARTITIONS);
-  partitions.push_back(5 % NUM_PARTITIONS);
-  minimum  = '{192, 64};
+  partitions.push_back((beside_min0 ? 3 : 2) % NUM_PARTITIONS);
+  partitions.push_back((beside_min0 ? 9 : 5) % NUM_PARTITIONS);
+  minimum  = '{192, plusarg_int("b_min", beside_min0 ? 0 : 64)};
   windows  = plusarg_int("windows", 3);
   interval = plusarg_int("interval", 3);
   latency  = plusarg_int("latency", 60);
   burst    = plusarg_int("burst", 8);
+  write_latency    = plusarg_int("write_latency", beside_min0 ? 31 : latency);
+  order_of_address = plusarg_int("address_order", beside_min0 ? ADDRESS_DRAWN : ADDRESS_BOTH);
   set_step = int'(plusarg_int("set_step", SETS_PER_BANK / WRITE_BACK_SETS));
   order    = int'(plusarg_int("order", ORDER_DRAWN));
   resident = longint'(NUM_BANKS * WRITE_BACK_SETS * NUM_WAYS);
@@ -135,9 +144,10 @@ task automatic test_share_2p_write_backs_shared();
   quiet_ddr();
   u_ddr.set_line_interval(interval);
   u_ddr.set_read_latency(latency, latency, 0);
-  u_ddr.write_latency_min = latency;
-  u_ddr.write_latency_max = latency;
+  u_ddr.set_write_latency(write_latency, write_latency);
+  u_ddr.address_order = order_of_address;
 
+  order_breaks       = 0;
   write_back_feeding = 1;
   foreach (partitions[i]) begin
     fork
@@ -165,8 +175,10 @@ task automatic test_share_2p_write_backs_shared();
     foreach (bytes[i]) counter[i].push_back(bytes[i]);
   end
   share_model.stop();
+  check(order_breaks == 0, $sformatf(
+        "memory took lines against its address order in %0d cycles", order_breaks));
 
-  // Charged bytes of each window against m/256 of D
+  // Charged bytes of each window against the expected bytes
   foreach (counter_worst[i]) counter_worst[i] = -1.0;
   for (int w = 0; w < int'(windows); w++) begin
     real             guaranteed[hw_l2_ref_shares_pkg::SHARE_PARTITIONS];
@@ -198,7 +210,7 @@ task automatic test_share_2p_write_backs_shared();
       100.0 * counter_worst[0], counter_window[0], 100.0 * counter_worst[1], counter_window[1]);
   foreach (partitions[i])
     check(counter_worst[i] >= 0.0 && counter_worst[i] <= 0.05, $sformatf(
-          "partition %0d share MIN %0d: CNT_MEM_BYTES of window %0d is %0.1f%% from m/256 of D",
+          "partition %0d share MIN %0d: CNT_MEM_BYTES of window %0d is %0.1f%% from its expected bytes",
           partitions[i],
           minimum[i],
           counter_window[i],
@@ -217,6 +229,7 @@ task automatic test_share_2p_write_backs_shared();
   foreach (partitions[i]) write_back_pushed[partitions[i]] -= cores[i].directed.size();
   foreach (cores[c]) cores[c].directed.delete();
   u_ddr.set_line_interval(0);
+  u_ddr.address_order = ADDRESS_BOTH;
   quiet_ddr();
   drain(400000);
   drain_memory();
@@ -358,13 +371,18 @@ endtask
 // =============================================================================
 function automatic bit is_share_wb2_test(input string name);
   /*verilator no_inline_task*/
-  return name inside {"top_share_2p_write_backs_shared", "top_hit_throughput_weighted_b1"};
+  return name inside {
+    "top_share_2p_write_backs_shared",
+    "top_share_min0_write_backs",
+    "top_hit_throughput_weighted_b1"
+  };
 endfunction
 
 task automatic run_share_wb2_test(input string name);
   /*verilator no_inline_task*/
   case (name)
-    "top_share_2p_write_backs_shared": test_share_2p_write_backs_shared();
+    "top_share_2p_write_backs_shared": test_share_2p_write_backs_shared(0);
+    "top_share_min0_write_backs":      test_share_2p_write_backs_shared(1);
     "top_hit_throughput_weighted_b1":  test_hit_throughput_weighted_b1();
     default:                           $fatal(1, "tb_top: unknown test %s", name);
   endcase
