@@ -949,6 +949,41 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | every miss of a bank with a        |              |                                    |                                |
 |       | reservation.                       |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-97 | A weighted write of p7 to set S of | hang         | Open. The write slot must reach a  | none. Top-level runs of the    |
+|       | bank 0 never gets the write slot   |              | waiting weighted write, for        | case at two seeds              |
+|       | while urgent writes of p6 queue at |              | example in turn among the banks    |                                |
+|       | bank 1, because urgent writes are  |              | whose first candidate is a write   |                                |
+|       | served first and one waiting at    |              | once that write has waited a       |                                |
+|       | its input keeps the slot. While    |              | stated time. Otherwise the         |                                |
+|       | that write is the first candidate  |              | weighted class must pass over such |                                |
+|       | of the weighted class nothing of   |              | a write and the slot rule must     |                                |
+|       | that class is loaded, so the class |              | bound it. Section 7.1 now states   |                                |
+|       | stops and the write keeps the      |              | that such a write keeps neither    |                                |
+|       | reservation. In 6,000 cycles at    |              | its set nor the weighted class,    |                                |
+|       | the mended rule bank 0 answered 8  |              | which the design does not do.      |                                |
+|       | reads of p3, 16 of p5 and 9 of p1, |              |                                    |                                |
+|       | and neither the write nor a        |              |                                    |                                |
+|       | flagged read B of p4 was answered. |              |                                    |                                |
+|       | The class also stops when the      |              |                                    |                                |
+|       | write holds no reservation, as it  |              |                                    |                                |
+|       | did before the change.             |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-98 | Section 8.3 says that an excess    | text         | Fixed in section 8.3, which now    | the checker property of the    |
+|       | winner dropped because its         |              | states the rule that the design    | give-back. Found by reading    |
+|       | partition has no maximum tokens    |              | and its checker follow: every      | the design                     |
+|       | keeps its turn spent. The memory   |              | unissued excess winner that a      |                                |
+|       | port gives back the turn of every  |              | forced or guaranteed pick replaces |                                |
+|       | unissued excess winner that a      |              | gets its turn back.                |                                |
+|       | forced or guaranteed pick          |              |                                    |                                |
+|       | replaces. X (MIN 0, MAX 8) wins    |              |                                    |                                |
+|       | the AR excess turn, a forced write |              |                                    |                                |
+|       | of X then empties its maximum      |              |                                    |                                |
+|       | bucket, and G's guaranteed read    |              |                                    |                                |
+|       | loads next. X gets its turn back   |              |                                    |                                |
+|       | and is picked before the partition |              |                                    |                                |
+|       | after it once its bucket holds a   |              |                                    |                                |
+|       | line.                              |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 | DR-   | Two partitions at MIN 0, as at the | share target | Open. The channels stay            | none                           |
 | 100   | reset settings, one reading and    |              | independent there so that the      |                                |
 |       | one writing, on a memory that      |              | port's rate at the reset settings  |                                |
@@ -1145,6 +1180,10 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 | DR-92, DR-94, DR-95                        | fixed, no failing test built                   |
 +--------------------------------------------+------------------------------------------------+
 | DR-96                                      | ``top_latency_class`` passing                  |
++--------------------------------------------+------------------------------------------------+
+| DR-97                                      | open, no covering test                         |
++--------------------------------------------+------------------------------------------------+
+| DR-98                                      | text and checker                               |
 +--------------------------------------------+------------------------------------------------+
 | DR-100                                     | open, no covering test                         |
 +--------------------------------------------+------------------------------------------------+
