@@ -295,7 +295,7 @@ module hw_l2_memport_select #(
   end
 
   assign doubled = {match, match & after_last};
-  assign doubled_prefix = prefix_or(doubled);
+  assign doubled_prefix = candidate_prefix_or(doubled);
   assign doubled_first = doubled & ~(doubled_prefix << 1);
   assign candidate_grant = doubled_first[CANDIDATES-1:0] | doubled_first[2*CANDIDATES-1:CANDIDATES];
   assign found = |match;
@@ -388,13 +388,13 @@ module hw_l2_memport_select #(
   // Functions
   // ===========================================================================
 
-  function [2*CANDIDATES-1:0] prefix_or;
+  function [2*CANDIDATES-1:0] candidate_prefix_or;
     input [2*CANDIDATES-1:0] value;
     integer step;
     begin
-      prefix_or = value;
+      candidate_prefix_or = value;
       for (step = 1; step < 2 * CANDIDATES; step = step * 2) begin
-        prefix_or = prefix_or | (prefix_or << step);
+        candidate_prefix_or = candidate_prefix_or | (candidate_prefix_or << step);
       end
     end
   endfunction
