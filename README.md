@@ -146,7 +146,7 @@ margin (see known issues).
 | Unit | Cells | Registers | Macros | Worst setup slack after the 235 ps margin | Make target |
 |------|-------|-----------|--------|-------------------------------------------|-------------|
 | `hw_l2_ingress` | 96,179 | 11,527 | 17 | +16 ps | `make synth` |
-| `hw_l2_admit` | 525,501 | 25,969 | 0 | +17 ps | `make synth` |
+| `hw_l2_admit` | 533,719 | 26,269 | 0 | +41 ps | `make synth` |
 | `hw_l2_bank` (one bank) | 48,615 | 12,307 | 136 | +6 ps | `make synth` |
 | `hw_l2_miss` (one bank) | 95,461 | 20,311 | 24 | +27 ps | `make synth` |
 | `hw_l2_miss_share` | 16,762 | 2,348 | 0 | +72 ps | `make synth` |
@@ -154,7 +154,7 @@ margin (see known issues).
 | `hw_l2_umon` | 63,396 | 14,347 | 7 | +68 ps | `make synth` |
 | `hw_l2_alloc` | 16,605 | 3,280 | 0 | +278 ps | `make synth` |
 | `hw_l2_ctrl` | 25,670 | 6,267 | 0 | +244 ps | `make synth` |
-| `hw_l2_top`, default build, units kept whole | 1,375,235 | 204,247 | 664 | -127 ps | `make synth` |
+| `hw_l2_top`, default build, units kept whole | 1,403,225 | 204,766 | 664 | +32 ps | `make synth` |
 
 ### Layout
 
@@ -192,14 +192,14 @@ setup or hold slack at either corner.
 
 | Block | Build | Revision | Cells, synthesis | Cells, routed | Macros | Setup slack WC | Hold slack WC | Setup slack BC | Hold slack BC | DRC | Equivalence | Make target |
 |-------|-------|----------|------------------|---------------|--------|----------------|---------------|----------------|---------------|-----|-------------|-------------|
-| `hw_l2_ingress` | layout, 64 request-table entries | this revision | 50,309 | 80,920 | 17 | +46.7 ps | +25.2 ps | +1,026.0 ps | +13.2 ps | 0 | proved | `make pnr` |
-| `hw_l2_admit` | 8 partitions, 32 request-table entries | this revision | 93,261 | 117,201 | 0 | +179.9 ps | +45.5 ps | +1,106.2 ps | +10.2 ps | 0 | proved | `make pnr` |
-| `hw_l2_bank` (one bank) | layout | this revision | 54,513 | 117,712 | 15 | +116.7 ps | +42.2 ps | +914.4 ps | +3.6 ps | 0 | proved | `make pnr` |
-| `hw_l2_miss` (one bank) | 4 MSHRs, 4 WBB entries, 8 partitions, 32 request-table entries | this revision | 56,508 | 90,517 | 0 | +521.9 ps | +36.2 ps | +1,232.5 ps | +6.9 ps | 0 | proved | `make pnr` |
-| `hw_l2_memport` | layout | this revision | 66,997 | 116,728 | 0 | +47.3 ps | +52.2 ps | +1,065.3 ps | +11.6 ps | 0 | proved | `make pnr` |
-| `hw_l2_umon` | layout | this revision | 63,629 | 87,183 | 8 | +828.3 ps | +23.9 ps | +1,421.7 ps | +10.1 ps | 0 | proved | `make pnr` |
-| `hw_l2_alloc` | layout | this revision | 16,605 | 32,118 | 0 | +1,070.0 ps | +49.1 ps | +1,387.2 ps | +11.8 ps | 0 | proved | `make pnr` |
-| `hw_l2_ctrl` | layout | this revision | 25,507 | 41,660 | 0 | +1,026.5 ps | +46.2 ps | +1,296.0 ps | +9.3 ps | 0 | proved | `make pnr` |
+| `hw_l2_ingress` | layout, 64 request-table entries | aef8400 | 50,309 | 80,920 | 17 | +46.7 ps | +25.2 ps | +1,026.0 ps | +13.2 ps | 0 | proved | `make pnr` |
+| `hw_l2_admit` | 8 partitions, 32 request-table entries | 47c7f4c | 94,265 | 119,219 | 0 | +215.4 ps | +37.2 ps | +1,097.0 ps | +8.4 ps | 0 | proved | `make pnr` |
+| `hw_l2_bank` (one bank) | layout | aef8400 | 54,513 | 117,712 | 15 | +116.7 ps | +42.2 ps | +914.4 ps | +3.6 ps | 0 | proved | `make pnr` |
+| `hw_l2_miss` (one bank) | 4 MSHRs, 4 WBB entries, 8 partitions, 32 request-table entries | c4ffc37 | 56,508 | 90,517 | 0 | +521.9 ps | +36.2 ps | +1,232.5 ps | +6.9 ps | 0 | proved | `make pnr` |
+| `hw_l2_memport` | layout | c4ffc37 (before the excess turn changes; not laid out again) | 66,997 | 116,728 | 0 | +47.3 ps | +52.2 ps | +1,065.3 ps | +11.6 ps | 0 | proved | `make pnr` |
+| `hw_l2_umon` | layout | aef8400 | 63,629 | 87,183 | 8 | +828.3 ps | +23.9 ps | +1,421.7 ps | +10.1 ps | 0 | proved | `make pnr` |
+| `hw_l2_alloc` | layout | aef8400 | 16,605 | 32,118 | 0 | +1,070.0 ps | +49.1 ps | +1,387.2 ps | +11.8 ps | 0 | proved | `make pnr` |
+| `hw_l2_ctrl` | layout | aef8400 | 25,507 | 41,660 | 0 | +1,026.5 ps | +46.2 ps | +1,296.0 ps | +9.3 ps | 0 | proved | `make pnr` |
 
 `make gate`, also part of `make pnr`, synthesizes the full top flat at the
 layout build, because the netlist of `make synth` keeps the units whole at
@@ -228,11 +228,13 @@ Each line below is a check not yet run, a missed target or a weakness found
 and left open.
 
 - Gate-level runs of the full top (`make gate`): at this revision the flat netlist at the layout build leaves reset with every control output known, but its `top_smoke` run was stopped unfinished, so no top-level test has passed on this revision's netlist. The last netlist to pass `top_smoke` (seed 1) is of an earlier revision. The netlist is at the layout build rather than the default build that `make synth` times, and its `top_smoke` run takes about 43 minutes and 11.8 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
-- Timing of the full top: every unit synthesized alone keeps the 235 ps margin (admission by 17 ps, the miss unit by 27 ps, the memory port by 8.3 ps), but the full top synthesized with its units kept whole misses it by 127 ps at this revision (`make synth`, 1,375,235 cells), against 48 ps before this revision's changes to miss handling, admission and the memory port. Its four latest paths run inside admission, from bank 1's dispatch register (`m_op_partition`) to the held rank of the pick of banks 1 and 3 (`held_rank_reg`), 113 to 127 ps short. The same admission RTL, with the memory port and miss handling before their last share changes, missed by 46 ps at revision f67fe61 with the same kind of path, and revision b2aa20b, before a reserved op at the bank input was kept there against weighted ops, kept the margin by 13 ps. The estimate of this path therefore moves by tens of picoseconds with changes elsewhere in the design, and only one run was made at this revision. The fill op now leaves miss handling from registers and the first pick stage orders its groups both without and after a take, so the paths from a bank's selected MSHR and from the take to the group candidates (`later_cand`), which missed by up to 137 ps, are no longer among the latest. The latest path to the ports keeps 423 ps (`m_axi_awaddr`). Meeting the margin needs a shorter path from admission's dispatch registers to the held rank of its pick.
+- Timing of the full top: it now keeps the 235 ps margin by 32 ps (`make synth`, one run at revision 47c7f4c, 1,403,225 cells), after the pick ages the held rank before its load select, keeps the held partition one-hot and applies the take's base check after the order. Its latest path runs inside ingress (`u_b_pick.last_entry_reg` to `r_id_reg`). Admission alone keeps +41 ps. The memory port was synthesized alone only by its own change (+11.9 ps at 5ded4d4), and it was not laid out again after its excess turn changes, so its layout row is of the earlier revision. Only the function name of the excess pick changed after the admission layout and the full-top run.
 - Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 27 ps and the memory port by 8.3 ps.
 - `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles and is listed in `dv/known_failures.txt`.
 - Bandwidth shares: six cases miss 5% and are listed in `dv/known_failures.txt`. 64 partitions with one streaming tenant (`top_share_64p_stream`, 19.9%): the 2/256 partitions get up to 35 lines of a window against about 29, and one line is 3.4% of such a partition's window. A partition that wrote alone and then reads (`top_share_owed_turns`, 6.6%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. In the memory port alone, on a memory that takes AR and AW in one cycle, a reader at MIN 192 beside a MIN 0 partition that half reads and half writes gets 77.0% to 78.0% against 87.5% (`memport_hold_split_mixed`): the reader has no read candidate in 12% of the cycles, and the other partition's excess fills them. With that partition at MIN 1 and the whole block on a memory that draws AR or AW, it gets 5.8% to 8.8% above its share (`top_share_min1_writer_random`), because the excess turns of section 8.3 lapse while the reader's minimum bucket reads as excess (DR-87). Two partitions at 192 and 64 whose partial-write misses share their sets, with four WBB entries a bank and bank and set drawn at random (`top_share_2p_write_backs_shared_wbb4`, B 19.1% above its share): A's requests pile up in partition-and-set chains behind lookups retried for want of an MSHR, so two of the banks see few of A's misses and the free entries go to B; the same sets in a fixed order give B 4.0% to 5.7% above at the revision before the pool turn. With four WBB entries and sets of their own (`top_share_2p_write_backs_wbb4`, 1.7%) the port carries about 2,360 lines a window against 2,730, because every entry of a bank is reserved or waits for its B while fills wait; the grant order of section 7.7 keeps the shares but not the rate. `top_share_8p_rate2` passes at 4.8%, `top_share_8p_rate3_write` at 4.3% and `top_share_8p_join` at 4.5%, close to the target. The forced-line charging fault of DR-59 did not show at the default build in `top_share_2p_write_backs` or its shared-set form, so no default-build top-level test fails without that fix; `memport_forced_min0` does.
 - The share hold (Specification, section 7.6) was changed after its design review, and the changed rule was not reviewed again. A partition refused a grant for its own reason (at its `PART_MSHR.MAX`) still counts as having demand and can keep the last quarter of nearly full banks from the others, priority by whole lines owed favours large shares, and no test runs a lightly loaded partition beside a guaranteed one. Minima that reserve every MSHR of a bank hang requests of other partitions that share an AXI ID with a partition that has no minimum (DR-46), which is documented and not refused by the registers. A lowered maximum's first cycle in force is not defined (DR-50).
+- Set reservation (Specification, section 7.1): an urgent take of a set now flags the weighted requests of that set, a reservation holds the urgent lookups of its set once it is late (from its 16th cycle), and a due reservation is served ahead of the bank's weighted class. An urgent lookup of a late-reserved set waits behind the reserved request, which still yields to urgent lookups of other sets (DR-96). A weighted write never gets the write slot while urgent writes of another bank queue, and the weighted class of its bank then stops (DR-97, open, no test). The reserved-minimum bound of section 7.4 now also needs L's set to be free of a late reservation. `top_min_entry_bound` misses its own load check (the tenant holds 9 reads in a bank against 10) and is listed in `dv/known_failures.txt`.
+- Excess split (Specification, section 8.3): a partition at MIN 0 beside one at MIN 192, both with partial-write misses in shared sets on a memory that draws AR or AW, gets 5.2% to 9.3% above its share at four of six seeds (`top_share_min0_write_backs`, listed, DR-103, cause not found). With no partition at a minimum the channels are picked independently (DR-100), and `memport_hold_split_mixed` is worse (G 74.5% to 77.2%, DR-101).
 - Admission: a retried miss can be starved by its own partition's younger hits, which take every returned grant first (DR-53), and a partition below its minimum makes all its lookups urgent, which can hold back latency-class and non-urgent requests of the bank (DR-54). Neither is fixed or has a test. A weighted request that a take passes over while its set is in the window reserves that set in its bank (DR-68, `admit_window_lone_*`). The bound of section 7.1 of the specification holds only while no urgent lookup, fill or walker op of the set is taken and the request's partition has no older request in the bank. Each departure of section 7.1 that hides the request's group of 16 can add a round of the round-robin, and a bank holds one reservation at a time, which the flagged requests take in turn, so a request can wait for up to `REQ_ENTRIES` - 1 other reservations. No test builds that wait or a weight written while a request waits. Two faults of the reservation found in its design review are open: a latency-class partition that takes the reserved set just before each pick at which the holder's partition comes first keeps the reservation with that holder, so another flagged request never gets it (DR-91), and a partition whose second miss to a set is released while its first is still in the window flags itself, so the bound counted from the cycle the request is ready does not apply to that form (DR-92). Retried requests that need the pool take turns in each bank (DR-67), which bounds their wait behind other partitions in turns rather than cycles, and the admission testbench does not follow the turn, so its order checks skip such a request while the pool is below two.
 - Admission order: every admission test now runs the order checks of section 7.1. The weighted class keeps two orders, for the current pointer and the next partition, and still idles one cycle when the pointer moves on by more than one partition or when the second order's winner is the op at the bank input. Four departures are stated in section 7.1 (a group winner blocked by the window hides its group for one cycle, a partition that leaves the urgent class is in neither class for one pick, a held op stays while the replacing write has no write slot, a reserved op at the input is replaced only by an urgent lookup), and the testbench excuses them over windows of two to four cycles, which could hide a real fault inside them. It excuses in the same way a held op that stays while a woken retried request without a grant stands in a group of 16 beside a ready request. Eight weighted partitions at one bank take 0.886 lines per cycle (`top_hit_throughput_weighted_b1`), against the 0.9 that the requirements set for hits spread over the banks, and the test is listed in `dv/known_failures.txt`.
 - The share unit's owed count O_p departs from the minimum bucket after a forced line taken from a bucket below one line, by up to four lines until the refill repays the debt (Specification, section 7.6, DR-62). An exact signed count was built and made four share tests worse, so it is not used. The excess hold of section 8.3 (no excess pick or issue while an unforced guaranteed line of the other channel is in AxVALID) costs 2.1% to 4.2% of the port's lines on a memory that takes AR and AW in one cycle, and while partitions with and without a minimum, or a guaranteed and an excess partition, both have candidates, the excess turns between the channels let a channel idle while the other has the turn (DR-77, DR-87). The equal split is still missed in the memory port test `memport_hold_split_mixed` (DR-78). The read-wait bound of section 8.5 holds only while the requester's forced lines stay below its share of the issues (DR-61), and no test covers DR-61 or DR-63.
