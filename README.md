@@ -118,7 +118,7 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 | Monitor miss curves against the full-cache LRU figure, every way count with 1,000 misses | 10% | 0.0% for loops, Zipf reuse and streams at 1 in 128, 16 and 4 sampling, with traffic that repeats every set; 33.2% worst with Zipf reuse over lines on random sets at 1 in 128 (missed, see known issues) | `make test` (`top_monitor_curve_*`) |
 | Address-range clean with other partitions' reserved minima holding every miss slot | | done in 811 cycles | `make test` (`top_clean_min_hold`) |
 | Memory port alone, 64 MSHRs recycling, 128-cycle latency | | 88.9% busy | `make test` (`memport_busy_b4_p64`) |
-| Unit and top-level tests | | 321 tests: 310 passed, 0 failed, 11 listed known failures (162 in the simulator and 148 in the Verilator coverage runs passed) | `make test`, `make coverage` |
+| Unit and top-level tests | | at revision cfdcc51, before the tests of the set reservation and excess split were added (not run in full at this revision): 321 tests: 310 passed, 0 failed, 11 listed known failures (162 in the simulator and 148 in the Verilator coverage runs passed) | `make test`, `make coverage` |
 | Planted faults (deliberate test bugs), 36 over the eight units | | 36 in the table: 33 killed, 2 proved equivalent with eqy (M09, M38), 1 waived (M35, see known issues) | `make mutants` |
 | Formal properties of the formal build | | proved by PDR: allocator masks disjoint, miss-slot quotas and reserved grants, request table limits at the flags; by k-induction (depth 4): the pool count; bounded: whole-ingress table limits (10), ingress per-ID order with no loss or duplicate (11), bank placement and same-set window (16), exact occupancy (18), a miss below its reserved minimum entering an MSHR within the bound of the specification, over admission, one bank and its miss unit (24) | `make formal` |
 | Line and branch coverage of the RTL, cover points of the verification plan | 90%, every point | 99.7% of lines (3,977 of 3,989), 99.7% of branches (1,443 of 1,448), 38 of 42 cover-point rows (nine points listed as unhit, see known issues) | `make coverage` |
@@ -203,7 +203,7 @@ setup or hold slack at either corner.
 
 `make gate`, also part of `make pnr`, synthesizes the full top flat at the
 layout build, because the netlist of `make synth` keeps the units whole at
-the default build. At this revision that netlist has 1,352,785 cells,
+the default build. At revision cfdcc51 that netlist had 1,352,785 cells,
 212,517 registers and 181 macros (1,488 s on two threads). With the ASAP7
 cell models, timing checks off and behavioral models of the macro cells,
 it leaves reset with every control output known when every register starts
@@ -227,7 +227,7 @@ reset).
 Each line below is a check not yet run, a missed target or a weakness found
 and left open.
 
-- Gate-level runs of the full top (`make gate`): at this revision the flat netlist at the layout build leaves reset with every control output known, but its `top_smoke` run was stopped unfinished, so no top-level test has passed on this revision's netlist. The last netlist to pass `top_smoke` (seed 1) is of an earlier revision. The netlist is at the layout build rather than the default build that `make synth` times, and its `top_smoke` run takes about 43 minutes and 11.8 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
+- Gate-level runs of the full top (`make gate`): not run at this revision. At revision cfdcc51 the flat netlist at the layout build leaves reset with every control output known, but its `top_smoke` run was stopped unfinished, so no top-level test has passed on this revision's netlist. The last netlist to pass `top_smoke` (seed 1) is of an earlier revision. The netlist is at the layout build rather than the default build that `make synth` times, and its `top_smoke` run takes about 43 minutes and 11.8 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
 - Timing of the full top: it now keeps the 235 ps margin by 32 ps (`make synth`, one run at revision 47c7f4c, 1,403,225 cells), after the pick ages the held rank before its load select, keeps the held partition one-hot and applies the take's base check after the order. Its latest path runs inside ingress (`u_b_pick.last_entry_reg` to `r_id_reg`). Admission alone keeps +41 ps. The memory port was synthesized alone only by its own change (+11.9 ps at 5ded4d4), and it was not laid out again after its excess turn changes, so its layout row is of the earlier revision. Only the function name of the excess pick changed after the admission layout and the full-top run.
 - Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 27 ps and the memory port by 8.3 ps.
 - `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles and is listed in `dv/known_failures.txt`.
