@@ -118,6 +118,7 @@ module hw_l2_admit #(
   localparam integer FLIGHT_COUNT_W = $clog2(FLIGHT_DEPTH + 1);
   localparam integer RESERVE_LATE = 16;
   localparam integer RESERVE_AGE_W = 5;
+  localparam integer FLAG_IDLE = 16;
 
   // ---------------------------------------------------------------------------
   // Configuration copies
@@ -230,7 +231,8 @@ module hw_l2_admit #(
   reg  [            NUM_BANKS*SET_W-1:0] reserve_set_reg;
   reg  [                  NUM_BANKS-1:0] reserve_due_reg;
   reg  [                  NUM_BANKS-1:0] reserve_write_reg;
-  reg  [                  NUM_BANKS-1:0] reserve_stall_reg;
+  reg  [                  NUM_BANKS-1:0] write_closed_reg;
+  wire [                  NUM_BANKS-1:0] reserve_stall;
   wire [                  NUM_BANKS-1:0] reserve_hold;
   wire [                  NUM_BANKS-1:0] reserve_solo;
   wire [                  NUM_BANKS-1:0] reserve_late;
@@ -415,6 +417,7 @@ module hw_l2_admit #(
       .reserve_due       (reserve_solo),
       .urgent_take       (urgent_take_reg),
       .urgent_take_set   (urgent_take_set_reg),
+      .write_closed      (write_closed_reg),
       .req_urgent        (req_urgent),
       .req_normal        (req_normal),
       .entry_woken       (entry_woken),
@@ -659,6 +662,7 @@ module hw_l2_admit #(
           .urgent_now       (urgent_vector[bank*NUM_PARTITIONS+:NUM_PARTITIONS]),
           .write_allow      (write_allow[bank]),
           .write_blocked    (|urgent_write_others),
+          .write_closed     (write_closed_reg[bank]),
           .wbb_free         (s_wbb_free[bank]),
           .held_wbb         (present_wbb[bank]),
           .write_want       (write_want[bank]),
@@ -813,6 +817,7 @@ module hw_l2_admit #(
 
       for (index = 0; index < REQ_ENTRIES; index = index + 1) begin : g_reserve
         assign reserve_request[index] = entry_watch[index] && entry_held[index] &&
+            !(entry_op[index*OP_W] && write_closed_reg[bank]) &&
             ((NUM_BANKS == 1) || (entry_bank[index*BANK_W+:BANK_W] == BANK));
       end
 
@@ -855,7 +860,7 @@ module hw_l2_admit #(
       wire select_taken = taken[bank] && (taken_entry == reserve_select_entry);
       wire reserve_taken = taken[bank] && (taken_entry == reserve_entry);
       wire reserve_start = (|reserve_request) && !select_taken;
-      wire reserve_kept = entry_held[reserve_entry] && !reserve_taken;
+      wire reserve_kept = entry_held[reserve_entry] && !reserve_taken && !reserve_stall[bank];
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -908,11 +913,13 @@ module hw_l2_admit #(
         end
       end
 
-      // A reserved write cannot be loaded while urgent writes of other banks
-      // keep the write slot, so its reservation holds nothing then. Otherwise
-      // it would stop the weighted class of its bank for as long as they
-      // last. The urgent writes are taken from the dispatch registers to keep
-      // the write arbiter's nets unloaded.
+      // Write slot closed to the weighted class
+      // A weighted write cannot be loaded while an urgent write of another
+      // bank keeps the write slot. The weighted class passes over writes in
+      // the cycle after one in which such a write waited, and a reservation
+      // held by a write holds nothing then and ends. The urgent writes are
+      // taken from the dispatch registers to keep the write arbiter's nets
+      // unloaded.
       reg write_others;
       integer other_bank;
       always @* begin
@@ -927,15 +934,15 @@ module hw_l2_admit #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          reserve_stall_reg[bank] <= 1'b0;
+          write_closed_reg[bank] <= 1'b0;
         end else begin
-          reserve_stall_reg[bank] <= write_others &&
-              (reserve_valid_reg[bank] ? reserve_write_reg[bank] : reserve_select_write);
+          write_closed_reg[bank] <= write_others;
         end
       end
 
-      assign reserve_hold[bank] = reserve_valid_reg[bank] && !reserve_stall_reg[bank];
-      assign reserve_solo[bank] = reserve_due_reg[bank] && !reserve_stall_reg[bank];
+      assign reserve_stall[bank] = reserve_write_reg[bank] && write_closed_reg[bank];
+      assign reserve_hold[bank]  = reserve_valid_reg[bank] && !reserve_stall[bank];
+      assign reserve_solo[bank]  = reserve_due_reg[bank] && !reserve_stall[bank];
 
       // Urgent lookups of the reserved set are held only from RESERVE_LATE
       // cycles after the reservation starts. Most reserved requests are taken
@@ -953,12 +960,28 @@ module hw_l2_admit #(
       assign reserve_late[bank] = reserve_hold[bank] &&
           (reserve_age_reg == RESERVE_LATE[RESERVE_AGE_W-1:0]);
 
-      // Urgent take of the bank, which flags the weighted requests of its set
+      // Urgent take of an idle weighted class
+      // An urgent take flags the weighted requests of its set only once the
+      // bank has taken no weighted-class op for FLAG_IDLE cycles. While the
+      // weighted class takes ops, its own passes flag a waiting request, and
+      // flagging on every urgent take reserved sets that needed no
+      // reservation and stopped the class for their due picks.
+      reg [RESERVE_AGE_W-1:0] weighted_idle_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || (taken[bank] && !m_op_urgent[bank])) begin
+          weighted_idle_reg <= {RESERVE_AGE_W{1'b0}};
+        end else if (weighted_idle_reg != FLAG_IDLE[RESERVE_AGE_W-1:0]) begin
+          weighted_idle_reg <= weighted_idle_reg + 1'b1;
+        end
+      end
+
       always @(posedge clk) begin
         if (!rst_n) begin
           urgent_take_reg[bank] <= 1'b0;
         end else begin
-          urgent_take_reg[bank] <= taken[bank] && m_op_urgent[bank];
+          urgent_take_reg[bank] <= taken[bank] && m_op_urgent[bank] &&
+              (weighted_idle_reg == FLAG_IDLE[RESERVE_AGE_W-1:0]);
         end
       end
 

@@ -51,6 +51,7 @@ module hw_l2_admit_pick #(
     input  wire [         NUM_PARTITIONS-1:0] urgent_now,
     input  wire                               write_allow,
     input  wire                               write_blocked,
+    input  wire                               write_closed,
     input  wire                               wbb_free,
     input  wire                               held_wbb,
     output wire                               write_want,
@@ -268,8 +269,9 @@ module hw_l2_admit_pick #(
   // candidate must still be urgent in the next cycle. A normal candidate is
   // skipped while its set is in the exported window, is the set of the op
   // in the dispatch register, which the bank takes this cycle at the
-  // earliest, or is reserved for another partition. A retried candidate
-  // needs a grant. The reservation checks of normal candidates repeat those
+  // earliest, or is reserved for another partition. A write is skipped in
+  // the cycle after an urgent write of another bank waited at its input.
+  // A retried candidate needs a grant. The reservation checks of normal candidates repeat those
   // of the request table for the newest request, the recalled op and group
   // winners judged before the reservation changed. Urgent candidates are
   // checked against a late reservation a cycle earlier, before they reach
@@ -400,11 +402,12 @@ module hw_l2_admit_pick #(
         wire reserved_other = reserve_valid && (reserve_set == set) &&
             (reserve_partition != fields[PART_LSB+:PART_W]);
         wire solo_other = reserve_due && (fields[ENTRY_LSB+:ENTRY_W] != reserve_entry);
+        wire slot_closed = write_closed && op[0];
 
         reg blocked;
         integer slot;
         always @* begin
-          blocked = (m_op_valid && (m_op_set == set)) || reserved_other || solo_other;
+          blocked = (m_op_valid && (m_op_set == set)) || reserved_other || solo_other || slot_closed;
           for (slot = 0; slot < WIN_SLOTS; slot = slot + 1) begin
             if (window_valid[slot] && (window_set[slot*SET_W+:SET_W] == set)) begin
               blocked = 1'b1;

@@ -83,6 +83,7 @@ module hw_l2_admit_table #(
     input  wire [                NUM_BANKS-1:0] reserve_due,
     input  wire [                NUM_BANKS-1:0] urgent_take,
     input  wire [          NUM_BANKS*SET_W-1:0] urgent_take_set,
+    input  wire [                NUM_BANKS-1:0] write_closed,
     // Per-entry candidates
     output wire [              REQ_ENTRIES-1:0] req_urgent,
     output wire [              REQ_ENTRIES-1:0] req_normal,
@@ -364,6 +365,7 @@ module hw_l2_admit_table #(
       reg                           bank_reserve_hold;
       reg                           bank_reserve_late;
       reg                           bank_reserve_due;
+      reg                           bank_write_closed;
       reg                           bank_urgent_take;
       reg     [          SET_W-1:0] bank_urgent_take_set;
       reg                           bank_retry;
@@ -404,6 +406,7 @@ module hw_l2_admit_table #(
         bank_reserve_hold = 1'b0;
         bank_reserve_late = 1'b0;
         bank_reserve_due = 1'b0;
+        bank_write_closed = 1'b0;
         bank_urgent_take = 1'b0;
         bank_urgent_take_set = {SET_W{1'b0}};
         bank_retry = 1'b0;
@@ -443,6 +446,7 @@ module hw_l2_admit_table #(
             bank_reserve_hold = reserve_hold[b];
             bank_reserve_late = reserve_late[b];
             bank_reserve_due = reserve_due[b];
+            bank_write_closed = write_closed[b];
             bank_urgent_take = urgent_take[b];
             bank_urgent_take_set = urgent_take_set[b*SET_W+:SET_W];
             bank_retry = out_retry[b];
@@ -687,10 +691,11 @@ module hw_l2_admit_table #(
       // holder's partition included, and a due reservation holds every other
       // request of the weighted class in the bank.
       wire solo_other = bank_reserve_due && !holder;
+      wire slot_closed = bank_write_closed && write_reg[entry];
       assign req_urgent[entry] = selectable && ready && urgent && !move_reg[entry] &&
           !(reserved_set && bank_reserve_late && !holder);
       assign req_normal[entry] = selectable && !window_hit && !reserved_other && !solo_other &&
-          ((ready && weighted) || woken_only);
+          !slot_closed && ((ready && weighted) || woken_only);
       assign entry_woken[entry] = woken_only;
       assign entry_ready[entry] = selectable && ready && weighted;
       assign entry_held[entry] = ready && weighted;

@@ -312,6 +312,7 @@ module tb_admit #(
   bit order_pending[NB];
   string order_message[NB];
   bit write_elsewhere_prev[NB];
+  bit [2:0] urgent_write_history[NB];
 
   // Cycle in which a ready entry of the weighted class was last blocked by
   // the window or the op at the input, and the group of 16 it stands in
@@ -597,6 +598,7 @@ module tb_admit #(
       nfree[b] = NM;
       order_pending[b] = 0;
       write_elsewhere_prev[b] = 0;
+      urgent_write_history[b] = 0;
       woken_stall_cyc[b] = -10;
       for (int p = 0; p < NP; p++) woken[b][p] = 0;
       pipe[b].delete();
@@ -855,6 +857,16 @@ module tb_admit #(
               !(m_op_valid[e_bank[e]] && int'(m_op_entry[e_bank[e]*ENTRY_W+:ENTRY_W]) == e))
             e_bnd[e] = 0;
     for (int b = 0; b < NB; b++) write_elsewhere_prev[b] = write_elsewhere(b);
+
+    // Urgent writes waiting at the other bank inputs, last three cycles
+    for (int b = 0; b < NB; b++) begin
+      bit urgent_write;
+      urgent_write = 0;
+      for (int k = 0; k < NB; k++)
+        if (k != b && m_op_valid[k] && m_op_urgent[k] && int'(m_op_code[k*OP_W+:OP_W]) == OP_WRITE)
+          urgent_write = 1;
+      urgent_write_history[b] = {urgent_write_history[b][1:0], urgent_write};
+    end
     for (int b = 0; b < NB; b++) begin
       cont_pres[b] = m_op_valid[b] && prev_pres_valid[b] && prev_pres_entry[b] == int'(m_op_entry[b*ENTRY_W+:ENTRY_W]);
       prev_pres_valid[b] = m_op_valid[b] && !m_op_ready[b];
@@ -1137,6 +1149,9 @@ module tb_admit #(
       blocked = in_list(exp_cur[b], e_set[e]) || (last_take_cyc[b] == cyc && last_take_set[b] == e_set[e]) ||
           (m_op_valid[b] && int'(m_op_set[b*SET_W+:SET_W]) == e_set[e] && int'(m_op_entry[b*ENTRY_W+:ENTRY_W]) != e);
       if (held[e]) blocked = 1;
+      // A weighted write is passed over for up to three cycles after an
+      // urgent write of another bank waited at its input
+      if (e_write[e] && !urg[e] && urgent_write_history[b] != 0) blocked = 1;
       // The request table releases a set chain a cycle before the model
       // does, so a request blocked in its first dispatchable cycle here may
       // already have won its group
@@ -2688,6 +2703,126 @@ module tb_admit #(
   endtask
 
   // ===========================================================================
+  // Weighted write without the write slot
+  // ===========================================================================
+  // Bank 1 is held while an urgent write of partition 6 waits at its input,
+  // so that write keeps the write slot. A weighted write W of partition 7 to
+  // bank 0 cannot be loaded meanwhile. Reads of partitions 7 and 4 to bank 0
+  // behind W must still be taken within SLOT_BOUND_CYCLES of their arrival,
+  // and W must be taken within as many cycles of the end of the hold.
+  localparam int SLOT_BOUND_CYCLES = 100;
+
+  longint slot_serial[$];
+  int slot_entry[$];
+  int slot_arrival[$];
+  int slot_take[$];
+
+  // Arrival and take at bank 0 of every watched request
+  task automatic slot_cycle();
+    next_cycle();
+    foreach (slot_serial[i]) begin
+      if (slot_entry[i] < 0) begin
+        slot_entry[i] = entry_of_serial(slot_serial[i]);
+        if (slot_entry[i] >= 0) slot_arrival[i] = e_arr[slot_entry[i]];
+      end
+      if (slot_entry[i] >= 0 && slot_take[i] < 0 && m_op_valid[0] && m_op_ready[0] &&
+          op_entry_at(0) == slot_entry[i])
+        slot_take[i] = cyc;
+    end
+  endtask
+
+  function automatic void slot_watch(input req_t r);
+    slot_serial.push_back(serial_next + script_q.size());
+    slot_entry.push_back(-1);
+    slot_arrival.push_back(-1);
+    slot_take.push_back(-1);
+    script_q.push_back(r);
+  endfunction
+
+  task automatic seq_write_slot();
+    localparam int PF = 4;
+    localparam int PU = 6;
+    localparam int PW = 7;
+    localparam int SW = 40;
+    int hold_cycles;
+    int reads;
+    int tag;
+    int worst;
+    int release_cycle;
+    req_t r;
+
+    hold_cycles = 1500;
+    reads = 40;
+    void'($value$plusargs("hold=%d", hold_cycles));
+    void'($value$plusargs("reads=%d", reads));
+    quiet_banks();
+    for (int p = PF; p <= PW; p++) begin
+      c_lat[p] = 0;
+      c_min[p] = 0;
+      c_w[p] = 1;
+    end
+    c_lat[PU] = 1;
+    wait_cycles(4);
+    tag = 8000;
+    worst = 0;
+    slot_serial.delete();
+    slot_entry.delete();
+    slot_arrival.delete();
+    slot_take.delete();
+
+    // Urgent write held at the input of bank 1
+    hold_until[1] = cyc + hold_cycles;
+    r = mk(PU, 1, 96, 1, 3, tag++);
+    r.force_n = 1;
+    r.kinds[0] = F_HIT;
+    script_q.push_back(r);
+    repeat (20) next_cycle();
+    `CHECK(m_op_valid[1] && m_op_urgent[1] && int'(m_op_code[OP_W+:OP_W]) == OP_WRITE,
+           ("write slot: no urgent write waits at the input of bank 1 in cycle %0d", cyc))
+
+    // W first, then reads of its own partition and of another to bank 0
+    r = mk(PW, 1, 112, 0, SW, tag++);
+    r.force_n = 1;
+    r.kinds[0] = F_HIT;
+    slot_watch(r);
+    for (int n = 0; n < reads; n++) begin
+      r = mk((n % 2) != 0 ? PF : PW, 0, (n % 2) != 0 ? 64 : 113, 0, SW + 1 + n % 8, tag++);
+      r.force_n = 1;
+      r.kinds[0] = F_HIT;
+      slot_watch(r);
+      repeat (20) slot_cycle();
+    end
+    repeat (SLOT_BOUND_CYCLES) slot_cycle();
+    `CHECK(hold_until[1] > cyc, ("write slot: the hold of bank 1 ended before the reads were judged"))
+    `CHECK(slot_entry[0] >= 0 && slot_take[0] < 0,
+           ("write slot: W (entry %0d) taken in cycle %0d while the urgent write of bank 1 kept the slot",
+            slot_entry[0], slot_take[0]))
+    for (int i = 1; i < slot_serial.size(); i++) begin
+      int wait_time;
+      wait_time = (slot_take[i] >= 0 ? slot_take[i] : cyc) - slot_arrival[i];
+      if (wait_time > worst) worst = wait_time;
+      `CHECK(slot_arrival[i] >= 0 && slot_take[i] >= 0 && wait_time <= SLOT_BOUND_CYCLES,
+             ("write slot: read %0d (serial %0d) of bank 0 not taken within %0d cycles while W waits (waited %0d)",
+              i, slot_serial[i], SLOT_BOUND_CYCLES, wait_time))
+    end
+
+    // W once bank 1 is released
+    hold_until[1] = cyc;
+    release_cycle = cyc;
+    for (int n = 0; n < 6000 && slot_take[0] < 0; n++) slot_cycle();
+    `CHECK(slot_take[0] >= 0 && slot_take[0] - release_cycle <= SLOT_BOUND_CYCLES,
+           ("write slot: W not taken within %0d cycles of the end of the hold", SLOT_BOUND_CYCLES))
+    $display("write slot: %0d reads of bank 0 taken while W waited, worst wait %0d cycles (limit %0d), W taken %0d cycles after the hold",
+             reads, worst, SLOT_BOUND_CYCLES, slot_take[0] - release_cycle);
+    script_q.delete();
+    wait_idle(20000);
+    for (int p = PF; p <= PW; p++) begin
+      c_lat[p] = 0;
+      c_w[p] = 1 + (p % 4);
+    end
+  endtask
+
+  // ===========================================================================
   // Test control
   // ===========================================================================
   task automatic do_reset(input int cycles);
@@ -2807,6 +2942,7 @@ module tb_admit #(
       "admit_pool_retry_starve": seq_pool_retry_starve();
       "admit_window_lone": seq_window_lone();
       "admit_window_urgent": seq_window_urgent();
+      "admit_write_slot": seq_write_slot();
       "admit_random", "admit_bound", "admit_urgent", "admit_quota": begin
         int slice;
         driver_on = 1;
