@@ -119,6 +119,7 @@ module hw_l2_admit #(
   localparam integer RESERVE_LATE = 16;
   localparam integer RESERVE_AGE_W = 5;
   localparam integer FLAG_IDLE = 16;
+  localparam integer WRITE_CLAIM = 16;
 
   // ---------------------------------------------------------------------------
   // Configuration copies
@@ -232,6 +233,9 @@ module hw_l2_admit #(
   reg  [                  NUM_BANKS-1:0] reserve_due_reg;
   reg  [                  NUM_BANKS-1:0] reserve_write_reg;
   reg  [                  NUM_BANKS-1:0] write_closed_reg;
+  reg  [                  NUM_BANKS-1:0] write_claim_reg;
+  wire [                  NUM_BANKS-1:0] write_claim_due;
+  wire [                  NUM_BANKS-1:0] write_yield;
   wire [                  NUM_BANKS-1:0] reserve_stall;
   wire [                  NUM_BANKS-1:0] reserve_hold;
   wire [                  NUM_BANKS-1:0] reserve_solo;
@@ -530,6 +534,10 @@ module hw_l2_admit #(
 
   assign write_allow = keep_holder ? write_hold : write_turn;
 
+  // While one bank claims the write slot for a weighted write, the other
+  // banks load no write
+  assign write_yield = {NUM_BANKS{|write_claim_reg}} & ~write_claim_reg;
+
   // Write data read in the cycle after the take
   reg [ENTRY_W-1:0] write_taken_entry;
   integer bank_index;
@@ -663,6 +671,7 @@ module hw_l2_admit #(
           .write_allow      (write_allow[bank]),
           .write_blocked    (|urgent_write_others),
           .write_closed     (write_closed_reg[bank]),
+          .write_yield      (write_yield[bank]),
           .wbb_free         (s_wbb_free[bank]),
           .held_wbb         (present_wbb[bank]),
           .write_want       (write_want[bank]),
@@ -817,7 +826,6 @@ module hw_l2_admit #(
 
       for (index = 0; index < REQ_ENTRIES; index = index + 1) begin : g_reserve
         assign reserve_request[index] = entry_watch[index] && entry_held[index] &&
-            !(entry_op[index*OP_W] && write_closed_reg[bank]) &&
             ((NUM_BANKS == 1) || (entry_bank[index*BANK_W+:BANK_W] == BANK));
       end
 
@@ -937,6 +945,59 @@ module hw_l2_admit #(
           write_closed_reg[bank] <= 1'b0;
         end else begin
           write_closed_reg[bank] <= write_others;
+        end
+      end
+
+      // Write slot claim
+      // A weighted write passed over for WRITE_CLAIM cycles in a row claims
+      // the write slot, or it would wait for as long as urgent writes of
+      // other banks keep coming. The claim stands until a weighted write of
+      // the bank is taken or none waits. One bank claims at a time, the
+      // lowest-numbered first.
+      localparam [NUM_BANKS-1:0] LOWER_BANKS = (1 << bank) - 1;
+      reg write_waiting;
+      reg write_waiting_reg;
+      integer write_index;
+      always @* begin
+        write_waiting = 1'b0;
+        for (write_index = 0; write_index < REQ_ENTRIES; write_index = write_index + 1) begin
+          if (entry_held[write_index] && entry_op[write_index*OP_W] &&
+              ((NUM_BANKS == 1) || (entry_bank[write_index*BANK_W+:BANK_W] == BANK))) begin
+            write_waiting = 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          write_waiting_reg <= 1'b0;
+        end else begin
+          write_waiting_reg <= write_waiting;
+        end
+      end
+
+      reg [RESERVE_AGE_W-1:0] closed_age_reg;
+      wire claim_start = write_claim_due[bank] && !(|write_claim_reg) &&
+          !(|(write_claim_due & LOWER_BANKS));
+      wire claim_served = taken[bank] && !m_op_urgent[bank] && op_is_write[bank];
+
+      always @(posedge clk) begin
+        if (!rst_n || !(write_closed_reg[bank] && write_waiting_reg) || claim_start) begin
+          closed_age_reg <= {RESERVE_AGE_W{1'b0}};
+        end else if (!write_claim_due[bank]) begin
+          closed_age_reg <= closed_age_reg + 1'b1;
+        end
+      end
+
+      assign write_claim_due[bank] = (closed_age_reg == WRITE_CLAIM[RESERVE_AGE_W-1:0]);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          write_claim_reg[bank] <= 1'b0;
+        end else if (write_claim_reg[bank]) begin
+          write_claim_reg[bank] <= write_waiting_reg && !claim_served;
+        end else begin
+          write_claim_reg[bank] <= claim_start;
         end
       end
 

@@ -2709,17 +2709,39 @@ module tb_admit #(
   // so that write keeps the write slot. A weighted write W of partition 7 to
   // bank 0 cannot be loaded meanwhile. Reads of partitions 7 and 4 to bank 0
   // behind W must still be taken within SLOT_BOUND_CYCLES of their arrival,
-  // and W must be taken within as many cycles of the end of the hold.
+  // and W must be taken within as many cycles of the end of the hold. With
+  // +stream=1 bank 1 takes an op in one cycle of three and partition 6 keeps
+  // urgent writes coming, and W must be taken within SLOT_BOUND_CYCLES of its
+  // arrival.
   localparam int SLOT_BOUND_CYCLES = 100;
+  localparam int SLOT_URGENT = 6;
 
   longint slot_serial[$];
   int slot_entry[$];
   int slot_arrival[$];
   int slot_take[$];
+  bit slot_stream;
+  int slot_tag;
+  int slot_urgent_takes;
 
-  // Arrival and take at bank 0 of every watched request
+  // Arrival and take at bank 0 of every watched request, and the stream of
+  // urgent writes to bank 1
   task automatic slot_cycle();
+    if (slot_stream && script_q.size() == 0 && outstanding_of(SLOT_URGENT) < 12) begin
+      req_t r;
+      r = mk(SLOT_URGENT, 1, 96 + slot_tag % 8, 1, 3 + slot_tag % 8, slot_tag);
+      slot_tag++;
+      r.force_n = 1;
+      r.kinds[0] = F_HIT;
+      script_q.push_back(r);
+    end
+
+    // Bank 1 takes an op in one cycle of three, so its urgent writes wait at
+    // the input and keep the write slot
+    if (slot_stream && cyc % 3 != 0) hold_until[1] = cyc + 1;
     next_cycle();
+    if (m_op_valid[1] && m_op_ready[1] && m_op_urgent[1] && int'(m_op_code[OP_W+:OP_W]) == OP_WRITE)
+      slot_urgent_takes++;
     foreach (slot_serial[i]) begin
       if (slot_entry[i] < 0) begin
         slot_entry[i] = entry_of_serial(slot_serial[i]);
@@ -2741,44 +2763,54 @@ module tb_admit #(
 
   task automatic seq_write_slot();
     localparam int PF = 4;
-    localparam int PU = 6;
     localparam int PW = 7;
     localparam int SW = 40;
     int hold_cycles;
     int reads;
     int tag;
     int worst;
+    int stream;
     int release_cycle;
     req_t r;
 
     hold_cycles = 1500;
     reads = 40;
+    stream = 0;
     void'($value$plusargs("hold=%d", hold_cycles));
     void'($value$plusargs("reads=%d", reads));
+    void'($value$plusargs("stream=%d", stream));
     quiet_banks();
     for (int p = PF; p <= PW; p++) begin
       c_lat[p] = 0;
       c_min[p] = 0;
       c_w[p] = 1;
     end
-    c_lat[PU] = 1;
+    c_lat[SLOT_URGENT] = 1;
     wait_cycles(4);
     tag = 8000;
     worst = 0;
+    slot_stream = 0;
+    slot_tag = 9000;
+    slot_urgent_takes = 0;
     slot_serial.delete();
     slot_entry.delete();
     slot_arrival.delete();
     slot_take.delete();
 
-    // Urgent write held at the input of bank 1
-    hold_until[1] = cyc + hold_cycles;
-    r = mk(PU, 1, 96, 1, 3, tag++);
-    r.force_n = 1;
-    r.kinds[0] = F_HIT;
-    script_q.push_back(r);
-    repeat (20) next_cycle();
-    `CHECK(m_op_valid[1] && m_op_urgent[1] && int'(m_op_code[OP_W+:OP_W]) == OP_WRITE,
-           ("write slot: no urgent write waits at the input of bank 1 in cycle %0d", cyc))
+    // Urgent writes at the input of bank 1, one held there or a stream
+    if (stream != 0) begin
+      slot_stream = 1;
+      repeat (40) slot_cycle();
+    end else begin
+      hold_until[1] = cyc + hold_cycles;
+      r = mk(SLOT_URGENT, 1, 96, 1, 3, tag++);
+      r.force_n = 1;
+      r.kinds[0] = F_HIT;
+      script_q.push_back(r);
+      repeat (20) next_cycle();
+      `CHECK(m_op_valid[1] && m_op_urgent[1] && int'(m_op_code[OP_W+:OP_W]) == OP_WRITE,
+             ("write slot: no urgent write waits at the input of bank 1 in cycle %0d", cyc))
+    end
 
     // W first, then reads of its own partition and of another to bank 0
     r = mk(PW, 1, 112, 0, SW, tag++);
@@ -2793,10 +2825,18 @@ module tb_admit #(
       repeat (20) slot_cycle();
     end
     repeat (SLOT_BOUND_CYCLES) slot_cycle();
-    `CHECK(hold_until[1] > cyc, ("write slot: the hold of bank 1 ended before the reads were judged"))
-    `CHECK(slot_entry[0] >= 0 && slot_take[0] < 0,
-           ("write slot: W (entry %0d) taken in cycle %0d while the urgent write of bank 1 kept the slot",
-            slot_entry[0], slot_take[0]))
+    if (stream != 0) begin
+      `CHECK(slot_urgent_takes >= reads * 4, ("write slot: only %0d urgent writes of bank 1 taken in %0d cycles",
+                                              slot_urgent_takes, reads * 20 + SLOT_BOUND_CYCLES))
+      `CHECK(slot_arrival[0] >= 0 && slot_take[0] >= 0 && slot_take[0] - slot_arrival[0] <= SLOT_BOUND_CYCLES,
+             ("write slot: W not taken within %0d cycles of its arrival while urgent writes of bank 1 kept coming",
+              SLOT_BOUND_CYCLES))
+    end else begin
+      `CHECK(hold_until[1] > cyc, ("write slot: the hold of bank 1 ended before the reads were judged"))
+      `CHECK(slot_entry[0] >= 0 && slot_take[0] < 0,
+             ("write slot: W (entry %0d) taken in cycle %0d while the urgent write of bank 1 kept the slot",
+              slot_entry[0], slot_take[0]))
+    end
     for (int i = 1; i < slot_serial.size(); i++) begin
       int wait_time;
       wait_time = (slot_take[i] >= 0 ? slot_take[i] : cyc) - slot_arrival[i];
@@ -2807,13 +2847,19 @@ module tb_admit #(
     end
 
     // W once bank 1 is released
-    hold_until[1] = cyc;
-    release_cycle = cyc;
-    for (int n = 0; n < 6000 && slot_take[0] < 0; n++) slot_cycle();
-    `CHECK(slot_take[0] >= 0 && slot_take[0] - release_cycle <= SLOT_BOUND_CYCLES,
-           ("write slot: W not taken within %0d cycles of the end of the hold", SLOT_BOUND_CYCLES))
-    $display("write slot: %0d reads of bank 0 taken while W waited, worst wait %0d cycles (limit %0d), W taken %0d cycles after the hold",
-             reads, worst, SLOT_BOUND_CYCLES, slot_take[0] - release_cycle);
+    slot_stream = 0;
+    if (stream != 0) begin
+      $display("write slot: %0d reads of bank 0, worst wait %0d cycles (limit %0d), W taken in cycle %0d after its arrival in cycle %0d, %0d urgent writes of bank 1 taken",
+               reads, worst, SLOT_BOUND_CYCLES, slot_take[0], slot_arrival[0], slot_urgent_takes);
+    end else begin
+      hold_until[1] = cyc;
+      release_cycle = cyc;
+      for (int n = 0; n < 6000 && slot_take[0] < 0; n++) slot_cycle();
+      `CHECK(slot_take[0] >= 0 && slot_take[0] - release_cycle <= SLOT_BOUND_CYCLES,
+             ("write slot: W not taken within %0d cycles of the end of the hold", SLOT_BOUND_CYCLES))
+      $display("write slot: %0d reads of bank 0 taken while W waited, worst wait %0d cycles (limit %0d), W taken %0d cycles after the hold",
+               reads, worst, SLOT_BOUND_CYCLES, slot_take[0] - release_cycle);
+    end
     script_q.delete();
     wait_idle(20000);
     for (int p = PF; p <= PW; p++) begin
