@@ -655,9 +655,8 @@ module hw_l2_memport_chk #(
   // An unforced line charged to the minimum bucket is guaranteed, and while
   // one waits in AxVALID the other channel neither picks nor issues excess.
   // While two or more partitions had candidates in the previous cycle and
-  // one of them has a minimum, an excess line waits for one in AxVALID on
-  // the other channel, and a channel whose turn it is not waits while the
-  // other has excess candidates. The turn passes to the other channel with
+  // one of them has a minimum, a channel whose turn it is not waits while
+  // the other has excess candidates. The turn passes to the other channel with
   // every line that is not guaranteed, starting with AR.
   logic                      ar_guaranteed_line;
   logic                      aw_guaranteed_line;
@@ -815,6 +814,8 @@ module hw_l2_memport_chk #(
   logic                      wr_turn_started;
   logic                      wr_turn_started_before;
   logic [NUM_PARTITIONS-1:0] rd_paid_at_pick;
+  logic                      rd_contested;
+  logic                      rd_alone_at_pick;
   logic                      rd_excess_load;
   logic                      wr_excess_load;
   logic                      rd_excess_replaced;
@@ -839,6 +840,7 @@ module hw_l2_memport_chk #(
   assign wr_excess_request = wr_candidate_now & ~min_ok & max_ok;
 
   assign rd_excess_load = rd_load && !rd_load_forced && !rd_load_guaranteed;
+  assign rd_contested = (rd_excess_ready & ~(NUM_PARTITIONS'(1) << rd_load_partition)) != '0;
   assign wr_excess_load = wr_load && !wr_load_forced && !wr_load_guaranteed;
   assign rd_excess_replaced = rd_load && (rd_load_forced || rd_load_guaranteed) &&
       rd_win_valid && !rd_win_guaranteed && !rd_issue;
@@ -872,6 +874,7 @@ module hw_l2_memport_chk #(
       wr_turn_last           <= '0;
       wr_turn_before         <= '0;
       rd_paid_at_pick        <= '0;
+      rd_alone_at_pick       <= 1'b0;
     end else begin
       if (rd_excess_load) begin
         rd_turn_started        <= 1'b1;
@@ -879,6 +882,7 @@ module hw_l2_memport_chk #(
         rd_turn_last           <= rd_load_partition;
         rd_turn_before         <= rd_turn_last;
         rd_paid_at_pick        <= rd_owed_paid;
+        rd_alone_at_pick       <= !rd_contested;
       end else if (rd_excess_replaced) begin
         rd_turn_started <= rd_turn_started_before;
         rd_turn_last    <= rd_turn_before;
@@ -928,6 +932,11 @@ module hw_l2_memport_chk #(
       rd_owed_refund == (rd_excess_replaced ? rd_paid_at_pick : '0))
   else $error("memport: owed turns refunded that the replaced pick did not pay");
 
+  a_rd_owed_paid_contested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_owed_paid != '0 |-> rd_excess_load && rd_contested)
+  else $error("memport: owed turns paid by an AR excess pick that no other partition contested");
+
   // A refund comes only from a forced or guaranteed pick and a payment only
   // from an excess pick
   a_rd_owed_refund_alone :
@@ -938,13 +947,16 @@ module hw_l2_memport_chk #(
   // ===========================================================================
   // Owed AR turns
   // ===========================================================================
-  // An issued excess write adds one turn up to the limit, and a turn passed
-  // over on AR pays one. Both in one cycle leave the count as it was. A
-  // refunded turn adds one like a write.
+  // An issued excess write adds one turn up to the limit, and so does an
+  // issued excess read that no other partition contested at its pick while
+  // the turns are shared. A turn passed over on AR pays one, and a refunded
+  // turn adds one like a write.
   localparam int OWED_LIMIT = 15;
 
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_owed
     wire owed_add = wr_issue && !wr_pick_charge_min && (wr_pick_partition == PART_W'(p));
+    wire owed_read = rd_issue && !rd_pick_charge_min && rd_alone_at_pick && excess_shared &&
+        (rd_win_partition == PART_W'(p));
     wire [3:0] owed_now = owed_reg[p];
 
     a_owed_flag :
@@ -961,13 +973,10 @@ module hw_l2_memport_chk #(
 
     always_ff @(posedge clk) begin
       int raised;
-      raised = int'(owed_now) + int'(owed_add) + int'(rd_owed_refund[p]);
+      raised = int'(owed_now) + int'(owed_add) + int'(owed_read) + int'(rd_owed_refund[p]) -
+          int'(rd_owed_paid[p]);
       owed_expected_valid <= rst_n;
-      if (rd_owed_paid[p]) begin
-        owed_expected <= owed_add ? owed_now : owed_now - 4'd1;
-      end else begin
-        owed_expected <= (raised > OWED_LIMIT) ? 4'(OWED_LIMIT) : 4'(raised);
-      end
+      owed_expected       <= (raised > OWED_LIMIT) ? 4'(OWED_LIMIT) : 4'(raised);
     end
 
     a_owed_update :

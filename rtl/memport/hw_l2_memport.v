@@ -173,7 +173,9 @@ module hw_l2_memport #(
   wire [NUM_PARTITIONS-1:0] wr_owed_paid;
   wire [NUM_PARTITIONS-1:0] rd_owed_refund;
   wire [NUM_PARTITIONS-1:0] wr_owed_refund;
-  wire                      unused_wr_owed = ^{wr_owed_paid, wr_owed_refund};
+  wire                      rd_excess_alone;
+  wire                      wr_excess_alone;
+  wire                      unused_wr_owed = ^{wr_owed_paid, wr_owed_refund, wr_excess_alone};
   reg                       ar_guaranteed_reg;
   reg                       aw_guaranteed_reg;
   wire                      rd_excess_hold;
@@ -226,6 +228,7 @@ module hw_l2_memport #(
       .m_excess_waiting(rd_pick_excess_waiting),
       .m_owed_paid     (rd_owed_paid),
       .m_owed_refund   (rd_owed_refund),
+      .m_excess_alone  (rd_excess_alone),
       .m_backlog       (rd_backlog)
   );
 
@@ -344,6 +347,7 @@ module hw_l2_memport #(
       .m_excess_waiting(wr_pick_excess_waiting),
       .m_owed_paid     (wr_owed_paid),
       .m_owed_refund   (wr_owed_refund),
+      .m_excess_alone  (wr_excess_alone),
       .m_backlog       (wr_backlog)
   );
 
@@ -469,11 +473,13 @@ module hw_l2_memport #(
   // ===========================================================================
   // Excess turns owed on AR
   // ===========================================================================
-  // An excess write makes its partition owe one excess turn on AR. Writes
-  // issue as their victims come, and without this the AW excess would follow
-  // the partition with more dirty lines rather than split equally. A refund
-  // never meets a payment, because only an excess pick pays and only a
-  // forced or guaranteed pick refunds.
+  // An excess write makes its partition owe one excess turn on AR, and so does
+  // an excess read picked while no other partition had an excess read
+  // candidate and the turns are shared. Writes issue as their victims come,
+  // and a partition short of reads leaves the AR excess to the others, so
+  // without this the excess would follow whichever partition had a line
+  // ready rather than split equally. A refund never meets a read, because it
+  // comes from a forced or guaranteed pick that replaced an unissued winner.
   reg     [OWED_W-1:0] owed_reg   [0:NUM_PARTITIONS-1];
   reg     [       1:0] owed_add   [0:NUM_PARTITIONS-1];
   reg     [  OWED_W:0] owed_raised[0:NUM_PARTITIONS-1];
@@ -482,20 +488,20 @@ module hw_l2_memport #(
   always @* begin
     for (owed_part = 0; owed_part < NUM_PARTITIONS; owed_part = owed_part + 1) begin
       owed_add[owed_part] = {1'b0, wr_issue && !wr_pick_charge_min &&
-          (wr_pick_partition == owed_part[PART_W-1:0])} + {1'b0, rd_owed_refund[owed_part]};
+          (wr_pick_partition == owed_part[PART_W-1:0])} +
+          {1'b0, rd_owed_refund[owed_part] || (rd_issue && rd_excess_alone && excess_shared_reg &&
+          (rd_pick_partition == owed_part[PART_W-1:0]))};
       owed_raised[owed_part] = {1'b0, owed_reg[owed_part]} +
-          {{(OWED_W - 1) {1'b0}}, owed_add[owed_part]};
+          {{(OWED_W - 1) {1'b0}}, owed_add[owed_part]} - {{OWED_W{1'b0}}, rd_owed_paid[owed_part]};
     end
   end
 
+  // A payment comes only from a partition that owes, so the count never
+  // drops below zero
   always @(posedge clk) begin
     for (owed_part = 0; owed_part < NUM_PARTITIONS; owed_part = owed_part + 1) begin
       if (!rst_n) begin
         owed_reg[owed_part] <= {OWED_W{1'b0}};
-      end else if (rd_owed_paid[owed_part]) begin
-        if (owed_add[owed_part] == 2'd0 && owed_reg[owed_part] != {OWED_W{1'b0}}) begin
-          owed_reg[owed_part] <= owed_reg[owed_part] - 1'b1;
-        end
       end else if (owed_raised[owed_part][OWED_W]) begin
         owed_reg[owed_part] <= {OWED_W{1'b1}};
       end else begin

@@ -37,6 +37,7 @@ module hw_l2_memport_select #(
     output wire                                   m_excess_waiting,
     output wire [             NUM_PARTITIONS-1:0] m_owed_paid,
     output wire [             NUM_PARTITIONS-1:0] m_owed_refund,
+    output wire                                   m_excess_alone,
     // Partitions with a candidate left to issue
     output wire [             NUM_PARTITIONS-1:0] m_backlog
 );
@@ -90,6 +91,7 @@ module hw_l2_memport_select #(
   wire [       NUM_PARTITIONS-1:0] excess_fresh;
   wire [       NUM_PARTITIONS-1:0] excess_request;
   wire [       NUM_PARTITIONS-1:0] excess_passed;
+  wire                             excess_contested;
   wire [           CANDIDATES-1:0] forced_passed;
   wire [       NUM_PARTITIONS-1:0] guaranteed_passed;
   wire                             excess_load;
@@ -123,6 +125,7 @@ module hw_l2_memport_select #(
   reg  [NUM_PARTITIONS*CAND_W-1:0] last_issued_reg;
   reg  [       NUM_PARTITIONS-1:0] excess_above_reg;
   reg  [       NUM_PARTITIONS-1:0] owed_paid_reg;
+  reg                              excess_alone_reg;
 
   assign forced_request = eligible & s_forced;
   assign guaranteed_ready = has_candidate & s_min_ok & s_max_ok;
@@ -137,11 +140,13 @@ module hw_l2_memport_select #(
   // A partition that owes excess turns is passed over in the excess
   // round-robin, and each turn it is passed over pays one. When every excess
   // partition owes turns, a turn is served as usual and each of them pays one.
+  // A pick with no other excess partition pays nothing.
   assign excess_ready = has_candidate & ~s_min_ok & s_max_ok;
   assign excess_fresh = excess_ready & ~s_owed;
   assign excess_request = (|excess_fresh) ? excess_fresh : excess_ready;
   assign excess_load = load && !forced_any && !guaranteed_any && excess_pick;
-  assign m_owed_paid = !excess_load ? {NUM_PARTITIONS{1'b0}} :
+  assign excess_contested = |(excess_ready & ~excess_grant);
+  assign m_owed_paid = !(excess_load && excess_contested) ? {NUM_PARTITIONS{1'b0}} :
       (|excess_fresh) ? (excess_ready & s_owed & excess_passed) : excess_ready;
   assign class_grant = guaranteed_any ? guaranteed_grant : excess_grant;
 
@@ -212,9 +217,11 @@ module hw_l2_memport_select #(
     if (!rst_n) begin
       excess_above_reg <= {NUM_PARTITIONS{1'b1}};
       owed_paid_reg    <= {NUM_PARTITIONS{1'b0}};
+      excess_alone_reg <= 1'b0;
     end else if (excess_load) begin
       excess_above_reg <= excess_above;
       owed_paid_reg    <= m_owed_paid;
+      excess_alone_reg <= !excess_contested;
     end
   end
 
@@ -356,6 +363,7 @@ module hw_l2_memport_select #(
 
   // An unforced excess winner still waiting for the port
   assign m_excess_waiting = win_valid_reg && !win_guaranteed_reg && !win_forced_reg;
+  assign m_excess_alone   = m_excess_waiting && excess_alone_reg;
 
   integer bank;
   integer entry;
