@@ -43,7 +43,8 @@ review of the mended rule found DR-93 to DR-98. The rule that gives a
 replaced excess winner its turn back and keys the channel turns on a
 minimum was worked through the memory port unit tests and by reasoning,
 which found DR-100 to DR-102. DR-103 was found by the top-level share
-tests of the same change.
+tests of the same change, and DR-105 by the same test on a memory that
+takes AR first.
 
 2 Findings
 ==========
@@ -1024,23 +1025,49 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | read waited 4,069 cycles against   |              |                                    |                                |
 |       | the testbench's limit of 4,000.    |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-   | A (MIN 192) beside B (MIN 0), both | share target | Open, cause not found. Giving a    | ``top_share_min0_write_backs`` |
-| 103   | with partial-write misses to       |              | replaced excess winner its turn    |                                |
-|       | shared sets that read their line   |              | back lowered B's mean excess over  |                                |
-|       | and write back a dirty victim, on  |              | these seeds but not its worst      |                                |
-|       | a memory that takes one line every |              | window. Listed in the known        |                                |
-|       | three cycles and draws AR or AW. B |              | issues.                            |                                |
-|       | gets 5.2% to 9.3% more than its    |              |                                    |                                |
-|       | expected bytes in one window at    |              |                                    |                                |
-|       | four of six seeds. Over three      |              |                                    |                                |
-|       | windows at seed 271, A issued 512  |              |                                    |                                |
-|       | excess reads and 454 excess        |              |                                    |                                |
-|       | writes, and B 556 excess reads,    |              |                                    |                                |
-|       | 333 excess writes and 191 forced   |              |                                    |                                |
-|       | writes charged as excess. No owed  |              |                                    |                                |
-|       | count reached its limit, so B won  |              |                                    |                                |
-|       | more AR excess turns although it   |              |                                    |                                |
-|       | owed more.                         |              |                                    |                                |
+| DR-   | A (MIN 192) beside B (MIN 0), both | share target | Fixed in section 8.3. An excess    | ``top_share_min0_write_backs`` |
+| 103   | with partial-write misses to       |              | read picked while no other         | at seeds 260, 262, 264, 268,   |
+|       | shared sets that read their line   |              | partition had an excess read       | 271 and 273                    |
+|       | and write back a dirty victim, on  |              | candidate makes its partition owe  |                                |
+|       | a memory that takes one line every |              | an AR turn while the channels take |                                |
+|       | three cycles and draws AR or AW. B |              | turns, and such a pick pays none.  |                                |
+|       | got 5.2% to 9.3% more than its     |              | In the worst window of seed 271, A |                                |
+|       | expected bytes in one window at    |              | and B then issue 326 and 355       |                                |
+|       | four of six seeds. In the worst    |              | excess lines. At the six seeds B   |                                |
+|       | window of seed 271, A issued 162   |              | is at most 4.9% above its expected |                                |
+|       | excess reads and 155 excess writes |              | bytes (seed 260) and A within      |                                |
+|       | and B 183 excess reads and 183     |              | 0.7%.                              |                                |
+|       | writes, so B led A by 49 excess    |              |                                    |                                |
+|       | lines. A had no read candidate in  |              |                                    |                                |
+|       | 531 cycles of that window, and B   |              |                                    |                                |
+|       | won 55 AR excess picks in which no |              |                                    |                                |
+|       | other partition had an excess read |              |                                    |                                |
+|       | candidate. The owed count kept no  |              |                                    |                                |
+|       | record of those picks, so A never  |              |                                    |                                |
+|       | got them back.                     |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-   | DR-103 on a memory that takes AR   | share target | Open. Holding the AR excess while  | none registered                |
+| 105   | first. B gets about twice its      |              | a forced write is in AWVALID gave  |                                |
+|       | expected bytes and A 15% to 17%    |              | B 48% to 60% above and took seed   |                                |
+|       | less, at every seed and with or    |              | 271 of DR-103 to 5.8%. Holding it  |                                |
+|       | without the fix of DR-103 (B 110%  |              | while any write is in AWVALID gave |                                |
+|       | to 119% above at seeds 260 and 271 |              | B 19% to 24% above but halved the  |                                |
+|       | with it). In a window of seed 260, |              | port's rate in                     |                                |
+|       | A has no read candidate in 5,892   |              | ``memport_forced_min0`` (1,024     |                                |
+|       | of 8,192 cycles, because its fills |              | lines a window against 2,048).     |                                |
+|       | wait for WBB entries whose writes  |              | Neither is kept. Found by running  |                                |
+|       | the memory takes only while        |              | the test of DR-103 with the        |                                |
+|       | ARVALID is low. B's excess reads   |              | AR-first memory.                   |                                |
+|       | keep ARVALID high, with 634 AR     |              |                                    |                                |
+|       | excess picks in which no other     |              |                                    |                                |
+|       | partition had an excess read       |              |                                    |                                |
+|       | candidate. B owes 323 turns for    |              |                                    |                                |
+|       | its writes in that window and pays |              |                                    |                                |
+|       | 14, so its count stays at the      |              |                                    |                                |
+|       | limit of 15. A's minimum bucket    |              |                                    |                                |
+|       | overflows while it cannot issue,   |              |                                    |                                |
+|       | so A also misses its guaranteed    |              |                                    |                                |
+|       | bytes.                             |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 
@@ -1192,5 +1219,8 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 +--------------------------------------------+------------------------------------------------+
 | DR-102                                     | ``memport_backpressure_min`` built and passing |
 +--------------------------------------------+------------------------------------------------+
-| DR-103                                     | open, failing at the top level                 |
+| DR-103                                     | fixed. ``top_share_min0_write_backs`` passing  |
+|                                            | at six seeds                                   |
++--------------------------------------------+------------------------------------------------+
+| DR-105                                     | open, no covering test                         |
 +--------------------------------------------+------------------------------------------------+

@@ -1641,12 +1641,17 @@ excess, and an unforced excess winner that waits for the port. The turn
 passes to the other channel with every issued line that is not guaranteed,
 forced lines included, and is at AR after reset. Among the guaranteed
 candidates, those of partitions whose minimum bucket is more than B less
-one line go first, round-robin among themselves. A write that leaves the
-minimum bucket unchanged (table below) makes its partition owe one excess
-turn on AR, and the excess round-robin on AR passes over a partition until
-it has paid its owed turns. A partition owes at most 15 turns. When every
-excess read candidate belongs to a partition that owes turns, the turn is
-served as usual and each of those partitions pays one.
+one line go first, round-robin among themselves.
+
+A partition can owe excess turns on AR. It owes one for every issued
+write that leaves its minimum bucket unchanged (table below). It also owes
+one for every issued excess read that was picked while no other partition
+had an excess read candidate, when the channels take the excess in turns
+at the issue. The excess round-robin on AR passes over a partition until
+it has paid its owed turns, and each pass pays one. When two or more
+partitions have excess read candidates and all of them owe turns, the
+turn is served as usual and each of them pays one. A pick with no other
+excess read candidate pays nothing. A partition owes at most 15 turns.
 
 The excess round-robin of a channel moves past a partition when it picks
 that partition's candidate. An excess winner that a forced or guaranteed
@@ -1688,8 +1693,13 @@ refill while it is still held.
 
 Writes issue as their partitions' victims come, and without owed turns
 the AW excess would follow the partition with more dirty lines while the
-AR excess is still split equally. Owed turns keep the excess of both
-channels together equal among partitions that have reads waiting.
+AR excess is still split equally. A partition whose MSHRs are all waiting
+has no read candidate for a while, and the excess reads of the others
+then go unopposed. Every excess line that the AR round-robin did not
+arbitrate is therefore owed, and the turns passed over later give it back,
+so the excess of both channels together stays equal among partitions that
+have reads waiting. The 15-turn limit bounds what a partition can be
+passed over for after the others have been away.
 
 An excess issue uses bandwidth that no guaranteed candidate wanted, so it
 leaves the minimum bucket alone. A partition that has used an idle port
@@ -1911,16 +1921,23 @@ c = ``PART_BW.MAX`` x T / 8 bytes is the refill of its maximum bucket.
 Step 2 splits the excess equally because the excess class is served
 round-robin, an excess winner replaced by a guaranteed or forced pick keeps
 its turn, and every write that leaves the minimum bucket unchanged, forced
-or not, takes its partition's next excess turn on AR (section 8.3). While
-two or more partitions have candidates and one of them has a minimum, the
-two channels also take the excess in turns, so the split does not depend on
-the order in which the memory takes AR and AW. Where no partition with
-candidates has a minimum, as at the reset settings, the channels are
-picked independently, and the excess of AW goes to the partitions with
-writes at the rate the memory takes AW. It is exact when every
-backlogged partition has a read candidate in every cycle. When some
-backlogged partitions have writes alone, the excess of AW goes to those, and
-each partition is then checked only to lie between g and c.
+or not, takes its partition's next excess turn on AR (section 8.3). So does
+every excess read that no other partition contested while the channels take
+the excess in turns. While two or more partitions have candidates and one
+of them has a minimum, the two channels also take the excess in turns, so
+the split does not depend on the order in which the memory takes AR and AW.
+The exception is a memory that takes AR first while fills wait for WBB
+entries. Excess reads then keep back the writes that the fills wait on, and
+with partial-write misses in shared sets a partition at MIN 0 beside one at
+MIN 192 gets about twice its expected bytes. Where no partition with
+candidates has a minimum, as at the reset settings, the channels are picked
+independently, and the excess of AW goes to the partitions with writes at
+the rate the memory takes AW. It is exact when every backlogged partition
+has a read candidate in every cycle. A partition that lacks read candidates
+for a while gets back the excess that the others read meanwhile, up to 15
+turns each, in the contested turns that follow. When some backlogged
+partitions have writes alone, the excess of AW goes to those, and each
+partition is then checked only to lie between g and c.
 
 The outcome of the rule in the cases that verification must cover is
 listed in the next table. The examples use a memory that accepts one line
