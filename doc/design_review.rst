@@ -1046,24 +1046,24 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | record of those picks, so A never  |              |                                    |                                |
 |       | got them back.                     |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-   | DR-103 on a memory that takes AR   | share target | Open. Holding the AR excess while  | none registered                |
-| 105   | first. B gets about twice its      |              | a forced write is in AWVALID gave  |                                |
-|       | expected bytes and A 15% to 17%    |              | B 48% to 60% above and took seed   |                                |
-|       | less, at every seed and with or    |              | 271 of DR-103 to 5.8%. Holding it  |                                |
-|       | without the fix of DR-103 (B 110%  |              | while any write is in AWVALID gave |                                |
-|       | to 119% above at seeds 260 and 271 |              | B 19% to 24% above but halved the  |                                |
-|       | with it). In a window of seed 260, |              | port's rate in                     |                                |
-|       | A has no read candidate in 5,892   |              | ``memport_forced_min0`` (1,024     |                                |
-|       | of 8,192 cycles, because its fills |              | lines a window against 2,048).     |                                |
-|       | wait for WBB entries whose writes  |              | Neither is kept. Found by running  |                                |
-|       | the memory takes only while        |              | the test of DR-103 with the        |                                |
-|       | ARVALID is low. B's excess reads   |              | AR-first memory.                   |                                |
-|       | keep ARVALID high, with 634 AR     |              |                                    |                                |
-|       | excess picks in which no other     |              |                                    |                                |
-|       | partition had an excess read       |              |                                    |                                |
-|       | candidate. B owes 323 turns for    |              |                                    |                                |
-|       | its writes in that window and pays |              |                                    |                                |
-|       | 14, so its count stays at the      |              |                                    |                                |
+| DR-   | DR-103 on a memory that takes AR   | share target | Open. Three holds of the AR excess | none registered                |
+| 105   | first. B gets about twice its      |              | were tried and none is kept. Held  |                                |
+|       | expected bytes and A 15% to 17%    |              | while a forced write is in         |                                |
+|       | less, at every seed and with or    |              | AWVALID, B was 48% to 60% above    |                                |
+|       | without the fix of DR-103 (B 110%  |              | and seed 271 of DR-103 went to     |                                |
+|       | to 119% above at seeds 260 and 271 |              | 5.8%. Held while any write is in   |                                |
+|       | with it). In a window of seed 260, |              | AWVALID, B was 19% to 24% above,   |                                |
+|       | A has no read candidate in 5,892   |              | but the port's rate in             |                                |
+|       | of 8,192 cycles, because its fills |              | ``memport_forced_min0`` halved     |                                |
+|       | wait for WBB entries whose writes  |              | (1,024 lines a window against      |                                |
+|       | the memory takes only while        |              | 2,048). Held from a read taken     |                                |
+|       | ARVALID is low. B's excess reads   |              | past a waiting write until that    |                                |
+|       | keep ARVALID high, with 634 AR     |              | write is taken, B stayed 112%      |                                |
+|       | excess picks in which no other     |              | above and a read of                |                                |
+|       | partition had an excess read       |              | ``memport_backpressure_min``       |                                |
+|       | candidate. B owes 323 turns for    |              | waited more than 4,000 cycles.     |                                |
+|       | its writes in that window and pays |              | Found by running the test of       |                                |
+|       | 14, so its count stays at the      |              | DR-103 with the AR-first memory.   |                                |
 |       | limit of 15. A's minimum bucket    |              |                                    |                                |
 |       | overflows while it cannot issue,   |              |                                    |                                |
 |       | so A also misses its guaranteed    |              |                                    |                                |
