@@ -1036,10 +1036,10 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | four of six seeds. In the worst    |              | excess lines. At the six seeds B   |                                |
 |       | window of seed 271, A issued 162   |              | is at most 4.9% above its expected |                                |
 |       | excess reads and 155 excess writes |              | bytes (seed 260) and A within      |                                |
-|       | and B 183 excess reads and 183     |              | 0.7%.                              |                                |
-|       | writes, so B led A by 49 excess    |              |                                    |                                |
-|       | lines. A had no read candidate in  |              |                                    |                                |
-|       | 531 cycles of that window, and B   |              |                                    |                                |
+|       | and B 183 excess reads and 183     |              | 0.7%. The rest of B's lead at seed |                                |
+|       | writes, so B led A by 49 excess    |              | 260 is owed turns lost at the      |                                |
+|       | lines. A had no read candidate in  |              | limit of 15 (25 in its worst       |                                |
+|       | 531 cycles of that window, and B   |              | window).                           |                                |
 |       | won 55 AR excess picks in which no |              |                                    |                                |
 |       | other partition had an excess read |              |                                    |                                |
 |       | candidate. The owed count kept no  |              |                                    |                                |
