@@ -33,4 +33,5 @@ dv/tb/top/tb_top_inject.sv
 dv/tb/top/tb_top_bind.sv
 dv/tb/top/tb_top_forward_count.sv
 dv/tb/top/tb_top_drain_count.sv
+dv/tb/top/tb_top_share_count.sv
 dv/tb/top/tb_top.sv

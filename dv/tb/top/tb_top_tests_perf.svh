@@ -453,6 +453,9 @@ task automatic run_shares(input int unsigned count, input int unsigned minimum[8
       got = real'(share_model.closed[w].bytes[p]);
       share_sum[i] += got / total;
       error = expected[p] > 0.0 ? (got - expected[p]) / expected[p] : 1.0;
+      $display(
+          "tb_top: share window %0d partition %0d: %0d bytes, expected %0.0f (guaranteed %0.0f) of %0.0f",
+          w, p, share_model.closed[w].bytes[p], expected[p], guaranteed[p], total);
       if (error < 0.0) error = -error;
       if (error > worst) begin
         worst = error;
