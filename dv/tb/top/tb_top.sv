@@ -1386,6 +1386,7 @@ module tb_top
     else if (is_share_wb2_test(test_name)) run_share_wb2_test(test_name);
     else if (is_share_min0_test(test_name)) run_share_min0_test(test_name);
     else if (is_window_test(test_name)) run_window_test(test_name);
+    else if (is_window_write_test(test_name)) run_window_write_test(test_name);
     else run_test(test_name);
     finish_test();
   end
@@ -1468,5 +1469,6 @@ module tb_top
   `include "tb_top_tests_share_wb2.svh"
   `include "tb_top_tests_share_min0.svh"
   `include "tb_top_tests_window.svh"
+  `include "tb_top_tests_window2.svh"
 
 endmodule
