@@ -66,6 +66,7 @@ longint      watched_write_b_cycle;
 int          aw_id_order     [$];
 longint      w_last_cycles   [$];
 int unsigned urgent_writes_answered;
+int unsigned urgent_fewest_outstanding;
 
 // Longest span without an answered read, per stream core
 bit          gap_watching;
@@ -112,6 +113,9 @@ always @(posedge clk) begin
           int'(s_axi_bid) < urgent_write_id_base + URGENT_WRITE_LINES)
         urgent_writes_answered++;
     end
+    if (urgent_writing && watched_write_waiting() &&
+        cores[urgent_write_core].outstanding < urgent_fewest_outstanding)
+      urgent_fewest_outstanding = cores[urgent_write_core].outstanding;
     if (gap_watching && s_axi_rvalid && s_axi_rready && s_axi_rlast) begin
       int core;
       core = stream_core_of(int'(s_axi_rid));
@@ -126,11 +130,12 @@ end
 
 function automatic void watch_write(input int id);
   /*verilator no_inline_task*/
-  watched_write_id       = id;
-  watched_write_aw       = 0;
-  watched_write_w        = 0;
-  watched_write_answered = 0;
-  watched_write_armed    = 1;
+  watched_write_id          = id;
+  watched_write_aw          = 0;
+  watched_write_w           = 0;
+  watched_write_answered    = 0;
+  watched_write_armed       = 1;
+  urgent_fewest_outstanding = URGENT_WRITE_DEPTH;
 endfunction
 
 function automatic bit watched_write_accepted();
@@ -178,7 +183,8 @@ endfunction
 // writes its resident line W of S in full, and partition 4 reads its
 // resident line B of S, each 200 to 400 cycles into the round. Each must be
 // answered within its bound, and each stream of bank 0 must answer a read in
-// every span of the longest bound.
+// every span of the longest bound. Partition 6 must have a write outstanding
+// in every cycle that W waits, or the round did not form the case.
 //
 // Section 7.1 of the specification lets a write that cannot be loaded keep
 // neither its set nor the weighted class of its bank. W is then held to the
@@ -385,11 +391,11 @@ task automatic test_window_write_slot();
     if (latency_b > worst_b) worst_b = latency_b;
     others = weighted_answers(0, 4);
     $display(
-        "tb_top: round %0d: W %s %0d cycles after its handshake, B %s %0d cycles after its, %s first and %s at the second's handshake, %0d urgent writes answered, reads answered while B waited%s",
+        "tb_top: round %0d: W %s %0d cycles after its handshake, B %s %0d cycles after its, %s first and %s at the second's handshake, %0d urgent writes answered, at least %0d outstanding while W waited, reads answered while B waited%s",
         round, watched_write_answered ? "answered" : "not answered", latency_w,
         watched_answered[0] ? "answered" : "not answered", latency_b, write_first ? "W" : "B",
         first_waited ? "waiting" : "answered", urgent_writes_answered - writes_before,
-        answers_text(0));
+        urgent_fewest_outstanding, answers_text(0));
 
     if (watched_write_answered)
       check(latency_w <= round_bound_w, $sformatf(
@@ -414,6 +420,8 @@ task automatic test_window_write_slot();
       missed++;
     check(urgent_writes_answered != writes_before, $sformatf(
           "round %0d: no urgent write of partition 6 answered", round));
+    check(urgent_fewest_outstanding != 0, $sformatf(
+          "round %0d: partition 6 had no write outstanding while W waited", round));
 
     // Release W and B by stopping every stream. The urgent writes stop first,
     // because the streams of bank 0 may not drain while W is held.
