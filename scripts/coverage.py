@@ -16,7 +16,7 @@ import sys
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import call, judge, matches, read_known, read_lists  # noqa: E402
+from run_tests import call, judge, matches, read_lists, read_reasons, read_words  # noqa: E402
 
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
@@ -33,16 +33,6 @@ SUMMARY_ROW = "{:>16} {:>16}  {}"
 # -----------------------------------------------------------------------------
 # Lists, builds and runs
 # -----------------------------------------------------------------------------
-def read_words(path):
-    entries = []
-    with open(path) as handle:
-        for number, raw in enumerate(handle, 1):
-            line = raw.split("#", 1)[0].strip()
-            if line:
-                entries.append((number, line))
-    return entries
-
-
 def model_key(test):
     words = test["args"].split()
     params = tuple(word for word in words if word.startswith("-G"))
@@ -166,13 +156,10 @@ def figures(points, rules):
 
 
 def read_known_unhit(path):
-    known = {}
-    if os.path.exists(path):
-        for _, line in read_words(path):
-            label, _, reason = line.partition(" ")
-            if not reason.strip():
-                sys.exit(f"{path}: {label}: known unhit cover point without a reason")
-            known[label] = reason.strip()
+    known = read_reasons(path)
+    for label, reason in known.items():
+        if not reason:
+            sys.exit(f"{path}: {label}: known unhit cover point without a reason")
     return known
 
 
@@ -210,7 +197,7 @@ def run_suite(args, merged):
     if unmatched:
         sys.exit("coverage: no registered test matches " + ", ".join(unmatched))
     tests = [test for test in registered if matches(test["name"], ",".join(selection))]
-    known = read_known(args.known)
+    known = read_reasons(args.known)
     extra_files = sorted(glob.glob(os.path.join(args.coverage_dir, "*.vlt")))
     extra_files += sorted(glob.glob(os.path.join(args.coverage_dir, "*.sv")))
 

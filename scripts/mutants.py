@@ -298,7 +298,7 @@ def run(args):
     import mutant_eqy
     import run_tests
 
-    known = run_tests.read_known("dv/known_failures.txt")
+    known = run_tests.read_reasons("dv/known_failures.txt")
     proofs = {fault: (module, builds) for fault, module, builds in mutant_eqy.read_proofs()}
 
     # The longest lists start first, and each fault holds one job
@@ -324,16 +324,13 @@ def run(args):
 
 
 def read_waivers():
-    waivers = {}
-    if os.path.exists(WAIVERS):
-        with open(WAIVERS) as handle:
-            for raw in handle:
-                line = raw.split("#", 1)[0].strip()
-                if line:
-                    name, _, reason = line.partition(" ")
-                    if not reason.strip():
-                        sys.exit(f"waiver {name} has no reason")
-                    waivers[name] = reason.strip()
+    sys.path.insert(0, "scripts")
+    import run_tests
+
+    waivers = run_tests.read_reasons(WAIVERS)
+    for name, reason in waivers.items():
+        if not reason:
+            sys.exit(f"waiver {name} has no reason")
     if len(waivers) > MAX_WAIVERS:
         sys.exit(f"{len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
     return waivers

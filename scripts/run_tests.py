@@ -21,29 +21,44 @@ TIMED_OUT = "wall-clock time-out"
 FAILURE_MARKS = re.compile(r"(assertion failed|Assertion failed|\bERROR\b|%Error|\$fatal|FATAL)")
 
 
+def read_words(path):
+    entries = []
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.split("#", 1)[0].strip()
+            if line:
+                entries.append((number, line))
+    return entries
+
+
+def read_reasons(path):
+    reasons = {}
+    if os.path.exists(path):
+        for _, line in read_words(path):
+            name, _, reason = line.partition(" ")
+            reasons[name] = reason.strip()
+    return reasons
+
+
 def read_lists(pattern):
     tests = []
     for path in sorted(glob.glob(pattern)):
-        with open(path) as handle:
-            for number, raw in enumerate(handle, 1):
-                line = raw.split("#", 1)[0].strip()
-                if not line:
-                    continue
-                words = line.split()
-                if len(words) < 5:
-                    sys.exit(f"{path}:{number}: expected name filelist top dut seed [args]")
-                name, filelist, top, dut, seed = words[:5]
-                tests.append(
-                    {
-                        "name": name,
-                        "filelist": filelist,
-                        "top": top,
-                        "dut": dut,
-                        "seed": seed,
-                        "args": " ".join(words[5:]),
-                        "source": f"{path}:{number}",
-                    }
-                )
+        for number, line in read_words(path):
+            words = line.split()
+            if len(words) < 5:
+                sys.exit(f"{path}:{number}: expected name filelist top dut seed [args]")
+            name, filelist, top, dut, seed = words[:5]
+            tests.append(
+                {
+                    "name": name,
+                    "filelist": filelist,
+                    "top": top,
+                    "dut": dut,
+                    "seed": seed,
+                    "args": " ".join(words[5:]),
+                    "source": f"{path}:{number}",
+                }
+            )
     names = [test["name"] for test in tests]
     duplicates = sorted({name for name in names if names.count(name) > 1})
     if duplicates:
@@ -53,24 +68,6 @@ def read_lists(pattern):
 
 def matches(name, patterns):
     return any(fnmatch.fnmatch(name, pattern) for pattern in patterns.split(","))
-
-
-def read_globs(path):
-    with open(path) as handle:
-        globs = [raw.split("#", 1)[0].strip() for raw in handle]
-    return [glob for glob in globs if glob]
-
-
-def read_known(path):
-    known = {}
-    if os.path.exists(path):
-        with open(path) as handle:
-            for raw in handle:
-                line = raw.split("#", 1)[0].strip()
-                if line:
-                    name, _, reason = line.partition(" ")
-                    known[name] = reason.strip()
-    return known
 
 
 def judge(returncode, log):
@@ -153,13 +150,13 @@ def main():
         sys.exit("no simulator command: SIM_TEST_CMD is empty")
     tests = [test for test in read_lists(args.lists) if matches(test["name"], args.filter)]
     if args.skip:
-        skipped = ",".join(read_globs(args.skip))
+        skipped = ",".join(line for _, line in read_words(args.skip))
         taken = [test for test in tests if matches(test["name"], skipped)]
         tests = [test for test in tests if test not in taken]
         print(f"{len(taken)} tests left to the runs of {args.skip}", flush=True)
     if not tests:
         sys.exit("no test matches")
-    known = read_known(args.known)
+    known = read_reasons(args.known)
     os.makedirs(args.logdir, exist_ok=True)
 
     passed = failed = expected = 0
