@@ -13,6 +13,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 TABLE = "dv/mutants.tsv"
@@ -266,22 +267,49 @@ def fault_result(row, command, build_command, known, proofs):
         return "BUILD ERROR", "no kill; the row leaves the table"
 
     # Tests run one at a time in the table's order and the first failure
-    # ends the fault. A test that fails without the fault proves nothing, and
-    # a wall-clock time-out is no kill.
+    # ends the fault. A wall-clock time-out is no kill.
     sys.path.insert(0, "scripts")
     import run_tests
 
     logdir = os.path.join(root, "build", "mutant_logs")
     os.makedirs(logdir, exist_ok=True)
     passed = []
+    unproven = []
     for test in tests:
         if test["name"] in known:
             continue
         _, ok, why, seconds, _ = run_tests.run_one(test, command, logdir, TEST_TIMEOUT, cwd=root)
-        if not ok and why != run_tests.TIMED_OUT:
+        if ok or why == run_tests.TIMED_OUT:
+            passed.append(test["name"])
+        elif not passes_unchanged(test, command):
+            unproven.append(test["name"])
+        else:
             return "KILLED", f"by {test['name']} after {len(passed)} passing tests ({why})"
-        passed.append(test["name"])
-    return "SURVIVED", f"{len(passed)} tests pass: {' '.join(passed)}"
+    summary = f"{len(passed)} tests pass: {' '.join(passed)}" if passed else "no test passes"
+    if unproven:
+        summary += f"; failing without the fault: {' '.join(unproven)}"
+    return "SURVIVED", summary
+
+
+# A test that fails on the unchanged RTL proves nothing against a fault, so a
+# failure counts as a kill only once the same row passes without the fault.
+# Each test runs unchanged at most once per call, in the job that needs it.
+UNCHANGED = {}
+UNCHANGED_LOCK = threading.Lock()
+
+
+def passes_unchanged(test, command):
+    import run_tests
+
+    with UNCHANGED_LOCK:
+        entry = UNCHANGED.setdefault(test["name"], {"lock": threading.Lock(), "ok": None})
+    with entry["lock"]:
+        if entry["ok"] is None:
+            logdir = os.path.join("build", "mutants", "unchanged")
+            os.makedirs(logdir, exist_ok=True)
+            _, ok, _, _, _ = run_tests.run_one(test, command, logdir, TEST_TIMEOUT)
+            entry["ok"] = ok
+        return entry["ok"]
 
 
 def run(args):
