@@ -185,10 +185,12 @@ netlist is then proved equal to its RTL by the equivalence checker. The
 tools that run each step are listed in `tools/README.rst`.
 
 The routed blocks are listed below, each laid out with these settings on
-the revision named in its row. Cells are counted after synthesis and after
-layout (with the port, hold and clock buffers, without taps and fillers).
-Every block has all nets routed, no router DRC violation and no negative
-setup or hold slack at either corner.
+the revision named in its row. A row measured by `make pnr-blocks` had
+only its own block laid out (`PNR_NAMES`), by the steps of `make pnr`.
+Cells are counted after synthesis and after layout (with the port, hold
+and clock buffers, without taps and fillers). Every block has all nets
+routed, no router DRC violation and no negative setup or hold slack at
+either corner.
 
 | Block | Build | Revision | Cells, synthesis | Cells, routed | Macros | Setup slack WC | Hold slack WC | Setup slack BC | Hold slack BC | DRC | Equivalence | Make target |
 |-------|-------|----------|------------------|---------------|--------|----------------|---------------|----------------|---------------|-----|-------------|-------------|
@@ -196,7 +198,7 @@ setup or hold slack at either corner.
 | `hw_l2_admit` | 8 partitions, 32 request-table entries | 47c7f4c | 94,265 | 119,219 | 0 | +215.4 ps | +37.2 ps | +1,097.0 ps | +8.4 ps | 0 | proved | `make pnr` |
 | `hw_l2_bank` (one bank) | layout | aef8400 | 54,513 | 117,712 | 15 | +116.7 ps | +42.2 ps | +914.4 ps | +3.6 ps | 0 | proved | `make pnr` |
 | `hw_l2_miss` (one bank) | 4 MSHRs, 4 WBB entries, 8 partitions, 32 request-table entries | c4ffc37 | 56,508 | 90,517 | 0 | +521.9 ps | +36.2 ps | +1,232.5 ps | +6.9 ps | 0 | proved | `make pnr` |
-| `hw_l2_memport` | layout | c4ffc37 (before the excess turn changes; not laid out again) | 66,997 | 116,728 | 0 | +47.3 ps | +52.2 ps | +1,065.3 ps | +11.6 ps | 0 | proved | `make pnr` |
+| `hw_l2_memport` | layout | 7a76441 | 68,107 | 117,947 | 0 | +306.3 ps | +52.0 ps | +1,046.3 ps | +10.2 ps | 0 | proved | `make pnr-blocks` |
 | `hw_l2_umon` | layout | aef8400 | 63,629 | 87,183 | 8 | +828.3 ps | +23.9 ps | +1,421.7 ps | +10.1 ps | 0 | proved | `make pnr` |
 | `hw_l2_alloc` | layout | aef8400 | 16,605 | 32,118 | 0 | +1,070.0 ps | +49.1 ps | +1,387.2 ps | +11.8 ps | 0 | proved | `make pnr` |
 | `hw_l2_ctrl` | layout | aef8400 | 25,507 | 41,660 | 0 | +1,026.5 ps | +46.2 ps | +1,296.0 ps | +9.3 ps | 0 | proved | `make pnr` |
