@@ -235,8 +235,7 @@ module hw_l2_admit #(
   reg  [                  NUM_BANKS-1:0] write_closed_reg;
   reg  [                  NUM_BANKS-1:0] write_claim_reg;
   wire [                  NUM_BANKS-1:0] write_claim_due;
-  wire [                  NUM_BANKS-1:0] write_yield;
-  wire [                  NUM_BANKS-1:0] reserve_stall;
+  reg  [                  NUM_BANKS-1:0] reserve_stall_reg;
   wire [                  NUM_BANKS-1:0] reserve_hold;
   wire [                  NUM_BANKS-1:0] reserve_solo;
   wire [                  NUM_BANKS-1:0] reserve_late;
@@ -518,7 +517,13 @@ module hw_l2_admit #(
   // reserved-minimum bound cannot wait for another bank's input.
   wire any_urgent_hold = |write_hold_urgent;
   wire any_urgent_want = |write_urgent;
-  wire keep_holder = any_urgent_hold || (!any_urgent_want && (|write_hold));
+  wire any_claim = |write_claim_reg;
+  wire keep_holder = any_urgent_hold || (!any_urgent_want && (|write_hold)) || any_claim;
+
+  // While a bank claims the slot for a weighted write, no other bank loads
+  // a write, and the claiming bank may load one once no held write waits.
+  // The claim enters only the hold terms, to keep it off the arbiter.
+  wire [NUM_BANKS-1:0] claim_allow = write_claim_reg & {NUM_BANKS{~(|write_hold)}};
 
   assign write_request = any_urgent_want ? write_urgent : write_want;
 
@@ -532,11 +537,7 @@ module hw_l2_admit #(
       .grant  (write_turn)
   );
 
-  assign write_allow = keep_holder ? write_hold : write_turn;
-
-  // While one bank claims the write slot for a weighted write, the other
-  // banks load no write
-  assign write_yield = {NUM_BANKS{|write_claim_reg}} & ~write_claim_reg;
+  assign write_allow = keep_holder ? (write_hold | claim_allow) : write_turn;
 
   // Write data read in the cycle after the take
   reg [ENTRY_W-1:0] write_taken_entry;
@@ -671,7 +672,6 @@ module hw_l2_admit #(
           .write_allow      (write_allow[bank]),
           .write_blocked    (|urgent_write_others),
           .write_closed     (write_closed_reg[bank]),
-          .write_yield      (write_yield[bank]),
           .wbb_free         (s_wbb_free[bank]),
           .held_wbb         (present_wbb[bank]),
           .write_want       (write_want[bank]),
@@ -865,10 +865,13 @@ module hw_l2_admit #(
       end
 
       wire [ENTRY_W-1:0] taken_entry = m_op_entry[bank*ENTRY_W+:ENTRY_W];
-      wire select_taken = taken[bank] && (taken_entry == reserve_select_entry);
+      // The take is matched against the one-hot grant rather than its index,
+      // because the index encode lies on the reservation's longest path.
+      wire [REQ_ENTRIES-1:0] taken_onehot = {{(REQ_ENTRIES - 1) {1'b0}}, 1'b1} << taken_entry;
+      wire select_taken = taken[bank] && (|(reserve_select & taken_onehot));
       wire reserve_taken = taken[bank] && (taken_entry == reserve_entry);
       wire reserve_start = (|reserve_request) && !select_taken;
-      wire reserve_kept = entry_held[reserve_entry] && !reserve_taken && !reserve_stall[bank];
+      wire reserve_kept = entry_held[reserve_entry] && !reserve_taken;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -924,10 +927,10 @@ module hw_l2_admit #(
       // Write slot closed to the weighted class
       // A weighted write cannot be loaded while an urgent write of another
       // bank keeps the write slot. The weighted class passes over writes in
-      // the cycle after one in which such a write waited, and a reservation
-      // held by a write holds nothing then and ends. The urgent writes are
-      // taken from the dispatch registers to keep the write arbiter's nets
-      // unloaded.
+      // the cycle after one in which such a write was at its input, and a
+      // reservation held by a write holds nothing then. The urgent writes
+      // are taken from the dispatch registers to keep the write arbiter's
+      // nets unloaded.
       reg write_others;
       integer other_bank;
       always @* begin
@@ -948,11 +951,20 @@ module hw_l2_admit #(
         end
       end
 
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          reserve_stall_reg[bank] <= 1'b0;
+        end else begin
+          reserve_stall_reg[bank] <= write_others &&
+              (reserve_valid_reg[bank] ? reserve_write_reg[bank] : reserve_select_write);
+        end
+      end
+
       // Write slot claim
       // A weighted write passed over for WRITE_CLAIM cycles in a row claims
       // the write slot, or it would wait for as long as urgent writes of
-      // other banks keep coming. The claim stands until a weighted write of
-      // the bank is taken or none waits. One bank claims at a time, the
+      // other banks keep coming. The claim stands until a write of the bank
+      // is taken or no weighted write waits. One bank claims at a time, the
       // lowest-numbered first.
       localparam [NUM_BANKS-1:0] LOWER_BANKS = (1 << bank) - 1;
       reg write_waiting;
@@ -979,7 +991,7 @@ module hw_l2_admit #(
       reg [RESERVE_AGE_W-1:0] closed_age_reg;
       wire claim_start = write_claim_due[bank] && !(|write_claim_reg) &&
           !(|(write_claim_due & LOWER_BANKS));
-      wire claim_served = taken[bank] && !m_op_urgent[bank] && op_is_write[bank];
+      wire claim_served = taken[bank] && op_is_write[bank];
 
       always @(posedge clk) begin
         if (!rst_n || !(write_closed_reg[bank] && write_waiting_reg) || claim_start) begin
@@ -1001,9 +1013,8 @@ module hw_l2_admit #(
         end
       end
 
-      assign reserve_stall[bank] = reserve_write_reg[bank] && write_closed_reg[bank];
-      assign reserve_hold[bank]  = reserve_valid_reg[bank] && !reserve_stall[bank];
-      assign reserve_solo[bank]  = reserve_due_reg[bank] && !reserve_stall[bank];
+      assign reserve_hold[bank] = reserve_valid_reg[bank] && !reserve_stall_reg[bank];
+      assign reserve_solo[bank] = reserve_due_reg[bank] && !reserve_stall_reg[bank];
 
       // Urgent lookups of the reserved set are held only from RESERVE_LATE
       // cycles after the reservation starts. Most reserved requests are taken

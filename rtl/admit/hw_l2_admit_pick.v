@@ -52,7 +52,6 @@ module hw_l2_admit_pick #(
     input  wire                               write_allow,
     input  wire                               write_blocked,
     input  wire                               write_closed,
-    input  wire                               write_yield,
     input  wire                               wbb_free,
     input  wire                               held_wbb,
     output wire                               write_want,
@@ -545,8 +544,8 @@ module hw_l2_admit_pick #(
   wire cancel = taken && pick[RETRY_LSB] && pick_needs_grant && !pick_grant_taken;
   wire load_valid = load && !cancel;
 
-  assign write_want = (any_urgent || any_normal) && first_write && !write_yield;
-  assign write_urgent = init_done && urgent_found && beats_held && first_write && !write_yield;
+  assign write_want = (any_urgent || any_normal) && first_write;
+  assign write_urgent = init_done && urgent_found && beats_held && first_write;
   assign write_hold = waiting && held_write;
   assign write_hold_urgent = write_hold && m_op_urgent;
   assign pick_valid = load_valid;
