@@ -949,21 +949,21 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | every miss of a bank with a        |              |                                    |                                |
 |       | reservation.                       |              |                                    |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
-| DR-97 | A weighted write of p7 to set S of | hang         | Open. The write slot must reach a  | none. Top-level runs of the    |
-|       | bank 0 never gets the write slot   |              | waiting weighted write, for        | case at two seeds              |
-|       | while urgent writes of p6 queue at |              | example in turn among the banks    |                                |
-|       | bank 1, because urgent writes are  |              | whose first candidate is a write   |                                |
-|       | served first and one waiting at    |              | once that write has waited a       |                                |
-|       | its input keeps the slot. While    |              | stated time. Otherwise the         |                                |
-|       | that write is the first candidate  |              | weighted class must pass over such |                                |
-|       | of the weighted class nothing of   |              | a write and the slot rule must     |                                |
-|       | that class is loaded, so the class |              | bound it. Section 7.1 now states   |                                |
-|       | stops and the write keeps the      |              | that such a write keeps neither    |                                |
-|       | reservation. In 6,000 cycles at    |              | its set nor the weighted class,    |                                |
-|       | the mended rule bank 0 answered 8  |              | which the design does not do.      |                                |
-|       | reads of p3, 16 of p5 and 9 of p1, |              |                                    |                                |
-|       | and neither the write nor a        |              |                                    |                                |
-|       | flagged read B of p4 was answered. |              |                                    |                                |
+| DR-97 | A weighted write of p7 to set S of | hang         | Fixed. In a cycle after one in     | ``admit_write_slot_*``, whose  |
+|       | bank 0 never gets the write slot   |              | which an urgent write of another   | held and stream forms both     |
+|       | while urgent writes of p6 queue at |              | bank was at its input, the         | fail before the fix, and the   |
+|       | bank 1, because urgent writes are  |              | weighted class passes over the     | window test of the case, which |
+|       | served first and one waiting at    |              | writes of the bank, and a          | passes at seeds 236 and 237    |
+|       | its input keeps the slot. While    |              | reservation held by a write holds  | (worst W 34 cycles)            |
+|       | that write is the first candidate  |              | nothing. When the slot has been    |                                |
+|       | of the weighted class nothing of   |              | closed to the bank through 16      |                                |
+|       | that class is loaded, so the class |              | cycles with a weighted write       |                                |
+|       | stops and the write keeps the      |              | ready, the bank claims the slot,   |                                |
+|       | reservation. In 6,000 cycles at    |              | and no other bank loads a write    |                                |
+|       | the mended rule bank 0 answered 8  |              | until a write of the claiming bank |                                |
+|       | reads of p3, 16 of p5 and 9 of p1, |              | is taken (section 7.1). Section    |                                |
+|       | and neither the write nor a        |              | 7.4 names the claim as a condition |                                |
+|       | flagged read B of p4 was answered. |              | for an urgent write.               |                                |
 |       | The class also stops when the      |              |                                    |                                |
 |       | write holds no reservation, as it  |              |                                    |                                |
 |       | did before the change.             |              |                                    |                                |
@@ -1041,6 +1041,37 @@ Highworth-L2 Verification Plan. No requirement was eased by any fix.
 |       | count reached its limit, so B won  |              |                                    |                                |
 |       | more AR excess turns although it   |              |                                    |                                |
 |       | owed more.                         |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-   | ``top_min_entry_bound`` (seed 161) | throughput   | An urgent take flags only when the | ``top_min_entry_bound``,       |
+| 110   | missed its load check once an      |              | bank took no weighted-class op in  | failing before the fix, and    |
+|       | urgent take flagged the weighted   |              | the 16 cycles before it, because   | the ``alone`` forms of         |
+|       | requests of its set (DR-93). The   |              | while the class takes ops its own  | ``admit_window_urgent`` for    |
+|       | streaming tenant held at most 9    |              | passes flag a waiting request      | DR-93                          |
+|       | memory reads in one bank against   |              | (section 7.1). At seed 161 the     |                                |
+|       | the 10 asked, and 12 before. Each  |              | tenant then holds up to 10 reads   |                                |
+|       | urgent take flagged every ready    |              | in one bank, just enough for the   |                                |
+|       | weighted request of its set, so    |              | check, and the slowest qualifying  |                                |
+|       | the run formed 762 reservations    |              | miss enters its MSHR in 13 cycles. |                                |
+|       | over the four banks against 575,   |              |                                    |                                |
+|       | and the due picks of bank 0        |              |                                    |                                |
+|       | stopped its weighted class in      |              |                                    |                                |
+|       | 2,119 of 9,141 cycles. The         |              |                                    |                                |
+|       | tenant's lookups fell from 2,075   |              |                                    |                                |
+|       | to 1,790 and its memory reads from |              |                                    |                                |
+|       | 1,571 to 1,446, while late holds   |              |                                    |                                |
+|       | stood in only 47 cycles. Without   |              |                                    |                                |
+|       | the urgent-take flag the tenant    |              |                                    |                                |
+|       | reached 11 reads, and without the  |              |                                    |                                |
+|       | due hold 12.                       |              |                                    |                                |
++-------+------------------------------------+--------------+------------------------------------+--------------------------------+
+| DR-   | The write slot claim of DR-97      | latency      | Accepted. A claim needs 16 cycles  | text only. No test measures    |
+| 111   | delays the writes of the other     |              | in which the slot stayed closed to | the wait of an urgent write    |
+|       | banks. While bank 0 claims the     |              | a waiting weighted write, and it   | behind a claim                 |
+|       | slot for a weighted write of p7,   |              | ends with one write of the         |                                |
+|       | an urgent write of p6 to bank 1 is |              | claiming bank. Section 7.4 names a |                                |
+|       | not loaded until a write of bank 0 |              | claim of another bank as a         |                                |
+|       | is taken, which follows the order  |              | condition of the bound for a       |                                |
+|       | of bank 0.                         |              | write.                             |                                |
 +-------+------------------------------------+--------------+------------------------------------+--------------------------------+
 
 
@@ -1181,7 +1212,8 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 +--------------------------------------------+------------------------------------------------+
 | DR-96                                      | ``top_latency_class`` passing                  |
 +--------------------------------------------+------------------------------------------------+
-| DR-97                                      | open, no covering test                         |
+| DR-97                                      | fixed. ``admit_write_slot_*`` built and        |
+|                                            | passing, failing before the fix                |
 +--------------------------------------------+------------------------------------------------+
 | DR-98                                      | text and checker                               |
 +--------------------------------------------+------------------------------------------------+
@@ -1193,4 +1225,9 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 | DR-102                                     | ``memport_backpressure_min`` built and passing |
 +--------------------------------------------+------------------------------------------------+
 | DR-103                                     | open, failing at the top level                 |
++--------------------------------------------+------------------------------------------------+
+| DR-110                                     | fixed. ``top_min_entry_bound`` passing,        |
+|                                            | failing before the fix                         |
++--------------------------------------------+------------------------------------------------+
+| DR-111                                     | text only                                      |
 +--------------------------------------------+------------------------------------------------+

@@ -905,6 +905,7 @@ condition below holds:
 * its set is not reserved in its bank for another partition;
 * it is not retried, or its partition has a grant from the counts at the
   start of the cycle (section 7.2);
+* for a write, the write slot is not closed to its bank (see below);
 * it is not at the bank input.
 
 A request passed over while its set is in the window could otherwise wait
@@ -914,12 +915,15 @@ every partition that comes before q, counting from the partition that came
 first before the take. When a take passes over partition p while a request
 R of p is ready in the weighted class except that its set S is in the
 window or is the set of the op at the bank input, R is flagged. A take of
-another request of p therefore flags R as well. In the cycle after an
-urgent lookup of S is taken, every request of the bank that is ready in the
-weighted class with set S and is not at the bank input is flagged too,
-because a bank that takes only urgent lookups makes no weighted-class take.
-The flag is set whether or not a reservation stands, and it stays until R
-holds the reservation or is no longer ready in the weighted class. When no
+another request of p therefore flags R as well. A bank that takes only
+urgent lookups makes no weighted-class take, so an urgent lookup of S
+taken in cycle t flags too when the bank took no weighted-class op in
+cycles t - 16 to t - 1. In cycle t + 1 every request of the bank that is
+ready in the weighted class with set S and is not at the bank input is
+then flagged. While the weighted class takes ops, its passes flag R, and
+an urgent take does not. The flag is set whether or not a reservation
+stands, and it stays until R holds the reservation or is no longer ready in
+the weighted class. When no
 reservation stands, the bank reserves the set of the flagged request that
 comes first in entry order after the last holder, so reservations go round
 the flagged requests in turn. A reservation starts two cycles after the
@@ -947,11 +951,27 @@ of S that a late reservation holds therefore waits behind R's one op and
 the op of S presented when the reservation became late, much as it can
 wait behind any op of S that another partition has taken.
 
-A reserved write can be loaded only with the write slot (section 5.3). In
-a cycle after one in which an urgent write of another bank waited at its
-bank input or asked for the slot, a reservation held by a write holds
-nothing, so that a write that cannot be loaded keeps neither S nor the
-weighted class of its bank.
+A weighted write can be loaded only with the write slot (section 5.3). The
+slot is closed to the weighted writes of a bank in every cycle after one in
+which an urgent write of another bank was at its bank input. While the slot
+is closed, the weighted class passes over the writes of the bank, and a
+reservation held by a write holds nothing, so a write that cannot be loaded
+keeps neither S nor the weighted class of its bank. A weighted write
+picked before the slot closed is not loaded without the slot, and its bank
+then loads nothing from that pick.
+
+Urgent writes alone could keep the slot closed indefinitely, so a waiting
+weighted write claims it. When the slot has been closed to bank b through
+16 consecutive cycles, in each of which a weighted write of b was ready in
+the cycle before, b claims the slot from the second cycle after them. While
+the claim stands, no other bank loads a write, a write already waiting at
+another bank input keeps the slot until it is taken, and b may load a write
+once no write waits at a bank input. The claim ends in the cycle after a
+write of b is taken, or after a cycle in which no weighted write of b was
+ready. One bank claims at a time, and of banks that become due in the same
+cycle the lowest-numbered claims first. A weighted write W of b that waits
+while urgent writes of other banks keep coming is therefore loaded in the
+first claim in which it comes first in the weighted order of b.
 
 After the reservation is set, at most one op of another partition to S is
 taken, the one already picked or at the bank input, and S leaves the window
@@ -973,8 +993,9 @@ is the sum of these.
   is free at most six cycles after that op is taken (section 5.3).
 * Once R holds the reservation and S has been out of the window and off the
   bank input in one cycle, the bank takes at most one op picked in the
-  weighted class before R. This bound also holds for a partition with older requests in
-  the bank, and for a write R while the reservation holds.
+  weighted class before R. This bound also holds for a partition with
+  older requests in the bank, and for a write R while the reservation
+  holds.
 * Counted from the cycle R is ready, and while no other request of the bank
   is flagged or holds the reservation and no urgent lookup of S is taken,
   the bank takes at most 2N + 16 weighted-class ops of other partitions
@@ -1029,8 +1050,9 @@ Four cases depart from this order:
   or, as a write, the write slot.
 * A group winner whose set has entered the window, is the set of the op
   just loaded or has been reserved for another partition since the request
-  table judged it is skipped at the pick and hides the rest of its group for
-  that cycle, so a younger request of a partition can be loaded then. A
+  table judged it, or a write to which the write slot has closed since
+  then, is skipped at the pick and hides the rest of its group for that
+  cycle, so a younger request of a partition can be loaded then. A
   woken request that stands back for a request whose set is in the window
   or reserved is hidden in the same way.
 * The request table sees a class change one cycle after the pick (section
@@ -1148,8 +1170,9 @@ later of the AW and W handshakes.
 * Every older urgent lookup of b is taken at the bank input no later than
   two cycles after L's handshake.
 * For a write L, no urgent write of another bank waits at its bank input
-  between L's handshake and its dispatch, because one write is dispatched
-  per cycle over all banks.
+  and no other bank claims the write slot (section 7.1) between L's
+  handshake and its dispatch, because one write is dispatched per cycle
+  over all banks.
 * No other urgent lookup of L's set is taken at the bank input from 24
   cycles before L's handshake until L is taken.
 * No mask commit hold that began before cycle 3 is in force in cycle 3.
