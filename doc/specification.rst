@@ -967,8 +967,8 @@ the cycle before, b claims the slot from the second cycle after them. While
 the claim stands, no other bank loads a write, a write already waiting at
 another bank input keeps the slot until it is taken, and b may load a write
 once no write waits at a bank input. The claim ends in the cycle after a
-write of b is taken, or after a cycle in which no weighted write of b was
-ready. One bank claims at a time, and of banks that become due in the same
+write of b is taken, or in the second cycle after one in which no weighted
+write of b was ready. One bank claims at a time, and of banks that become due in the same
 cycle the lowest-numbered claims first. A weighted write W of b that waits
 while urgent writes of other banks keep coming is therefore loaded in the
 first claim in which it comes first in the weighted order of b.
