@@ -964,9 +964,9 @@ Urgent writes alone could keep the slot closed indefinitely, so a waiting
 weighted write claims it. When the slot has been closed to bank b through
 16 consecutive cycles, in each of which a weighted write of b was ready in
 the cycle before, b claims the slot from the second cycle after them. While
-the claim stands, no other bank loads a write, a write already waiting at
-another bank input keeps the slot until it is taken, and b may load a write
-once no write waits at a bank input. The claim ends in the cycle after a
+the claim stands, another bank loads a write only in place of one waiting
+at its input, a write waiting at another bank input keeps the slot until it
+is taken, and b may load a write once no write waits at a bank input. The claim ends in the cycle after a
 write of b is taken, or in the second cycle after one in which no weighted
 write of b was ready. One bank claims at a time, and of banks that become due in the same
 cycle the lowest-numbered claims first. A weighted write W of b that waits

@@ -59,6 +59,8 @@ module hw_l2_admit_chk #(
     input logic [              NUM_BANKS*6-1:0] reserve_partition,
     input logic [          NUM_BANKS*SET_W-1:0] reserve_set,
     input logic [              REQ_ENTRIES-1:0] reserve_flag,
+    // Write slot claims
+    input logic [                NUM_BANKS-1:0] write_claim,
     input logic [  NUM_PARTITIONS*WEIGHT_W-1:0] weight
 );
 
@@ -121,6 +123,24 @@ module hw_l2_admit_chk #(
     a_init :
     assert property (@(posedge clk) disable iff (rules_off) m_op_valid[b] |-> $past(cfg_init_done))
     else $error("admit: bank %0d dispatch before initialization", b);
+
+    // While another bank claims the write slot, a write is loaded only in
+    // place of one that waits at the input
+    logic claim_other_q;
+    logic write_waits_q;
+    always_ff @(posedge clk) begin
+      claim_other_q <= |(write_claim & ~(NUM_BANKS'(1) << b));
+      write_waits_q <= op_write[b] && !taken[b];
+    end
+
+    a_claim_holds_writes :
+    assert property (@(posedge clk) disable iff (rules_off)
+        !(pick_q[b] && op_write[b] && claim_other_q && !write_waits_q))
+    else $error("admit: bank %0d loaded a write while another bank claimed the write slot", b);
+
+    c_claim_served :
+    cover property (@(posedge clk) disable iff (rules_off)
+        write_claim[b] && taken[b] && op_write[b] && !m_op_urgent[b]);
   end
 
   a_one_write :
@@ -776,5 +796,6 @@ bind hw_l2_admit hw_l2_admit_chk #(
     .reserve_partition(reserve_partition_reg),
     .reserve_set      (reserve_set_reg),
     .reserve_flag     (entry_watch),
+    .write_claim      (write_claim_reg),
     .weight           (weight_reg)
 );
