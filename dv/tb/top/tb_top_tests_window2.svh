@@ -194,8 +194,11 @@ endfunction
 // to REQ_ENTRIES - 1 reservations of other requests, 36 cycles each as in
 // top_window_urgent, can stand before its own, which lasts up to 35 cycles,
 // and its B follows its pick as an R beat does (section 13.2), plus a cycle
-// for the data write. Section 7.1 states no wait for the write slot, so none
-// is added.
+// for the data write. W is the only weighted write of bank 0, so one claim
+// of the write slot serves it. The claim starts 18 cycles after the slot
+// closed, and the urgent write already at the input of bank 1 is taken
+// within the three cycles an op can hold that input (section 5.3), which
+// adds 21 cycles.
 //
 // B is held to the bound of top_window_lone, 4N + 43 cycles with N = 10
 // (partitions 3, 5 and 7), plus a cycle because W's op can hold the bank
@@ -207,6 +210,7 @@ localparam int WRITE_SLOT_W        = 120;
 localparam int WRITE_SLOT_B        = 121;
 localparam int WRITE_SLOT_URGENT   = 80;
 localparam int WRITE_ANSWER_CYCLES = ANSWER_CYCLES + 1;
+localparam int WRITE_CLAIM_CYCLES  = 21;
 
 task automatic test_window_write_slot();
   /*verilator no_inline_task*/
@@ -267,7 +271,7 @@ task automatic test_window_write_slot();
   // Bounds
   weights   = 10;
   bound_w   = PICK_CYCLES + 2 * (weights + 1) + (REQ_ENTRIES - 1) * (RESERVATION_CYCLES + 1) +
-      RESERVATION_CYCLES + WRITE_ANSWER_CYCLES;
+      RESERVATION_CYCLES + WRITE_CLAIM_CYCLES + WRITE_ANSWER_CYCLES;
   bound_b   = 4 * weights + 43 + 1;
   ops_b     = 2 * weights + 16 + 9;
   bound_gap = bound_w + bound_b;
