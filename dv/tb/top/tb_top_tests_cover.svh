@@ -325,10 +325,15 @@ endfunction
 // Partition p (one way) writes part of b, reads b past its target list and
 // then misses on c in the same set, which supersedes b's MSHR. The superseded
 // MSHR hands its dirty line to the WBB, and the reads waiting on it are
-// released onto that full entry, each a forwarding read. Around that time q
+// released onto that full entry, each a forwarding read. Among those reads q
 // reads lines that a bypass partition left in full WBB entries, each a WBB
-// copy. Memory holds every AW, so no entry leaves during a round, and the
-// copy lookups are moved one cycle later each round to sweep the collision.
+// copy. Memory holds every AW, so no entry leaves during a round.
+//
+// A copy request can meet a forward only while it waits behind an earlier
+// copy, and where a burst of copy lookups pushes the released reads depends
+// on the bank's pick. Each round therefore sends a burst of two to four copy
+// lookups at an offset from the first forward, and the remaining copies once
+// the burst has drained. Offset and burst length together sweep the collision.
 task automatic test_wbb_forward_copy();
   /*verilator no_inline_task*/
   int                 p;
@@ -338,6 +343,7 @@ task automatic test_wbb_forward_copy();
   int                 waiting;
   int                 copies;
   int                 rounds;
+  int unsigned        waited;
   logic        [63:0] b_line;
   logic        [63:0] c_line;
   logic        [63:0] copy_lines[$];
@@ -351,7 +357,7 @@ task automatic test_wbb_forward_copy();
   latency = int'(plusarg_int("latency", 120));
   waiting = int'(plusarg_int("waiting", 5));
   copies  = int'(plusarg_int("copies", 4));
-  rounds  = int'(plusarg_int("rounds", 32));
+  rounds  = int'(plusarg_int("rounds", 36));
   wait_init_done();
   set_shadow(p, way_bit(0));
   set_shadow(q, ALL_WAYS << (NUM_WAYS / 2));
@@ -361,9 +367,12 @@ task automatic test_wbb_forward_copy();
 
   for (int n = 0; n < rounds; n++) begin
     int set;
+    int burst;
     int offset;
     set    = 1 + n % (SETS_PER_BANK - 1);
-    offset = n % 32;
+    burst  = 2 + n % 3;
+    offset = n / 3 % 12;
+    if (burst > copies) burst = copies;
     b_line = line_addr(0, set, part_tag(p, 2000 + n));
     c_line = line_addr(0, set, part_tag(p, 3000 + n));
     copy_lines.delete();
@@ -389,9 +398,18 @@ task automatic test_wbb_forward_copy();
     read_req(5, 80, c_line, p);
     while (reads_of(b_line) == prior) @(posedge clk);
 
-    // Copy lookups timed against the release of b's readers
-    wait_cycles(latency - 10 + offset);
-    for (int k = 0; k < copies; k++) read_req(6, 96 + k, copy_lines[k], q);
+    // Copy lookups timed from the first forward of b
+    waited = 0;
+    while (u_dut.g_bank[0].u_bank.m_forward_valid !== 1'b1 && waited < latency + 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(u_dut.g_bank[0].u_bank.m_forward_valid === 1'b1,
+          "no forwarding read of b after its fill");
+    wait_cycles(offset);
+    for (int k = 0; k < burst; k++) read_req(6, 96 + k, copy_lines[k], q);
+    drain_core(6, 5000);
+    for (int k = burst; k < copies; k++) read_req(6, 96 + k, copy_lines[k], q);
     drain_core(6, 5000);
     for (int k = 0; k < copies; k++)
       expect_reads(copy_lines[k], copy_reads[k], 0, "read of a line held in a full WBB entry");
