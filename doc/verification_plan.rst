@@ -138,6 +138,26 @@ of its partition in the bank.
 |                              | keep four hits of q + 1 to its own set   |                                          |
 |                              | S + 1 outstanding                        |                                          |
 +------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_window_urgent_*``    | partition A keeps six hits of set SA     | R is taken within the bounds of the set  |
+|                              | outstanding, H twelve hits of other sets | reservation of section 7.1, and the      |
+|                              | and the latency-class partition L four   | streams of A and H keep being taken      |
+|                              | hits of set SU, and a lone weighted read |                                          |
+|                              | R of another partition to SU, at four    |                                          |
+|                              | banks and 64 partitions and at one bank  |                                          |
+|                              | and 8 partitions. The ``_alone`` forms   |                                          |
+|                              | run L's stream only, and ``_gap`` spaces |                                          |
+|                              | the rounds                               |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
+| ``admit_write_slot_*``       | bank 1 is held while an urgent write of  | the reads behind W are taken within 100  |
+|                              | partition 6 waits at its input, and a    | cycles of their arrival, and W within    |
+|                              | weighted write W of partition 7 and      | 100 cycles of the end of the hold, or of |
+|                              | reads of partitions 7 and 4 arrive at    | its arrival in the ``_stream`` forms     |
+|                              | bank 0, at four banks and 64 partitions  | (write slot claim of section 7.1)        |
+|                              | and at two banks and 8 partitions. The   |                                          |
+|                              | ``_stream`` forms let bank 1 take an op  |                                          |
+|                              | in one cycle of three while partition 6  |                                          |
+|                              | keeps urgent writes coming               |                                          |
++------------------------------+------------------------------------------+------------------------------------------+
 
 The testbench does not follow the pool turn of Specification section 7.3.
 A retried request that needs the pool is therefore not judged eligible
@@ -425,12 +445,12 @@ array from its write ports.
 | ``hw_l2_apb_chk``      | APB            | access phases, PSLVERR cases, no PREADY in reset                     |
 +------------------------+----------------+----------------------------------------------------------------------+
 | ``hw_l2_memport_chk``  | memory port    | fixed fields, each candidate issued once, no valid or ready in reset |
-|                        |                | owed AR turns raised by an excess write or a refund up to 15,        |
-|                        |                | lowered only by a turn passed over, never below 0, excess hold set   |
-|                        |                | exactly as the hold and turn rule gives, no excess pick or issue     |
-|                        |                | while it is set, each excess pick the next requester after the last  |
-|                        |                | excess winner not replaced, and a refund of exactly the turns paid   |
-|                        |                | by a replaced pick                                                   |
+|                        |                | owed AR turns raised by an excess write, an uncontested excess read  |
+|                        |                | or a refund up to 15, lowered only by a turn passed over, never      |
+|                        |                | below 0, excess hold set exactly as the hold and turn rule gives, no |
+|                        |                | excess pick or issue while it is set, each excess pick the next      |
+|                        |                | requester after the last excess winner not replaced, and a refund of |
+|                        |                | exactly the turns paid by a replaced pick                            |
 +------------------------+----------------+----------------------------------------------------------------------+
 | placement              | bank           | every tag write that installs a line with owner p writes a way of    |
 |                        |                | p's live mask in that cycle                                          |
@@ -831,6 +851,19 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 |                                      |         | and 43 reads of partitions 3 and 5). Both forms run at the    |
 |                                      |         | builds of ``top_window_lone*``, and every stream read must    |
 |                                      |         | hit                                                           |
++--------------------------------------+---------+---------------------------------------------------------------+
+| ``top_window_write_slot*``           | DR-97   | partition 6 (``LATENCY`` 1) keeps 16 full-line writes to      |
+|                                      |         | resident lines of bank 1 outstanding, partitions 3 and 5 run  |
+|                                      |         | the streams of ``top_window_urgent_two`` on bank 0, and in    |
+|                                      |         | each of four rounds partition 7 writes a resident line W of   |
+|                                      |         | set S of bank 0 and partition 4 reads a resident line B of S. |
+|                                      |         | W must be answered within the reservation bounds of           |
+|                                      |         | specification section 7.1 and the write slot claim (4,660     |
+|                                      |         | cycles), B within 84 cycles plus W's bound when W still waits |
+|                                      |         | at B's handshake, and every stream of bank 0 must answer a    |
+|                                      |         | read in every span of 4,744 cycles. It runs at the default    |
+|                                      |         | build and at two banks with 64 sets. One bank has no other    |
+|                                      |         | bank to hold the write slot, so the case is not formed there  |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_monitor_curve_*``              |         | loops, Zipf reuse and streams, each group bound to its own    |
 |                                      |         | partition, at the default build and at both ends of           |
@@ -2004,7 +2037,7 @@ sampling, ``top_response_buffer_full``, whose cover point cannot be reached
 as written, ``top_release_matrix``, which no longer reaches two of its
 corners since the revision that joined the admission, share-hold and
 output-register changes, and ``top_hit_throughput_weighted_b1``, whose
-eight weighted partitions at one bank get 0.886 lines per cycle against
+eight weighted partitions at one bank get 0.885 lines per cycle against
 the 0.9 of hits spread over the banks, which it is held to for want of a
 one-bank figure.
 
