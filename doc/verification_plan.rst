@@ -887,8 +887,9 @@ Highworth-L2 Protocol Models becomes one more directed test, named
 | ``top_wbb_forward_copy``             |         | a one-way partition's dirty miss superseded with readers past |
 |                                      |         | its target list, so that they are forwarded from the WBB,     |
 |                                      |         | while another partition misses on lines that a bypass         |
-|                                      |         | partition left in full WBB entries, one cycle later each      |
-|                                      |         | round                                                         |
+|                                      |         | partition left in full WBB entries, in bursts of two to four  |
+|                                      |         | lookups sent 0 to 11 cycles after the first forward of each   |
+|                                      |         | round, 36 rounds                                              |
 +--------------------------------------+---------+---------------------------------------------------------------+
 | ``top_ecc_paths``                    |         | single and double-bit errors under a partial-write merge, a   |
 |                                      |         | victim copy and a victim write-back, error counts after each  |
