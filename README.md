@@ -112,9 +112,11 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 | Latency-class hits, other partitions saturating every bank, 99th percentile | 16 cycles | 15 cycles over 10,017 hits; 17 at two banks (missed, see known issues) | `make test` (`top_latency_class`, `top_latency_class_b2`) |
 | Miss streams at 64, 128, 256 and 1,024-byte strides, clean victims, memory port busy | 85% | 86.6%, 86.4%, 86.3%, 85.6% | `make test` (`top_miss_stride_*_clean`) |
 | The same streams with dirty victims, R plus W beats per cycle | 85% | 100.0% at every stride, the regulator's cap at its reset shares | `make test` (`top_miss_stride_*_dirty`) |
-| Miss within its partition's reserved minimum, handshake to MSHR entry | 16 cycles | worst 13 cycles, 12 with fills and quota pressure, 12 with every bank saturated and a streaming tenant holding the spare MSHRs; with every condition of the specification judged from port events under a latency-class and a streaming tenant, 234 of 300 misses qualify and the slowest enters in 13 cycles | `make test` (`top_min_entry`, `top_min_entry_stress`, `top_min_entry_loaded`, `top_min_entry_bound`) |
-| Bandwidth shares, memory oversubscribed, worst 8,192-cycle window against the expected share | 5% | 0.5% (90/10, DR-12), 0.1% (two partitions, one line every 3 cycles), 1.2% (two, dirty victims, every 5 cycles), 0.2% (four, every 2 cycles, writes), 0.5% (four, MIN below MAX), 0.4% (four, every 5 cycles, mixed), 0.6% (eight, every 5 cycles), 4.8% (eight, every 2 cycles), 4.3% (eight, writes, every 3 cycles), 4.5% (eight, one partition alone and then joined, after the join), 0.2% (two, partial-write misses over dirty lines, every 3 cycles), 1.7% (the same with four WBB entries a bank), 0.3% (the same with shared sets), 3.2% and 2.5% (a reader at MIN 192 beside a MIN 0 partition that half writes in bypass mode, on a memory that takes AR first and one that draws AR or AW), 1.0% (the same beside a MIN 1 partition, AR first); six cases missed, see known issues | `make test` (`top_share_*`) |
+| Miss within its partition's reserved minimum, handshake to MSHR entry | 16 cycles | worst 13 cycles, 12 with fills and quota pressure, 12 with every bank saturated and a streaming tenant holding the spare MSHRs; with every condition of the specification judged from port events under a latency-class and a streaming tenant, 260 of 300 misses qualify and the slowest enters in 13 cycles | `make test` (`top_min_entry`, `top_min_entry_stress`, `top_min_entry_loaded`, `top_min_entry_bound`) |
+| Bandwidth shares, memory oversubscribed, worst 8,192-cycle window against the expected share | 5% | 0.5% (90/10, DR-12), 0.1% (two partitions, one line every 3 cycles), 1.2% (two, dirty victims, every 5 cycles), 0.2% (four, every 2 cycles, writes), 0.5% (four, MIN below MAX), 0.4% (four, every 5 cycles, mixed), 0.6% (eight, every 5 cycles), 1.2% (eight, writes, every 3 cycles), 4.3% (eight, one partition alone and then joined, after the join), 0.2% (two, partial-write misses over dirty lines, every 3 cycles), 1.7% (the same with four WBB entries a bank), 0.3% (the same with shared sets), 3.2% and 2.5% (a reader at MIN 192 beside a MIN 0 partition that half writes in bypass mode, on a memory that takes AR first and one that draws AR or AW), 1.0% (the same beside a MIN 1 partition, AR first), 4.9% (a MIN 0 partition beside one at MIN 192, partial-write misses in shared sets, on a memory that draws AR or AW); seven cases missed, among them eight partitions at one line every two cycles (5.2%), see known issues | `make test` (`top_share_*`) |
 | Lone weighted read beside another partition's stream of its set, AR handshake to first R beat | the bound of specification section 7.1, 79 cycles in this case | worst 26 cycles over 12 reads at three builds; 68 with its partition's own hits to other sets outstanding; 55 with two partitions streaming the set | `make test` (`top_window_lone*`) |
+| Weighted read beside a latency-class stream of its set, AR handshake to first R beat | the late reservation of specification section 7.1, 50 cycles in this case; with two partitions streaming another set, the reservation bound of 5,567 cycles | worst 37 cycles at three builds; 69 with the other set's streams, whose lone read B waits at most 30 cycles against 96 | `make test` (`top_window_urgent*`) |
+| Weighted write beside another bank's latency-class writes, AW handshake to B | the reservation bounds and write slot claim of specification section 7.1, 4,660 cycles in this case | worst 34 cycles at two builds, with a read of its set answered within 41 cycles against 84 | `make test` (`top_window_write_slot*`) |
 | Monitor miss curves against the full-cache LRU figure, every way count with 1,000 misses | 10% | 0.0% for loops, Zipf reuse and streams at 1 in 128, 16 and 4 sampling, with traffic that repeats every set; 33.2% worst with Zipf reuse over lines on random sets at 1 in 128 (missed, see known issues) | `make test` (`top_monitor_curve_*`) |
 | Address-range clean with other partitions' reserved minima holding every miss slot | | done in 811 cycles | `make test` (`top_clean_min_hold`) |
 | Memory port alone, 64 MSHRs recycling, 128-cycle latency | | 88.9% busy | `make test` (`memport_busy_b4_p64`) |
@@ -232,13 +234,14 @@ and left open.
 - Gate-level runs of the full top (`make gate`): not run at this revision. At revision cfdcc51 the flat netlist at the layout build leaves reset with every control output known, but its `top_smoke` run was stopped unfinished, so no top-level test has passed on this revision's netlist. The last netlist to pass `top_smoke` (seed 1) is of an earlier revision. The netlist is at the layout build rather than the default build that `make synth` times, and its `top_smoke` run takes about 43 minutes and 11.8 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
 - Timing of the full top: it now keeps the 235 ps margin by 32 ps (`make synth`, one run at revision 47c7f4c, 1,403,225 cells), after the pick ages the held rank before its load select, keeps the held partition one-hot and applies the take's base check after the order. Its latest path runs inside ingress (`u_b_pick.last_entry_reg` to `r_id_reg`). Admission alone keeps +41 ps. The memory port was synthesized alone only by its own change (+11.9 ps at 5ded4d4). Only the function name of the excess pick changed after the admission layout and the full-top run.
 - Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 27 ps and the memory port by 8.3 ps.
-- `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles and is listed in `dv/known_failures.txt`.
-- Bandwidth shares: six cases miss 5% and are listed in `dv/known_failures.txt`. 64 partitions with one streaming tenant (`top_share_64p_stream`, 19.9%): the 2/256 partitions get up to 35 lines of a window against about 29, and one line is 3.4% of such a partition's window. A partition that wrote alone and then reads (`top_share_owed_turns`, 6.4%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. In the memory port alone, on a memory that takes AR and AW in one cycle, a reader at MIN 192 beside a MIN 0 partition that half reads and half writes gets 77.0% to 78.0% against 87.5% (`memport_hold_split_mixed`): the reader has no read candidate in 12% of the cycles, and the other partition's excess fills them. With that partition at MIN 1 and the whole block on a memory that draws AR or AW, it gets 5.8% to 8.8% above its share (`top_share_min1_writer_random`), because the excess turns of section 8.3 lapse while the reader's minimum bucket reads as excess (DR-87). Two partitions at 192 and 64 whose partial-write misses share their sets, with four WBB entries a bank and bank and set drawn at random (`top_share_2p_write_backs_shared_wbb4`, B 19.1% above its share): A's requests pile up in partition-and-set chains behind lookups retried for want of an MSHR, so two of the banks see few of A's misses and the free entries go to B; the same sets in a fixed order give B 4.0% to 5.7% above at the revision before the pool turn. With four WBB entries and sets of their own (`top_share_2p_write_backs_wbb4`, 1.7%) the port carries about 2,360 lines a window against 2,730, because every entry of a bank is reserved or waits for its B while fills wait; the grant order of section 7.7 keeps the shares but not the rate. `top_share_8p_rate2` (seed 137) fails at 5.2%, where it passed at 4.7% before the admission merge 5f89e20, and the memory port of the revision before its excess turns gives the same 5.2%. `top_share_8p_rate3_write` passes at 4.3% and `top_share_8p_join` at 4.3%, close to the target. The forced-line charging fault of DR-59 did not show at the default build in `top_share_2p_write_backs` or its shared-set form, so no default-build top-level test fails without that fix; `memport_forced_min0` does.
+- `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles at its seed and at seed 3 (16 at seeds 1 and 2), and is listed in `dv/known_failures.txt`.
+- Bandwidth shares: seven cases miss 5% and are listed in `dv/known_failures.txt`. 64 partitions with one streaming tenant (`top_share_64p_stream`, 16.6%): the 2/256 partitions get up to 35 lines of a window against about 29, and one line is 3.4% of such a partition's window. A partition that wrote alone and then reads (`top_share_owed_turns`, 6.4%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. In the memory port alone, on a memory that takes AR and AW in one cycle, a reader at MIN 192 beside a MIN 0 partition that half reads and half writes gets 77.0% to 78.0% against 87.5% (`memport_hold_split_mixed`): the reader has no read candidate in 12% of the cycles, and the other partition's excess fills them. Two partitions at 192 and 64 whose partial-write misses share their sets, with four WBB entries a bank and bank and set drawn at random (`top_share_2p_write_backs_shared_wbb4`, B 17.4% above its share): A's requests pile up in partition-and-set chains behind lookups retried for want of an MSHR, so two of the banks see few of A's misses and the free entries go to B; the same sets in a fixed order give B 4.0% to 5.7% above at the revision before the pool turn. With four WBB entries and sets of their own (`top_share_2p_write_backs_wbb4`, 1.7%) the port carries about 2,360 lines a window against 2,730, because every entry of a bank is reserved or waits for its B while fills wait; the grant order of section 7.7 keeps the shares but not the rate. Eight partitions at MIN equal to MAX, 56 down to 18, on a memory that takes one line every two cycles (`top_share_8p_rate2`, 5.2%) passed at 4.7% until the due reservation of section 7.1 came to stop the weighted class of a bank until its reserved request is taken; the partitions have no read candidate in 55% to 77% of the cycles while their requests wait inside, so the large share's bucket tops out and its refill is split equally. `top_share_8p_join` passes at 4.3% and `top_share_min0_write_backs` at 4.9% (seed 260), close to the target. The forced-line charging fault of DR-59 did not show at the default build in `top_share_2p_write_backs` or its shared-set form, so no default-build top-level test fails without that fix; `memport_forced_min0` does.
 - The share hold (Specification, section 7.6) was changed after its design review, and the changed rule was not reviewed again. A partition refused a grant for its own reason (at its `PART_MSHR.MAX`) still counts as having demand and can keep the last quarter of nearly full banks from the others, priority by whole lines owed favours large shares, and no test runs a lightly loaded partition beside a guaranteed one. Minima that reserve every MSHR of a bank hang requests of other partitions that share an AXI ID with a partition that has no minimum (DR-46), which is documented and not refused by the registers. A lowered maximum's first cycle in force is not defined (DR-50).
-- Set reservation (Specification, section 7.1): an urgent take of a set now flags the weighted requests of that set, a reservation holds the urgent lookups of its set once it is late (from its 16th cycle), and a due reservation is served ahead of the bank's weighted class. An urgent lookup of a late-reserved set waits behind the reserved request, which still yields to urgent lookups of other sets (DR-96). A weighted write never gets the write slot while urgent writes of another bank queue, and the weighted class of its bank then stops (DR-97, open, no test). The reserved-minimum bound of section 7.4 now also needs L's set to be free of a late reservation. `top_min_entry_bound` misses its own load check (the tenant holds 9 reads in a bank against 10) and is listed in `dv/known_failures.txt`.
-- Excess split (Specification, section 8.3): a partition at MIN 0 beside one at MIN 192, both with partial-write misses in shared sets, stays within 5% of its share on a memory that draws AR or AW (`top_share_min0_write_backs`, worst 4.9% at seed 260). On a memory that takes AR first it gets about twice its expected bytes and the MIN 192 partition 15% to 17% less, because excess reads keep back the writes that the other partition's fills wait on (DR-105, no registered test). With no partition at a minimum the channels are picked independently (DR-100), and `memport_hold_split_mixed` is worse (G 74.5% to 77.2%, DR-101).
-- Admission: a retried miss can be starved by its own partition's younger hits, which take every returned grant first (DR-53), and a partition below its minimum makes all its lookups urgent, which can hold back latency-class and non-urgent requests of the bank (DR-54). Neither is fixed or has a test. A weighted request that a take passes over while its set is in the window reserves that set in its bank (DR-68, `admit_window_lone_*`). The bound of section 7.1 of the specification holds only while no urgent lookup, fill or walker op of the set is taken and the request's partition has no older request in the bank. Each departure of section 7.1 that hides the request's group of 16 can add a round of the round-robin, and a bank holds one reservation at a time, which the flagged requests take in turn, so a request can wait for up to `REQ_ENTRIES` - 1 other reservations. No test builds that wait or a weight written while a request waits. Two faults of the reservation found in its design review are open: a latency-class partition that takes the reserved set just before each pick at which the holder's partition comes first keeps the reservation with that holder, so another flagged request never gets it (DR-91), and a partition whose second miss to a set is released while its first is still in the window flags itself, so the bound counted from the cycle the request is ready does not apply to that form (DR-92). Retried requests that need the pool take turns in each bank (DR-67), which bounds their wait behind other partitions in turns rather than cycles, and the admission testbench does not follow the turn, so its order checks skip such a request while the pool is below two.
-- Admission order: every admission test now runs the order checks of section 7.1. The weighted class keeps two orders, for the current pointer and the next partition, and still idles one cycle when the pointer moves on by more than one partition or when the second order's winner is the op at the bank input. Four departures are stated in section 7.1 (a group winner blocked by the window hides its group for one cycle, a partition that leaves the urgent class is in neither class for one pick, a held op stays while the replacing write has no write slot, a reserved op at the input is replaced only by an urgent lookup), and the testbench excuses them over windows of two to four cycles, which could hide a real fault inside them. It excuses in the same way a held op that stays while a woken retried request without a grant stands in a group of 16 beside a ready request. Eight weighted partitions at one bank take 0.886 lines per cycle (`top_hit_throughput_weighted_b1`), against the 0.9 that the requirements set for hits spread over the banks, and the test is listed in `dv/known_failures.txt`.
+- Set reservation (Specification, section 7.1): an urgent take of a set flags the weighted requests of that set once the bank has taken no weighted-class op for 16 cycles, a reservation holds the urgent lookups of its set once it is late (from its 16th cycle), and a due reservation is served ahead of the bank's weighted class. An urgent lookup of a late-reserved set waits behind the reserved request, which still yields to urgent lookups of other sets (DR-96). A due reservation stops the weighted class of its bank even while its holder cannot be taken for another reason, which lowers the supply of misses (`top_share_8p_rate2`). The reserved-minimum bound of section 7.4 also needs L's set to be free of a late reservation, and a write's bound needs no other bank to claim the write slot. `top_min_entry_bound` passes with the tenant at exactly the 10 reads in a bank that its load check asks for, so that check is close to its limit.
+- Write slot (Specification, section 7.1): a weighted write is passed over while an urgent write of another bank holds the write slot, and after 16 such cycles its bank claims the slot, so urgent writes of other banks wait for it (DR-111). The top-level reserved-minimum checker does not model the claim.
+- Excess split (Specification, section 8.3): a partition at MIN 0 beside one at MIN 192, both with partial-write misses in shared sets, stays within 5% of its share on a memory that draws AR or AW (`top_share_min0_write_backs`, worst 4.9% at seed 260). On a memory that takes AR first it gets about twice its expected bytes and the MIN 192 partition 15% to 17% less, because excess reads keep back the writes that the other partition's fills wait on (DR-105, `top_share_min0_write_backs_ar_first`, listed). With no partition at a minimum the channels are picked independently (DR-100), and `memport_hold_split_mixed` is worse (G 74.5% to 77.2%, DR-101).
+- Admission: a retried miss can be starved by its own partition's younger hits, which take every returned grant first (DR-53), and a partition below its minimum makes all its lookups urgent, which can hold back latency-class and non-urgent requests of the bank (DR-54). Neither is fixed or has a test. A weighted request that a take passes over while its set is in the window reserves that set in its bank (DR-68, `admit_window_lone_*`). The bound of section 7.1 of the specification holds only while no urgent lookup, fill or walker op of the set is taken and the request's partition has no older request in the bank. Each departure of section 7.1 that hides the request's group of 16 can add a round of the round-robin, and a bank holds one reservation at a time, which the flagged requests take in turn, so a request can wait for up to `REQ_ENTRIES` - 1 other reservations. No test builds that wait or a weight written while a request waits. Retried requests that need the pool take turns in each bank (DR-67), which bounds their wait behind other partitions in turns rather than cycles, and the admission testbench does not follow the turn, so its order checks skip such a request while the pool is below two.
+- Admission order: every admission test now runs the order checks of section 7.1. The weighted class keeps two orders, for the current pointer and the next partition, and still idles one cycle when the pointer moves on by more than one partition or when the second order's winner is the op at the bank input. Four departures are stated in section 7.1 (a group winner blocked by the window hides its group for one cycle, a partition that leaves the urgent class is in neither class for one pick, a held op stays while the replacing write has no write slot, a reserved op at the input is replaced only by an urgent lookup), and the testbench excuses them over windows of two to four cycles, which could hide a real fault inside them. It excuses in the same way a held op that stays while a woken retried request without a grant stands in a group of 16 beside a ready request. Eight weighted partitions at one bank take 0.885 lines per cycle (`top_hit_throughput_weighted_b1`), against the 0.9 that the requirements set for hits spread over the banks, and the test is listed in `dv/known_failures.txt`.
 - The share unit's owed count O_p departs from the minimum bucket after a forced line taken from a bucket below one line, by up to four lines until the refill repays the debt (Specification, section 7.6, DR-62). An exact signed count was built and made four share tests worse, so it is not used. The excess hold of section 8.3 (no excess pick or issue while an unforced guaranteed line of the other channel is in AxVALID) costs 2.1% to 4.2% of the port's lines on a memory that takes AR and AW in one cycle, and while partitions with and without a minimum, or a guaranteed and an excess partition, both have candidates, the excess turns between the channels let a channel idle while the other has the turn (DR-77, DR-87). The equal split is still missed in the memory port test `memport_hold_split_mixed` (DR-78). The read-wait bound of section 8.5 holds only while the requester's forced lines stay below its share of the issues (DR-61), and no test covers DR-61 or DR-63.
 - The write-back entry grant order of section 7.7 of the specification and the pool turn of section 7.3 were not reviewed after they were built. Under the grant order a fill of a partition with `PART_BW.MIN` 0 takes a free entry only when no owed fill of its bank has been left waiting for 16 cycles, and otherwise waits for a forced drain; no test measures that wait. A pool turn ends whenever its partition is at its maximum or held by the share hold, so a partition whose hold keeps toggling can lose its turns.
 - Maintenance completion under traffic: at 16 sets with random traffic, two of six seeds of a scratch run took about 60,000 cycles to complete a clean, because marked MSHRs with high numbers wait long for fill reservations while the WBB is full and the fill grant favours the lowest MSHR. The design before the walk-end mark fix shows the same timing at those seeds.
