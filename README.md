@@ -78,14 +78,12 @@ work over `JOBS` processes, which is `nproc` unless set. The tools each
 target uses, with their versions, are listed in `tools/README.rst`.
 
 A clean clone of this revision's RTL and tests ran `.ci/run`, which calls
-`make ci`, with an empty `HOME` in 40 minutes on this eight-core machine,
-while a gate-level run took one core and up to 12 GiB beside it for its
-first 31 minutes; an earlier revision took 30 minutes 32 seconds with no
-other load. The longest steps are the Verilator build of the default top
-and the planted-fault runs. From the processor time of each target, a
-machine with two cores is expected to take about 90 minutes, within CI's
-two-hour limit; that was not run. Each test and coverage build log ends
-with its wall-clock and processor seconds.
+`make ci`, with an empty `HOME` in 29 minutes on this eight-core machine,
+beside a layout run on two cores. The longest steps are the Verilator
+build of the default top and the planted-fault runs. From the processor
+time of each target, a machine with two cores is expected to take about 90
+minutes, within CI's two-hour limit; that was not run. Each test and
+coverage build log ends with its wall-clock and processor seconds.
 
 | Target | What it does | CI |
 |--------|--------------|----|
@@ -120,10 +118,10 @@ with the DDR model at a 128-cycle loaded latency where a latency matters.
 | Monitor miss curves against the full-cache LRU figure, every way count with 1,000 misses | 10% | 0.0% for loops, Zipf reuse and streams at 1 in 128, 16 and 4 sampling, with traffic that repeats every set; 33.2% worst with Zipf reuse over lines on random sets at 1 in 128 (missed, see known issues) | `make test` (`top_monitor_curve_*`) |
 | Address-range clean with other partitions' reserved minima holding every miss slot | | done in 811 cycles | `make test` (`top_clean_min_hold`) |
 | Memory port alone, 64 MSHRs recycling, 128-cycle latency | | 88.9% busy | `make test` (`memport_busy_b4_p64`) |
-| Unit and top-level tests | | at revision cfdcc51, before the tests of the set reservation and excess split were added (not run in full at this revision): 321 tests: 310 passed, 0 failed, 11 listed known failures (162 in the simulator and 148 in the Verilator coverage runs passed) | `make test`, `make coverage` |
-| Planted faults (deliberate test bugs), 36 over the eight units | | 36 in the table: 33 killed, 2 proved equivalent with eqy (M09, M38), 1 waived (M35, see known issues) | `make mutants` |
+| Unit and top-level tests | | 361 tests: 349 passed, 0 failed, 12 listed known failures (196 in the simulator and 153 in the Verilator coverage runs passed) | `make test`, `make coverage` |
+| Planted faults (deliberate test bugs), 36 over the eight units | | 36 in the table: 33 killed, each by a test that passes without its fault, 2 proved equivalent with eqy (M09, M38), 1 waived (M35, see known issues) | `make mutants` |
 | Formal properties of the formal build | | proved by PDR: allocator masks disjoint, miss-slot quotas and reserved grants, request table limits at the flags; by k-induction (depth 4): the pool count; bounded: whole-ingress table limits (10), ingress per-ID order with no loss or duplicate (11), bank placement and same-set window (16), exact occupancy (18), a miss below its reserved minimum entering an MSHR within the bound of the specification, over admission, one bank and its miss unit (24) | `make formal` |
-| Line and branch coverage of the RTL, cover points of the verification plan | 90%, every point | 99.7% of lines (3,977 of 3,989), 99.7% of branches (1,443 of 1,448), 38 of 42 cover-point rows (nine points listed as unhit, see known issues) | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the verification plan | 90%, every point | 99.6% of lines (4,075 of 4,091), 99.6% of branches (1,476 of 1,482), 38 of 42 cover-point rows (nine points listed as unhit, see known issues) | `make coverage` |
 | Message protocol model (two request entries, one set, two ways, three lines, two partitions, two MSHRs, one WBB entry) | | no error, 8,306,157 states | `make model` |
 | Bank pipeline protocol model, cycle by cycle | | no error, 3,561,672 states | `make model` |
 
