@@ -200,7 +200,7 @@ either corner.
 | `hw_l2_admit` | 8 partitions, 32 request-table entries | 47c7f4c | 94,265 | 119,219 | 0 | +215.4 ps | +37.2 ps | +1,097.0 ps | +8.4 ps | 0 | proved | `make pnr` |
 | `hw_l2_bank` (one bank) | layout | aef8400 | 54,513 | 117,712 | 15 | +116.7 ps | +42.2 ps | +914.4 ps | +3.6 ps | 0 | proved | `make pnr` |
 | `hw_l2_miss` (one bank) | 4 MSHRs, 4 WBB entries, 8 partitions, 32 request-table entries | c4ffc37 | 56,508 | 90,517 | 0 | +521.9 ps | +36.2 ps | +1,232.5 ps | +6.9 ps | 0 | proved | `make pnr` |
-| `hw_l2_memport` | layout | 7a76441 | 68,107 | 117,947 | 0 | +306.3 ps | +52.0 ps | +1,046.3 ps | +10.2 ps | 0 | proved | `make pnr-blocks` |
+| `hw_l2_memport` | layout | 2a7a9df | 67,116 | 117,862 | 0 | +284.4 ps | +52.9 ps | +1,039.7 ps | +12.2 ps | 0 | proved | `make pnr-blocks` |
 | `hw_l2_umon` | layout | aef8400 | 63,629 | 87,183 | 8 | +828.3 ps | +23.9 ps | +1,421.7 ps | +10.1 ps | 0 | proved | `make pnr` |
 | `hw_l2_alloc` | layout | aef8400 | 16,605 | 32,118 | 0 | +1,070.0 ps | +49.1 ps | +1,387.2 ps | +11.8 ps | 0 | proved | `make pnr` |
 | `hw_l2_ctrl` | layout | aef8400 | 25,507 | 41,660 | 0 | +1,026.5 ps | +46.2 ps | +1,296.0 ps | +9.3 ps | 0 | proved | `make pnr` |
