@@ -197,7 +197,7 @@ either corner.
 | Block | Build | Revision | Cells, synthesis | Cells, routed | Macros | Setup slack WC | Hold slack WC | Setup slack BC | Hold slack BC | DRC | Equivalence | Make target |
 |-------|-------|----------|------------------|---------------|--------|----------------|---------------|----------------|---------------|-----|-------------|-------------|
 | `hw_l2_ingress` | layout, 64 request-table entries | aef8400 | 50,309 | 80,920 | 17 | +46.7 ps | +25.2 ps | +1,026.0 ps | +13.2 ps | 0 | proved | `make pnr` |
-| `hw_l2_admit` | 8 partitions, 32 request-table entries | 47c7f4c | 94,265 | 119,219 | 0 | +215.4 ps | +37.2 ps | +1,097.0 ps | +8.4 ps | 0 | proved | `make pnr` |
+| `hw_l2_admit` | 8 partitions, 32 request-table entries | fedbb03 | 93,677 | 118,449 | 0 | +163.3 ps | +46.7 ps | +1,089.9 ps | +10.7 ps | 0 | proved | `make pnr-blocks` |
 | `hw_l2_bank` (one bank) | layout | aef8400 | 54,513 | 117,712 | 15 | +116.7 ps | +42.2 ps | +914.4 ps | +3.6 ps | 0 | proved | `make pnr` |
 | `hw_l2_miss` (one bank) | 4 MSHRs, 4 WBB entries, 8 partitions, 32 request-table entries | c4ffc37 | 56,508 | 90,517 | 0 | +521.9 ps | +36.2 ps | +1,232.5 ps | +6.9 ps | 0 | proved | `make pnr` |
 | `hw_l2_memport` | layout | 2a7a9df | 67,116 | 117,862 | 0 | +284.4 ps | +52.9 ps | +1,039.7 ps | +12.2 ps | 0 | proved | `make pnr-blocks` |
