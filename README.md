@@ -138,25 +138,25 @@ below. The constraints hold back 235 ps (10% of the period) of every setup
 path for wire delay, so a slack of 0 ps or more keeps that margin. The
 slack is the synthesis tool's estimate before placement. Each unit was
 synthesized alone on the revision of its own last RTL change, one unit at a
-time with one or two threads. Admission, miss handling and the memory port
-changed at this revision. Admission's figure is of revision f67fe61,
-whose admission RTL is that of this revision. The full top was synthesized
-alone at this revision by `make synth` with `SYNTH_UNITS` naming only
-`hw_l2_top`, on two threads in 778 s of processor time. It misses the
-margin (see known issues).
+time with one or two threads. Admission and the memory port were
+synthesized alone at revision fedbb03, which holds their latest RTL. The
+full top was synthesized alone at fedbb03 by `make synth` with
+`SYNTH_UNITS` naming only `hw_l2_top`, on two threads in 364 s of
+processor time (205 s of wall time and a peak of 3.9 GB). It keeps the
+margin by 44.7 ps.
 
 | Unit | Cells | Registers | Macros | Worst setup slack after the 235 ps margin | Make target |
 |------|-------|-----------|--------|-------------------------------------------|-------------|
 | `hw_l2_ingress` | 96,179 | 11,527 | 17 | +16 ps | `make synth` |
-| `hw_l2_admit` | 533,719 | 26,269 | 0 | +41 ps | `make synth` |
+| `hw_l2_admit` (fedbb03) | 530,292 | 26,321 | 0 | +19.9 ps | `make synth` |
 | `hw_l2_bank` (one bank) | 48,615 | 12,307 | 136 | +6 ps | `make synth` |
 | `hw_l2_miss` (one bank) | 95,461 | 20,311 | 24 | +27 ps | `make synth` |
 | `hw_l2_miss_share` | 16,762 | 2,348 | 0 | +72 ps | `make synth` |
-| `hw_l2_memport` | 66,997 | 10,216 | 0 | +8.3 ps | `make synth` |
+| `hw_l2_memport` (fedbb03) | 67,116 | 10,407 | 0 | +6.7 ps | `make synth` |
 | `hw_l2_umon` | 63,396 | 14,347 | 7 | +68 ps | `make synth` |
 | `hw_l2_alloc` | 16,605 | 3,280 | 0 | +278 ps | `make synth` |
 | `hw_l2_ctrl` | 25,670 | 6,267 | 0 | +244 ps | `make synth` |
-| `hw_l2_top`, default build, units kept whole | 1,403,225 | 204,766 | 664 | +32 ps | `make synth` |
+| `hw_l2_top`, default build, units kept whole (fedbb03) | 1,410,918 | 204,819 | 664 | +44.7 ps | `make synth` |
 
 ### Layout
 
@@ -173,7 +173,7 @@ ingress with 64 request-table entries (93,000 cells at 128), miss handling
 with 4 MSHRs, 4 WBB entries, 8 partitions and 32 request-table entries
 (92,000 cells at the layout build at an earlier revision, and its RAMs fall below the macro size
 at the reduced build and are built from flops), and admission with 8
-partitions and 32 request-table entries over four banks (387,000 cells at default). Each
+partitions and 32 request-table entries over four banks (530,000 cells at default). Each
 block is timed at 2,353 ps at the slow (WC) and fast (BC) corners from
 extracted wires, with a 400 ps maximum and a 50 ps minimum delay on every
 port but the clock. In layout the clock uncertainty is 50 ps for setup and
@@ -207,14 +207,16 @@ either corner.
 
 `make gate`, also part of `make pnr`, synthesizes the full top flat at the
 layout build, because the netlist of `make synth` keeps the units whole at
-the default build. At revision cfdcc51 that netlist had 1,352,785 cells,
+the default build. It was not run at revision fedbb03, because a CI run
+held the memory that its simulation needs (about 12 GiB). At revision
+cfdcc51 that netlist had 1,352,785 cells,
 212,517 registers and 181 macros (1,488 s on two threads). With the ASAP7
 cell models, timing checks off and behavioral models of the macro cells,
 it leaves reset with every control output known when every register starts
 at X (256 cycles checked), run with the command of `make gate`. Its
 `top_smoke` run was stopped after 37 minutes, unfinished, to keep memory
-for the CI run beside it, so no top-level test has passed on this
-revision's netlist. The netlist of an earlier revision, before the pool
+for the CI run beside it, so no top-level test has passed on a netlist of
+cfdcc51 or later. The netlist of an earlier revision, before the pool
 turn's registers were given a reset, passed `top_smoke` (seed 1, 45
 checks, 2,572 s, a peak of 11.8 GiB).
 
