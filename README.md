@@ -209,16 +209,15 @@ either corner.
 layout build, because the netlist of `make synth` keeps the units whole at
 the default build. It was not run at revision fedbb03, because a CI run
 held the memory that its simulation needs (about 12 GiB). At revision
-cfdcc51 that netlist had 1,352,785 cells,
-212,517 registers and 181 macros (1,488 s on two threads). With the ASAP7
-cell models, timing checks off and behavioral models of the macro cells,
-it leaves reset with every control output known when every register starts
-at X (256 cycles checked), run with the command of `make gate`. Its
-`top_smoke` run was stopped after 37 minutes, unfinished, to keep memory
-for the CI run beside it, so no top-level test has passed on a netlist of
-cfdcc51 or later. The netlist of an earlier revision, before the pool
-turn's registers were given a reset, passed `top_smoke` (seed 1, 45
-checks, 2,572 s, a peak of 11.8 GiB).
+cfdcc51 that netlist had 1,352,785 cells, 212,517 registers and 181 macros
+(1,488 s on two threads). With the ASAP7 cell models, timing checks off and
+behavioral models of the macro cells, it leaves reset with every control
+output known when every register starts at X (256 cycles checked), run with
+the command of `make gate`. Its `top_smoke` run was stopped after 37
+minutes, unfinished, to keep memory for the CI run beside it, so no
+top-level test has passed on a netlist of cfdcc51 or later. The netlist of
+an earlier revision, before the pool turn's registers were given a reset,
+passed `top_smoke` (seed 1, 45 checks, 2,572 s, a peak of 11.8 GiB).
 
 The allocation engine is also run at gate level in the simulator, with the
 ASAP7 cell models and their timing checks off. Its synthesized and routed
