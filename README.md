@@ -232,9 +232,9 @@ reset).
 Each line below is a check not yet run, a missed target or a weakness found
 and left open.
 
-- Gate-level runs of the full top (`make gate`): not run at this revision. At revision cfdcc51 the flat netlist at the layout build leaves reset with every control output known, but its `top_smoke` run was stopped unfinished, so no top-level test has passed on this revision's netlist. The last netlist to pass `top_smoke` (seed 1) is of an earlier revision. The netlist is at the layout build rather than the default build that `make synth` times, and its `top_smoke` run takes about 43 minutes and 11.8 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
-- Timing of the full top: it now keeps the 235 ps margin by 32 ps (`make synth`, one run at revision 47c7f4c, 1,403,225 cells), after the pick ages the held rank before its load select, keeps the held partition one-hot and applies the take's base check after the order. Its latest path runs inside ingress (`u_b_pick.last_entry_reg` to `r_id_reg`). Admission alone keeps +41 ps. The memory port was synthesized alone only by its own change (+11.9 ps at 5ded4d4). Only the function name of the excess pick changed after the admission layout and the full-top run.
-- Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 27 ps and the memory port by 8.3 ps.
+- Gate-level runs of the full top (`make gate`): not run at revision fedbb03. At revision cfdcc51 the flat netlist at the layout build leaves reset with every control output known, but its `top_smoke` run was stopped unfinished, so no top-level test has passed on a netlist of cfdcc51 or later. The last netlist to pass `top_smoke` (seed 1) is of an earlier revision. The netlist is at the layout build rather than the default build that `make synth` times, and its `top_smoke` run takes about 43 minutes and 11.8 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
+- Timing of the full top: it keeps the 235 ps margin by 44.7 ps (`make synth`, one run at revision fedbb03, 1,410,918 cells). Its latest path runs from a bank's response buffer into ingress (`g_bank[1].u_bank/u_back.u_resp.rsp_item_reg` to `u_ingress/u_resp.r_id_reg`), and the next, at +59.2 ps, inside admission (`g_bank[3].u_pick.m_op_entry` to `u_table.picked_reg`). Alone at fedbb03, admission keeps +19.9 ps and the memory port +6.7 ps.
+- Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 27 ps and the memory port by 6.7 ps.
 - `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles at its seed and at seed 3 (16 at seeds 1 and 2), and is listed in `dv/known_failures.txt`.
 - Bandwidth shares: seven cases miss 5% and are listed in `dv/known_failures.txt`. 64 partitions with one streaming tenant (`top_share_64p_stream`, 16.6%): the 2/256 partitions get up to 35 lines of a window against about 29, and one line is 3.4% of such a partition's window. A partition that wrote alone and then reads (`top_share_owed_turns`, 6.4%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. In the memory port alone, on a memory that takes AR and AW in one cycle, a reader at MIN 192 beside a MIN 0 partition that half reads and half writes gets 77.0% to 78.0% against 87.5% (`memport_hold_split_mixed`): the reader has no read candidate in 12% of the cycles, and the other partition's excess fills them. Two partitions at 192 and 64 whose partial-write misses share their sets, with four WBB entries a bank and bank and set drawn at random (`top_share_2p_write_backs_shared_wbb4`, B 17.4% above its share): A's requests pile up in partition-and-set chains behind lookups retried for want of an MSHR, so two of the banks see few of A's misses and the free entries go to B; the same sets in a fixed order give B 4.0% to 5.7% above at the revision before the pool turn. With four WBB entries and sets of their own (`top_share_2p_write_backs_wbb4`, 1.7%) the port carries about 2,360 lines a window against 2,730, because every entry of a bank is reserved or waits for its B while fills wait; the grant order of section 7.7 keeps the shares but not the rate. Eight partitions at MIN equal to MAX, 56 down to 18, on a memory that takes one line every two cycles (`top_share_8p_rate2`, 5.2%) passed at 4.7% until the due reservation of section 7.1 came to stop the weighted class of a bank until its reserved request is taken; the partitions have no read candidate in 55% to 77% of the cycles while their requests wait inside, so the large share's bucket tops out and its refill is split equally. `top_share_8p_join` passes at 4.3% and `top_share_min0_write_backs` at 4.9% (seed 260), close to the target. The forced-line charging fault of DR-59 did not show at the default build in `top_share_2p_write_backs` or its shared-set form, so no default-build top-level test fails without that fix; `memport_forced_min0` does.
 - The share hold (Specification, section 7.6) was changed after its design review, and the changed rule was not reviewed again. A partition refused a grant for its own reason (at its `PART_MSHR.MAX`) still counts as having demand and can keep the last quarter of nearly full banks from the others, priority by whole lines owed favours large shares, and no test runs a lightly loaded partition beside a guaranteed one. Minima that reserve every MSHR of a bank hang requests of other partitions that share an AXI ID with a partition that has no minimum (DR-46), which is documented and not refused by the registers. A lowered maximum's first cycle in force is not defined (DR-50).
