@@ -44,7 +44,10 @@ replaced excess winner its turn back and keys the channel turns on a
 minimum was worked through the memory port unit tests and by reasoning,
 which found DR-100 to DR-102. DR-103 was found by the top-level share
 tests of the same change, and DR-105 by the same test on a memory that
-takes AR first.
+takes AR first. The narrowed urgent flag and the write slot claim that
+mend the loss of load behind DR-110 and the hang of DR-97 were worked
+through the admission unit tests and the top-level window tests, which
+found DR-111.
 
 2 Findings
 ==========
@@ -1239,8 +1242,9 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 +--------------------------------------------+------------------------------------------------+
 | DR-96                                      | ``top_latency_class`` passing                  |
 +--------------------------------------------+------------------------------------------------+
-| DR-97                                      | fixed. ``admit_write_slot_*`` built and        |
-|                                            | passing, failing before the fix                |
+| DR-97                                      | fixed. ``admit_write_slot_*`` and              |
+|                                            | ``top_window_write_slot*`` built and passing,  |
+|                                            | failing before the fix                         |
 +--------------------------------------------+------------------------------------------------+
 | DR-98                                      | text and checker                               |
 +--------------------------------------------+------------------------------------------------+
@@ -1254,7 +1258,8 @@ and of them only ``top_latency_class_b2`` is a listed known failure.
 | DR-103                                     | fixed. ``top_share_min0_write_backs`` passing  |
 |                                            | at six seeds                                   |
 +--------------------------------------------+------------------------------------------------+
-| DR-105                                     | open, no covering test                         |
+| DR-105                                     | open. ``top_share_min0_write_backs_ar_first``  |
+|                                            | is a listed known failure                      |
 +--------------------------------------------+------------------------------------------------+
 | DR-110                                     | fixed. ``top_min_entry_bound`` passing,        |
 |                                            | failing before the fix                         |
