@@ -114,6 +114,8 @@ module tb_top_share_count #(
 
 endmodule
 
+// A netlist keeps no memory port to read the candidates from.
+`ifndef HW_L2_NETLIST
 bind tb_top tb_top_share_count #(
     .READS (NUM_BANKS * MSHRS_PER_BANK),
     .WRITES(NUM_BANKS * WBB_ENTRIES),
@@ -134,3 +136,4 @@ bind tb_top tb_top_share_count #(
     .rlast       (m_axi_rlast),
     .rid         (m_axi_rid)
 );
+`endif

@@ -399,6 +399,9 @@ task automatic test_wbb_forward_copy();
     while (reads_of(b_line) == prior) @(posedge clk);
 
     // Copy lookups timed from the first forward of b
+`ifdef HW_L2_NETLIST
+    check(1'b0, "a netlist keeps no bank forwarding read to time the copy lookups from");
+`else
     waited = 0;
     while (u_dut.g_bank[0].u_bank.m_forward_valid !== 1'b1 && waited < latency + 200) begin
       @(posedge clk);
@@ -406,6 +409,7 @@ task automatic test_wbb_forward_copy();
     end
     check(u_dut.g_bank[0].u_bank.m_forward_valid === 1'b1,
           "no forwarding read of b after its fill");
+`endif
     wait_cycles(offset);
     for (int k = 0; k < burst; k++) read_req(6, 96 + k, copy_lines[k], q);
     drain_core(6, 5000);
