@@ -14,10 +14,8 @@ PNR_CORES ?= 2
 # Units at the layout build of the specification, or at a reduced size where
 # that build synthesizes far above 60,000 cells. Ingress takes 64
 # request-table entries, because at 128 it synthesizes to 93,000 cells.
-# Miss handling takes 4 MSHRs, 4 write-back entries, 8 partitions and 32
-# request-table entries (54,000 cells). At 16 MSHRs its line buffers alone
-# hold 30,000 cells, and at 8 the RAMs fall below the macro size and become
-# flops (87,000 cells).
+# Miss handling takes the layout build whole (96,000 cells), so its line
+# buffers and write-back data sit in their 24 register-file macros.
 # Admission takes 8 partitions and 32 request-table entries (78,000 cells),
 # so the pick keeps two groups of 16 entries over all four banks.
 PNR_BLOCKS := \
@@ -27,7 +25,7 @@ PNR_BLOCKS := \
   memport:hw_l2_memport:rtl/memport.f: \
   ingress:hw_l2_ingress:rtl/ingress.f:SETS_PER_BANK=64,REQ_ENTRIES=64 \
   bank:hw_l2_bank:rtl/bank.f:SETS_PER_BANK=64 \
-  miss:hw_l2_miss:rtl/miss.f:SETS_PER_BANK=64,NUM_PARTITIONS=8,MSHRS_PER_BANK=4,WBB_ENTRIES=4,REQ_ENTRIES=32 \
+  miss:hw_l2_miss:rtl/miss.f:SETS_PER_BANK=64 \
   admit:hw_l2_admit:rtl/admit.f:SETS_PER_BANK=64,NUM_PARTITIONS=8,REQ_ENTRIES=32
 
 PNR_NAMES := $(foreach block,$(PNR_BLOCKS),$(word 1,$(subst :, ,$(block)))) top
