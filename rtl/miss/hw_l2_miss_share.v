@@ -19,6 +19,7 @@ module hw_l2_miss_share #(
     input  wire [NUM_BANKS*NUM_PARTITIONS*WAIT_W-1:0] s_wait_count,
     // Admission: ops taken at the bank inputs
     input  wire [                      NUM_BANKS-1:0] s_take_valid,
+    input  wire [                      NUM_BANKS-1:0] s_take_ready,
     input  wire [                 NUM_BANKS*OP_W-1:0] s_take_code,
     input  wire [               NUM_BANKS*PART_W-1:0] s_take_partition,
     input  wire [                      NUM_BANKS-1:0] s_take_grant,
@@ -71,7 +72,7 @@ module hw_l2_miss_share #(
   generate
     for (bank_index = 0; bank_index < NUM_BANKS; bank_index = bank_index + 1) begin : g_take
       wire [OP_W-1:0] code = s_take_code[bank_index*OP_W+:OP_W];
-      assign take_lookup[bank_index] = s_take_valid[bank_index] &&
+      assign take_lookup[bank_index] = s_take_valid[bank_index] && s_take_ready[bank_index] &&
           ((code == `HW_L2_OP_READ) || (code == `HW_L2_OP_WRITE));
     end
   endgenerate
