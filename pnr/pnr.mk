@@ -28,6 +28,7 @@ PNR_BLOCKS := \
   ingress:hw_l2_ingress:rtl/ingress.f:SETS_PER_BANK=64,REQ_ENTRIES=64 \
   bank:hw_l2_bank:rtl/bank.f:SETS_PER_BANK=64 \
   miss:hw_l2_miss:rtl/miss.f:SETS_PER_BANK=64,NUM_PARTITIONS=8,MSHRS_PER_BANK=4,WBB_ENTRIES=4,REQ_ENTRIES=32 \
+  share:hw_l2_miss_share:rtl/miss_share.f: \
   admit:hw_l2_admit:rtl/admit.f:SETS_PER_BANK=64,NUM_PARTITIONS=8,REQ_ENTRIES=32
 
 PNR_NAMES := $(foreach block,$(PNR_BLOCKS),$(word 1,$(subst :, ,$(block)))) top

@@ -47,9 +47,10 @@ SYNTH_UNITS := \
   hw_l2_admit:rtl/admit.f \
   hw_l2_bank:rtl/bank.f \
   hw_l2_miss:rtl/miss.f \
+  hw_l2_miss_share:rtl/miss_share.f \
   hw_l2_umon:rtl/umon.f \
   hw_l2_alloc:rtl/alloc.f \
   hw_l2_top:rtl/top.f
 
 # Modules kept whole in the full design, so that their cells are counted
-SYNTH_TOP_KEEP := hw_l2_ingress hw_l2_admit hw_l2_bank hw_l2_miss hw_l2_memport hw_l2_umon hw_l2_alloc hw_l2_ctrl
+SYNTH_TOP_KEEP := hw_l2_ingress hw_l2_admit hw_l2_bank hw_l2_miss hw_l2_miss_share hw_l2_memport hw_l2_umon hw_l2_alloc hw_l2_ctrl
