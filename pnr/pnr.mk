@@ -18,10 +18,10 @@ PNR_CORES ?= 2
 # request-table entries (54,000 cells). At 16 MSHRs its line buffers alone
 # hold 30,000 cells, and at 8 the RAMs fall below the macro size and become
 # flops (87,000 cells).
-# Admission takes 16 request-table entries (121,000 cells), so the quotas,
+# Admission takes 32 request-table entries (171,000 cells), so the quotas,
 # pool and weights of all 64 partitions are laid out over all four banks,
-# beside a pick of one group of 16 entries. At 32 entries it synthesizes to
-# 171,000 cells, and at 32 partitions with 32 entries to 131,000.
+# beside a pick over two groups of 16 entries and the stage that combines
+# them. At the default 128 entries it synthesizes to 530,000 cells.
 PNR_BLOCKS := \
   alloc:hw_l2_alloc:rtl/alloc.f: \
   ctrl:hw_l2_ctrl:rtl/ctrl.f:SETS_PER_BANK=64,SAMPLED_SETS=16 \
@@ -30,7 +30,7 @@ PNR_BLOCKS := \
   ingress:hw_l2_ingress:rtl/ingress.f:SETS_PER_BANK=64,REQ_ENTRIES=64 \
   bank:hw_l2_bank:rtl/bank.f:SETS_PER_BANK=64 \
   miss:hw_l2_miss:rtl/miss.f:SETS_PER_BANK=64,NUM_PARTITIONS=8,MSHRS_PER_BANK=4,WBB_ENTRIES=4,REQ_ENTRIES=32 \
-  admit:hw_l2_admit:rtl/admit.f:SETS_PER_BANK=64,REQ_ENTRIES=16
+  admit:hw_l2_admit:rtl/admit.f:SETS_PER_BANK=64,REQ_ENTRIES=32
 
 PNR_NAMES := $(foreach block,$(PNR_BLOCKS),$(word 1,$(subst :, ,$(block)))) top
 
