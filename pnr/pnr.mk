@@ -16,8 +16,10 @@ PNR_CORES ?= 2
 # request-table entries, because at 128 it synthesizes to 93,000 cells.
 # Miss handling takes the layout build whole (96,000 cells), so its line
 # buffers and write-back data sit in their 24 register-file macros.
-# Admission takes 8 partitions and 32 request-table entries (78,000 cells),
-# so the pick keeps two groups of 16 entries over all four banks.
+# Admission takes 32 request-table entries (171,000 cells), so the quotas,
+# pool and weights of all 64 partitions are laid out over all four banks,
+# beside a pick over two groups of 16 entries and the stage that combines
+# them. At the default 128 entries it synthesizes to 530,000 cells.
 PNR_BLOCKS := \
   alloc:hw_l2_alloc:rtl/alloc.f: \
   ctrl:hw_l2_ctrl:rtl/ctrl.f:SETS_PER_BANK=64,SAMPLED_SETS=16 \
@@ -27,7 +29,7 @@ PNR_BLOCKS := \
   bank:hw_l2_bank:rtl/bank.f:SETS_PER_BANK=64 \
   miss:hw_l2_miss:rtl/miss.f:SETS_PER_BANK=64 \
   share:hw_l2_miss_share:rtl/miss_share.f: \
-  admit:hw_l2_admit:rtl/admit.f:SETS_PER_BANK=64,NUM_PARTITIONS=8,REQ_ENTRIES=32
+  admit:hw_l2_admit:rtl/admit.f:SETS_PER_BANK=64,REQ_ENTRIES=32
 
 PNR_NAMES := $(foreach block,$(PNR_BLOCKS),$(word 1,$(subst :, ,$(block)))) top
 
