@@ -208,7 +208,7 @@ synth:
 # -----------------------------------------------------------------------------
 pnr: pnr-tool-check
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@$(MAKE) --no-print-directory -k pnr-blocks || true
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) pnr-blocks || true
 	@$(MAKE) --no-print-directory pnr-check
 
 clean:

@@ -6,7 +6,11 @@
 # sets BUILD.
 BUILD    ?= build
 PNR_OUT   = $(BUILD)/pnr
+# Each layout runs on PNR_CORES cores, and make pnr runs PNR_JOBS of them
+# side by side, the top-level netlist runs among them. A layout peaks below
+# 5 GiB and the top-level netlist's simulation near 12 GiB.
 PNR_CORES ?= 2
+PNR_JOBS  ?= 3
 
 # -----------------------------------------------------------------------------
 # Blocks: name, top, file list and parameters of the build
@@ -31,7 +35,8 @@ PNR_BLOCKS := \
   share:hw_l2_miss_share:rtl/miss_share.f: \
   admit:hw_l2_admit:rtl/admit.f:SETS_PER_BANK=64,REQ_ENTRIES=32
 
-PNR_NAMES := $(foreach block,$(PNR_BLOCKS),$(word 1,$(subst :, ,$(block)))) top
+# The top-level netlist runs first, because its simulation takes longest.
+PNR_NAMES := top $(foreach block,$(PNR_BLOCKS),$(word 1,$(subst :, ,$(block))))
 
 # -----------------------------------------------------------------------------
 # Gate-level runs
