@@ -12,8 +12,9 @@ PNR_CORES ?= 2
 # Blocks: name, top, file list and parameters of the build
 # -----------------------------------------------------------------------------
 # Units at the layout build of the specification, or at a reduced size where
-# that build synthesizes far above 60,000 cells. Ingress takes 64
-# request-table entries, because at 128 it synthesizes to 93,000 cells.
+# that build synthesizes far above 60,000 cells. Ingress is laid out whole
+# (97,000 cells), because its 128-entry request table routes once its
+# register files are fenced in from the die edge (config.mk).
 # Miss handling takes 4 MSHRs, 4 write-back entries, 8 partitions and 32
 # request-table entries (54,000 cells). At 16 MSHRs its line buffers alone
 # hold 30,000 cells, and at 8 the RAMs fall below the macro size and become
@@ -25,7 +26,7 @@ PNR_BLOCKS := \
   ctrl:hw_l2_ctrl:rtl/ctrl.f:SETS_PER_BANK=64,SAMPLED_SETS=16 \
   umon:hw_l2_umon:rtl/umon.f:SETS_PER_BANK=64,SAMPLED_SETS=16 \
   memport:hw_l2_memport:rtl/memport.f: \
-  ingress:hw_l2_ingress:rtl/ingress.f:SETS_PER_BANK=64,REQ_ENTRIES=64 \
+  ingress:hw_l2_ingress:rtl/ingress.f:SETS_PER_BANK=64 \
   bank:hw_l2_bank:rtl/bank.f:SETS_PER_BANK=64 \
   miss:hw_l2_miss:rtl/miss.f:SETS_PER_BANK=64,NUM_PARTITIONS=8,MSHRS_PER_BANK=4,WBB_ENTRIES=4,REQ_ENTRIES=32 \
   admit:hw_l2_admit:rtl/admit.f:SETS_PER_BANK=64,NUM_PARTITIONS=8,REQ_ENTRIES=32
