@@ -6,9 +6,10 @@
 # Router
 # -----------------------------------------------------------------------------
 # The stock flow runs the router in place of OpenROAD. It takes the same
-# commands and variables, so nothing else of the flow changes.
+# commands and variables, so nothing else of the flow changes. The sign-off
+# script sources the hook for the router's own wiring check.
 PNR_ROUTER     := $(shell command -v laypnr)
-PNR_FLOW_ARGS   = OPENROAD_EXE=$(PNR_ROUTER)
+PNR_FLOW_ARGS   = OPENROAD_EXE=$(PNR_ROUTER) PNR_SIGNOFF_HOOK=$(CURDIR)/tools/signoff_wiring.tcl
 
 PNR_VERSION_CMD = laypnr -version
 
