@@ -16,14 +16,16 @@ if [[ -e $folder/failed ]]; then
 fi
 
 # Sign-off figures
+# figure VARIABLE KEY sets VARIABLE in this shell, so that a missing figure
+# adds its reason.
 figure() {
   local value
-  value=$(awk -v key="$1" '$1 == "signoff" && $2 == key { print $3 }' "$folder/signoff.log" 2> /dev/null | tail -n 1)
+  value=$(awk -v key="$2" '$1 == "signoff" && $2 == key { print $3 }' "$folder/signoff.log" 2> /dev/null | tail -n 1)
   if [[ -z $value ]]; then
-    reasons+=("no $1")
+    reasons+=("no $2")
     value=missing
   fi
-  echo "$value"
+  printf -v "$1" '%s' "$value"
 }
 
 synth_cells=$(sed -nE 's/^[a-z0-9_]+ cells=([0-9]+) .*/\1/p' "$folder/synth.txt" 2> /dev/null | head -n 1)
@@ -31,24 +33,31 @@ if [[ -z $synth_cells ]]; then
   reasons+=("no synthesis cells")
   synth_cells=missing
 fi
-cells=$(figure cells)
-macros=$(figure macros)
-nets=$(figure nets)
-unrouted=$(figure unrouted_nets)
-drc=$(figure drc_violations)
-unused=$(figure unused_ports)
-untimed=$(figure untimed_ports)
-setup_wc=$(figure setup_WC)
-hold_wc=$(figure hold_WC)
-setup_bc=$(figure setup_BC)
-hold_bc=$(figure hold_BC)
+figure cells cells
+figure macros macros
+figure nets nets
+figure unrouted unrouted_nets
+figure drc drc_violations
+figure unused unused_ports
+figure untimed untimed_ports
+figure setup_wc setup_WC
+figure hold_wc hold_WC
+figure setup_bc setup_BC
+figure hold_bc hold_BC
+
+# at_most VALUE LIMIT: VALUE is a number no greater than LIMIT
+at_most() {
+  awk -v value="$1" -v limit="$2" 'BEGIN { exit !(value ~ /^-?[0-9]+(\.[0-9]+)?$/ && value + 0 <= limit + 0) }'
+}
 
 # Limits
 [[ $unrouted == 0 ]] || reasons+=("unrouted nets")
 [[ $drc == 0 ]] || reasons+=("DRC violations")
 [[ $untimed == 0 ]] || reasons+=("ports without delays")
+
+# A slack of 1e30 or so is a corner with no path timed.
 for slack in "$setup_wc" "$hold_wc" "$setup_bc" "$hold_bc"; do
-  if [[ $slack == missing || $slack == -* ]]; then
+  if [[ $slack == -* ]] || ! at_most "$slack" 100000; then
     reasons+=("negative or missing slack")
     break
   fi
