@@ -57,22 +57,40 @@ figure nets $nets
 figure unrouted_nets $unrouted
 
 # -----------------------------------------------------------------------------
-# Router DRC
+# DRC and placement
 # -----------------------------------------------------------------------------
-set report $::env(REPORTS_DIR)/5_route_drc.rpt
-if {![file exists $report]} {
-  error "signoff: $report is missing"
-}
-set handle [open $report r]
-set text [read $handle]
-close $handle
-set violations [regexp -all -line {^\s*violation type:} $text]
-
 # A report with text but no violation read is a format that is not known.
-if {$violations == 0 && [string trim $text] ne ""} {
-  error "signoff: $report holds no violation in the known form"
+proc drc_count {report} {
+  if {![file exists $report]} {
+    error "signoff: $report is missing"
+  }
+  set handle [open $report r]
+  set text [read $handle]
+  close $handle
+  set violations [regexp -all -line {^\s*violation type:} $text]
+  if {$violations == 0 && [string trim $text] ne ""} {
+    error "signoff: $report holds no violation in the known form"
+  }
+  return $violations
 }
-figure drc_violations $violations
+
+# Last iteration of the router
+figure drc_violations [drc_count $::env(REPORTS_DIR)/5_route_drc.rpt]
+
+# Final layout, which the steps after routing may have changed
+set final_report $::env(REPORTS_DIR)/6_signoff_drc.rpt
+file delete -force $final_report
+drt::check_drc -output_file $final_report
+figure drc_final [drc_count $final_report]
+figure antenna_violations [check_antennas]
+
+# check_placement stops with an error on an overlap or an off-site cell.
+figure illegal_placement [catch {check_placement}]
+
+# Router's own checks
+if {[info exists ::env(PNR_SIGNOFF_HOOK)]} {
+  source $::env(PNR_SIGNOFF_HOOK)
+}
 
 # -----------------------------------------------------------------------------
 # Worst slack per corner

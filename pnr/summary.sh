@@ -44,6 +44,10 @@ figure setup_wc setup_WC
 figure hold_wc hold_WC
 figure setup_bc setup_BC
 figure hold_bc hold_BC
+figure drc_final drc_final
+figure antenna antenna_violations
+figure placement illegal_placement
+figure wiring wiring_faults
 
 # at_most VALUE LIMIT: VALUE is a number no greater than LIMIT
 at_most() {
@@ -52,7 +56,10 @@ at_most() {
 
 # Limits
 [[ $unrouted == 0 ]] || reasons+=("unrouted nets")
-[[ $drc == 0 ]] || reasons+=("DRC violations")
+[[ $drc == 0 && $drc_final == 0 ]] || reasons+=("DRC violations")
+[[ $antenna == 0 ]] || reasons+=("antenna violations")
+[[ $placement == 0 ]] || reasons+=("illegal placement")
+[[ $wiring == 0 ]] || reasons+=("wiring faults")
 [[ $untimed == 0 ]] || reasons+=("ports without delays")
 
 # A slack of 1e30 or so is a corner with no path timed.
@@ -79,5 +86,7 @@ fi
 
 printf '%-8s build=%s synth_cells=%s cells=%s macros=%s nets=%s unrouted=%s drc=%s unused_ports=%s untimed_ports=%s' \
   "$name" "$build" "$synth_cells" "$cells" "$macros" "$nets" "$unrouted" "$drc" "$unused" "$untimed"
-printf ' setup_WC=%s hold_WC=%s setup_BC=%s hold_BC=%s equivalence=%s result=%s\n' \
-  "$setup_wc" "$hold_wc" "$setup_bc" "$hold_bc" "$equivalence" "$result"
+printf ' setup_WC=%s hold_WC=%s setup_BC=%s hold_BC=%s' "$setup_wc" "$hold_wc" "$setup_bc" "$hold_bc"
+printf ' drc_final=%s antenna=%s illegal_placement=%s wiring_faults=%s' \
+  "$drc_final" "$antenna" "$placement" "$wiring"
+printf ' equivalence=%s result=%s\n' "$equivalence" "$result"
