@@ -93,6 +93,26 @@ if {[info exists ::env(PNR_SIGNOFF_HOOK)]} {
 }
 
 # -----------------------------------------------------------------------------
+# Clocks and constraints
+# -----------------------------------------------------------------------------
+set period 0
+foreach clock [all_clocks] {
+  set period [expr {max($period, [get_property $clock period])}]
+}
+figure clocks [llength [all_clocks]]
+figure clock_period [format %.1f $period]
+
+# Unclocked registers, ports without delays, unconstrained ends, loops
+set faults 0
+foreach kind {-no_input_delay -no_output_delay -multiple_clock -no_clock
+              -unconstrained_endpoints -loops -generated_clocks} {
+  if {![check_setup -verbose $kind]} {
+    incr faults
+  }
+}
+figure constraint_faults $faults
+
+# -----------------------------------------------------------------------------
 # Worst slack per corner
 # -----------------------------------------------------------------------------
 foreach corner $::env(CORNERS) {

@@ -48,6 +48,9 @@ figure drc_final drc_final
 figure antenna antenna_violations
 figure placement illegal_placement
 figure wiring wiring_faults
+figure clocks clocks
+figure period clock_period
+figure constraints constraint_faults
 
 # at_most VALUE LIMIT: VALUE is a number no greater than LIMIT
 at_most() {
@@ -55,12 +58,16 @@ at_most() {
 }
 
 # Limits
+# The clock limit is the 425 MHz target (2,353 ps).
 [[ $unrouted == 0 ]] || reasons+=("unrouted nets")
 [[ $drc == 0 && $drc_final == 0 ]] || reasons+=("DRC violations")
 [[ $antenna == 0 ]] || reasons+=("antenna violations")
 [[ $placement == 0 ]] || reasons+=("illegal placement")
 [[ $wiring == 0 ]] || reasons+=("wiring faults")
 [[ $untimed == 0 ]] || reasons+=("ports without delays")
+[[ $constraints == 0 ]] || reasons+=("unconstrained timing")
+at_most 1 "$clocks" || reasons+=("no clock")
+at_most "$period" 2353 || reasons+=("clock below 425 MHz")
 
 # A slack of 1e30 or so is a corner with no path timed.
 for slack in "$setup_wc" "$hold_wc" "$setup_bc" "$hold_bc"; do
@@ -87,6 +94,6 @@ fi
 printf '%-8s build=%s synth_cells=%s cells=%s macros=%s nets=%s unrouted=%s drc=%s unused_ports=%s untimed_ports=%s' \
   "$name" "$build" "$synth_cells" "$cells" "$macros" "$nets" "$unrouted" "$drc" "$unused" "$untimed"
 printf ' setup_WC=%s hold_WC=%s setup_BC=%s hold_BC=%s' "$setup_wc" "$hold_wc" "$setup_bc" "$hold_bc"
-printf ' drc_final=%s antenna=%s illegal_placement=%s wiring_faults=%s' \
-  "$drc_final" "$antenna" "$placement" "$wiring"
+printf ' drc_final=%s antenna=%s illegal_placement=%s wiring_faults=%s clock_period=%s constraint_faults=%s' \
+  "$drc_final" "$antenna" "$placement" "$wiring" "$period" "$constraints"
 printf ' equivalence=%s result=%s\n' "$equivalence" "$result"
