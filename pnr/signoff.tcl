@@ -112,6 +112,13 @@ foreach kind {-no_input_delay -no_output_delay -multiple_clock -no_clock
 }
 figure constraint_faults $faults
 
+# Exceptions in the constraints that were timed
+set handle [open $::env(RESULTS_DIR)/6_final.sdc r]
+set text [read $handle]
+close $handle
+set exceptions [regexp -all -line {^\s*(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing|set_case_analysis|set_clock_groups)\M} $text]
+figure timing_exceptions $exceptions
+
 # -----------------------------------------------------------------------------
 # Worst slack per corner
 # -----------------------------------------------------------------------------

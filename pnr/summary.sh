@@ -51,6 +51,7 @@ figure wiring wiring_faults
 figure clocks clocks
 figure period clock_period
 figure constraints constraint_faults
+figure exceptions timing_exceptions
 
 # at_most VALUE LIMIT: VALUE is a number no greater than LIMIT
 at_most() {
@@ -59,6 +60,8 @@ at_most() {
 
 # Limits
 # The clock limit is the 425 MHz target (2,353 ps).
+# No timing exception is set, so one that is added must be listed here
+# with its reason.
 [[ $unrouted == 0 ]] || reasons+=("unrouted nets")
 [[ $drc == 0 && $drc_final == 0 ]] || reasons+=("DRC violations")
 [[ $antenna == 0 ]] || reasons+=("antenna violations")
@@ -66,6 +69,7 @@ at_most() {
 [[ $wiring == 0 ]] || reasons+=("wiring faults")
 [[ $untimed == 0 ]] || reasons+=("ports without delays")
 [[ $constraints == 0 ]] || reasons+=("unconstrained timing")
+[[ $exceptions == 0 ]] || reasons+=("timing exceptions")
 at_most 1 "$clocks" || reasons+=("no clock")
 at_most "$period" 2353 || reasons+=("clock below 425 MHz")
 
@@ -94,6 +98,6 @@ fi
 printf '%-8s build=%s synth_cells=%s cells=%s macros=%s nets=%s unrouted=%s drc=%s unused_ports=%s untimed_ports=%s' \
   "$name" "$build" "$synth_cells" "$cells" "$macros" "$nets" "$unrouted" "$drc" "$unused" "$untimed"
 printf ' setup_WC=%s hold_WC=%s setup_BC=%s hold_BC=%s' "$setup_wc" "$hold_wc" "$setup_bc" "$hold_bc"
-printf ' drc_final=%s antenna=%s illegal_placement=%s wiring_faults=%s clock_period=%s constraint_faults=%s' \
-  "$drc_final" "$antenna" "$placement" "$wiring" "$period" "$constraints"
+printf ' drc_final=%s antenna=%s illegal_placement=%s wiring_faults=%s clock_period=%s constraint_faults=%s exceptions=%s' \
+  "$drc_final" "$antenna" "$placement" "$wiring" "$period" "$constraints" "$exceptions"
 printf ' equivalence=%s result=%s\n' "$equivalence" "$result"
