@@ -100,7 +100,9 @@ define pnr_gate_run
 	@printf '%s\n' +incdir+rtl/include $(ASAP7_CELL_MODELS) $(PNR_OUT)/gate/$(1).v $(PNR_GATE_RESET) \
 	  > $(PNR_OUT)/gate/$(1)_reset.f
 	@if $(call gate_test_cmd,$(PNR_OUT)/gate/$(1)_test.f,$(PNR_GATE_TOP),$(PNR_GATE_TOP_MODULE),1,$(PNR_GATE_ARGS)) \
-	  > $(PNR_OUT)/gate/$(1)_test.log 2>&1; then result=pass; else result=FAIL; fi; \
+	  > $(PNR_OUT)/gate/$(1)_test.log 2>&1 \
+	  && grep -Eq '^[1-9][0-9]* passed, 0 failed$$$$' $(PNR_OUT)/gate/$(1)_test.log; \
+	  then result=pass; else result=FAIL; fi; \
 	  echo "gate     $(PNR_GATE_BLOCK) $(1) netlist, $(PNR_GATE_TOP) seed 1: $$$$result" >> $$@
 	@if $(call gate_reset_cmd,$(PNR_OUT)/gate/$(1)_reset.f,$(basename $(notdir $(PNR_GATE_RESET)))) \
 	  > $(PNR_OUT)/gate/$(1)_reset.log 2>&1 && grep -q '^PASS' $(PNR_OUT)/gate/$(1)_reset.log; \
@@ -221,6 +223,7 @@ PNR_SUMMARIES = $(foreach name,$(PNR_NAMES),$(PNR_OUT)/$(name)/summary.txt) \
 
 pnr-blocks: $(PNR_SUMMARIES)
 
+# Every summary must be complete, since a run cut short can leave no FAIL.
 pnr-check:
 	@cat $(PNR_SUMMARIES) > $(PNR_OUT)/summary.txt 2> /dev/null || true
 	@echo "pnr summary ($(PNR_OUT)/summary.txt):"
@@ -229,4 +232,11 @@ pnr-check:
 	  test -s $$file || { echo "pnr: $$file is missing"; exit 1; }; \
 	done
 	@if grep -q 'FAIL' $(PNR_OUT)/summary.txt; then echo "pnr: failed"; exit 1; fi
+	@for name in $(filter-out top,$(PNR_NAMES)); do \
+	  grep -q ' result=pass$$' $(PNR_OUT)/$$name/summary.txt || { echo "pnr: $$name has no passing result"; exit 1; }; \
+	done
+	@$(if $(filter $(PNR_GATE_BLOCK),$(PNR_NAMES)),test $$(grep -c ': pass$$' $(PNR_OUT)/gate/summary.txt) = 4 \
+	  || { echo "pnr: the gate-level runs of $(PNR_GATE_BLOCK) are incomplete"; exit 1; })
+	@$(if $(filter top,$(PNR_NAMES)),test $$(grep -c ': pass$(comma)' $(GATE_OUT)/summary.txt) = 3 \
+	  || { echo "pnr: the top-level netlist runs are incomplete"; exit 1; })
 	@echo "pnr: every block routed, clean and equal to its RTL"
