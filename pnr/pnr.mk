@@ -223,7 +223,11 @@ PNR_SUMMARIES = $(foreach name,$(PNR_NAMES),$(PNR_OUT)/$(name)/summary.txt) \
 
 pnr-blocks: $(PNR_SUMMARIES)
 
-# Every summary must be complete, since a run cut short can leave no FAIL.
+# Tops of the blocks laid out in this run
+PNR_LAID_TOPS = $(foreach block,$(PNR_BLOCKS),$(if $(filter $(call pnr_field,1,$(block)),$(PNR_NAMES)),$(call pnr_field,2,$(block))))
+
+# Every unit that hw_l2_top instantiates must be a block of the run, and
+# every summary must be complete, since a run cut short can leave no FAIL.
 pnr-check:
 	@cat $(PNR_SUMMARIES) > $(PNR_OUT)/summary.txt 2> /dev/null || true
 	@echo "pnr summary ($(PNR_OUT)/summary.txt):"
@@ -239,4 +243,9 @@ pnr-check:
 	  || { echo "pnr: the gate-level runs of $(PNR_GATE_BLOCK) are incomplete"; exit 1; })
 	@$(if $(filter top,$(PNR_NAMES)),test $$(grep -c ': pass$(comma)' $(GATE_OUT)/summary.txt) = 3 \
 	  || { echo "pnr: the top-level netlist runs are incomplete"; exit 1; })
+	@test -n "$(filter top,$(PNR_NAMES))" || { echo "pnr: the top-level netlist runs were not made"; exit 1; }
+	@for unit in $$(sed -nE 's/^[[:space:]]*(hw_[a-z0-9_]+)[[:space:]]*(#|[a-z_][a-z0-9_]*[[:space:]]*\().*/\1/p' \
+	  rtl/top/hw_l2_top.v | sort -u); do \
+	  case " $(PNR_LAID_TOPS) " in *" $$unit "*) ;; *) echo "pnr: no block of this run lays out $$unit"; exit 1;; esac; \
+	done
 	@echo "pnr: every block routed, clean and equal to its RTL"
