@@ -197,6 +197,13 @@ synth:
 	  $(call synth_cmd,$$top,$$list,$(BUILD)/synth,$$keep) | tee -a $(BUILD)/synth/summary.txt; \
 	done
 	@if grep -q 'slack_ps=-' $(BUILD)/synth/summary.txt; then echo "synth: negative slack"; exit 1; fi
+	@if grep -q '^hw_l2_top cells=' $(BUILD)/synth/summary.txt; then \
+	  for unit in $$(sed -nE 's/^[[:space:]]*(hw_[a-z0-9_]+)[[:space:]]*(#|[a-z_][a-z0-9_]*[[:space:]]*\().*/\1/p' \
+	    rtl/top/hw_l2_top.v | sort -u); do \
+	    grep -Eq "^($$unit cells=|  $$unit copies=)" $(BUILD)/synth/summary.txt \
+	      || { echo "synth: $$unit has no figures in the summary"; exit 1; }; \
+	  done; \
+	fi
 	@echo "synth: every unit and the full top meet the clock"
 
 # -----------------------------------------------------------------------------
