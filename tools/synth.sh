@@ -30,14 +30,18 @@ gatesyn tools/synth.tcl "$top" "$outdir" "$sdc" "${SYNTH_THREADS:-2}" \
 # -----------------------------------------------------------------------------
 # Whole design, from the estimate note
 # -----------------------------------------------------------------------------
-line=$(grep -E 'FLOW-040' "$log" || true)
+# Only the note itself: other lines name FLOW-040 without brackets. A note
+# that names a missed clock is read as a miss, even where it also gives a
+# met estimate.
+line=$(grep -F '[FLOW-040]' "$log" | tail -n 1 || true)
 cells=$(sed -nE 's/.*\] ([0-9]+) cells.*/\1/p' <<< "$line")
 registers=$(sed -nE 's/.* ([0-9]+) of them registers.*/\1/p' <<< "$line")
 area=$(sed -nE 's/.*area ([0-9.]+);.*/\1/p' <<< "$line")
-if grep -q 'is met with' <<< "$line"; then
-  slack=$(sed -nE 's/.*met with ([0-9]+) ps to spare.*/\1/p' <<< "$line")
-elif grep -q 'is missed by' <<< "$line"; then
+if grep -q 'missed' <<< "$line"; then
   slack=-$(sed -nE 's/.*missed by ([0-9]+) ps.*/\1/p' <<< "$line")
+  [[ $slack != - ]] || slack=
+elif grep -q 'is met with' <<< "$line"; then
+  slack=$(sed -nE 's/.*met with ([0-9]+) ps to spare.*/\1/p' <<< "$line")
 else
   slack=
 fi
