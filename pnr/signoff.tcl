@@ -57,22 +57,67 @@ figure nets $nets
 figure unrouted_nets $unrouted
 
 # -----------------------------------------------------------------------------
-# Router DRC
+# DRC and placement
 # -----------------------------------------------------------------------------
-set report $::env(REPORTS_DIR)/5_route_drc.rpt
-if {![file exists $report]} {
-  error "signoff: $report is missing"
+# A report with text but no violation read is a format that is not known.
+proc drc_count {report} {
+  if {![file exists $report]} {
+    error "signoff: $report is missing"
+  }
+  set handle [open $report r]
+  set text [read $handle]
+  close $handle
+  set violations [regexp -all -line {^\s*violation type:} $text]
+  if {$violations == 0 && [string trim $text] ne ""} {
+    error "signoff: $report holds no violation in the known form"
+  }
+  return $violations
 }
-set handle [open $report r]
+
+# Last iteration of the router
+figure drc_violations [drc_count $::env(REPORTS_DIR)/5_route_drc.rpt]
+
+# Final layout, which the steps after routing may have changed
+set final_report $::env(REPORTS_DIR)/6_signoff_drc.rpt
+file delete -force $final_report
+drt::check_drc -output_file $final_report
+figure drc_final [drc_count $final_report]
+figure antenna_violations [check_antennas]
+
+# check_placement stops with an error on an overlap or an off-site cell.
+figure illegal_placement [catch {check_placement}]
+
+# Router's own checks
+if {[info exists ::env(PNR_SIGNOFF_HOOK)]} {
+  source $::env(PNR_SIGNOFF_HOOK)
+}
+
+# -----------------------------------------------------------------------------
+# Clocks and constraints
+# -----------------------------------------------------------------------------
+set period 0
+foreach clock [all_clocks] {
+  set period [expr {max($period, [get_property $clock period])}]
+}
+figure clocks [llength [all_clocks]]
+figure clock_period [format %.1f $period]
+
+# Unclocked registers, ports without delays, unconstrained ends, loops
+set faults 0
+foreach kind {-no_input_delay -no_output_delay -multiple_clock -no_clock
+              -unconstrained_endpoints -loops -generated_clocks} {
+  if {![check_setup -verbose $kind]} {
+    incr faults
+  }
+}
+figure constraint_faults $faults
+
+# Exceptions in the constraints that were timed
+set handle [open $::env(RESULTS_DIR)/6_final.sdc r]
 set text [read $handle]
 close $handle
-set violations [regexp -all -line {^\s*violation type:} $text]
-
-# A report with text but no violation read is a format that is not known.
-if {$violations == 0 && [string trim $text] ne ""} {
-  error "signoff: $report holds no violation in the known form"
-}
-figure drc_violations $violations
+set exceptions [regexp -all -line {^\s*(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing|set_case_analysis|set_clock_groups)\M} $text]
+figure timing_exceptions $exceptions
 
 # -----------------------------------------------------------------------------
 # Worst slack per corner
