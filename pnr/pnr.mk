@@ -56,8 +56,10 @@ ASAP7_CELL_MODELS = $(wildcard $(ASAP7_PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
 # -----------------------------------------------------------------------------
 # One block: synthesis, layout, sign-off and equivalence
 # -----------------------------------------------------------------------------
-# $(call pnr_flow,NAME,TOP,TARGETS): the stock flow on the block's folder
-pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# $(call pnr_flow,NAME,TOP,TARGETS): the stock flow on the block's folder,
+# one step at a time, since its steps share files (-j1 leaves the job
+# slots of make pnr)
+pnr_flow = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/pnr/config.mk PNR_HOME=$(CURDIR)/pnr \
   PNR_BLOCK=$(1) PNR_TOP=$(2) \
   PNR_NETLIST=$(CURDIR)/$(PNR_OUT)/$(1)/synth/$(2).v \
