@@ -82,7 +82,8 @@ module hw_l2_ingress_resp #(
   wire [NUM_BANKS*KEY_W-1:0] bank_key;
   wire [ NUM_BANKS*ID_W-1:0] bank_id;
   wire [      NUM_BANKS-1:0] bank_write;
-  wire [      NUM_BANKS-1:0] bank_head;
+  wire [      NUM_BANKS-1:0] bank_r_head;
+  wire [      NUM_BANKS-1:0] bank_b_head;
 
   // Best buffered responses, from the picks below
   wire                       r_best_valid;
@@ -108,7 +109,8 @@ module hw_l2_ingress_resp #(
 
       assign r_first                  = !r_best_valid || (bank_key[b*KEY_W+:KEY_W] > r_best_key);
       assign b_first                  = !b_best_valid || (bank_key[b*KEY_W+:KEY_W] > b_best_key);
-      assign bank_head[b]             = entry_head[entry] && (bank_write[b] ? b_first : r_first);
+      assign bank_r_head[b]           = entry_head[entry] && !bank_write[b] && r_first;
+      assign bank_b_head[b]           = entry_head[entry] && bank_write[b] && b_first;
     end
   endgenerate
 
@@ -118,13 +120,14 @@ module hw_l2_ingress_resp #(
   wire [ BANK_W-1:0] sel_bank;
   // verilator lint_on UNUSEDSIGNAL
   // verilator lint_off UNUSEDSIGNAL
-  // Only the class bit of the winning key is used past the select
+  // The winning key is not used past the select: the bypass reads the class
+  // bit of each bank
   wire [  KEY_W-1:0] sel_key;
   // verilator lint_on UNUSEDSIGNAL
   wire [ENTRY_W-1:0] sel_entry;
   wire [   ID_W-1:0] sel_id;
   wire               sel_write;
-  wire               sel_head;
+  wire               sel_b_head;
   wire [        1:0] sel_resp;
   wire [ DATA_W-1:0] sel_data;
 
@@ -169,14 +172,14 @@ module hw_l2_ingress_resp #(
       assign sel_entry = s_rsp_entry;
       assign sel_id    = bank_id;
       assign sel_write = bank_write[0];
-      assign sel_head  = bank_head[0];
+      assign sel_b_head = bank_b_head[0];
       assign sel_resp  = s_rsp_resp;
       assign sel_data  = s_rsp_data;
     end else begin : g_banks
       assign sel_entry = s_rsp_entry[sel_bank*ENTRY_W+:ENTRY_W];
       assign sel_id    = bank_id[sel_bank*ID_W+:ID_W];
       assign sel_write = bank_write[sel_bank];
-      assign sel_head  = bank_head[sel_bank];
+      assign sel_b_head = bank_b_head[sel_bank];
       assign sel_resp  = s_rsp_resp[sel_bank*2+:2];
       assign sel_data  = s_rsp_data[sel_bank*DATA_W+:DATA_W];
     end
@@ -273,13 +276,26 @@ module hw_l2_ingress_resp #(
 
   // A bypass waits while the drain holds an entry already fired, unless the
   // bypass is latency-class and the drain holds none. The passed entries
-  // then wait a cycle in the drain.
-  wire sel_latency = sel_key[KEY_W-1];
+  // then wait a cycle in the drain. The bypass takes its bank from the
+  // pairwise compare of the ready outputs, which names the same bank as the
+  // select tree in fewer levels.
+  wire [NUM_BANKS-1:0] bank_latency;
+  wire                 win_r_head;
+  wire                 sel_latency;
+
+  generate
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank_latency
+      assign bank_latency[b] = bank_key[b*KEY_W+KEY_W-1];
+    end
+  endgenerate
+
+  assign win_r_head  = |(bank_wins & bank_r_head);
+  assign sel_latency = |(bank_wins & bank_latency);
   wire drain_latency = (rq_valid_reg && entry_key[rq_entry_reg*KEY_W+KEY_W-1]) ||
       (dq_valid_reg && entry_key[dq_entry_reg*KEY_W+KEY_W-1]);
   wire drain_busy = dq_valid_reg || rq_valid_reg;
 
-  assign r_bypass = sel_valid && !sel_write && sel_head && r_open &&
+  assign r_bypass = win_r_head && r_open &&
       (!drain_busy || (sel_latency && !drain_latency && !r_hold));
   assign dq_load = dq_valid_reg && r_open && !r_bypass;
   assign dq_stall = dq_valid_reg && !dq_load;
@@ -431,7 +447,7 @@ module hw_l2_ingress_resp #(
   assign bq_load = bq_valid_reg && b_open;
   assign b_fire = (b_chain_valid || b_best_valid) && (!bq_valid_reg || b_open);
   assign b_fire_entry = b_chain_valid ? b_chain_entry : b_best_entry;
-  assign b_bypass = sel_valid && sel_write && sel_head && b_open && !bq_valid_reg;
+  assign b_bypass = sel_valid && sel_b_head && b_open && !bq_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
