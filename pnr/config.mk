@@ -43,22 +43,6 @@ export PLACE_DENSITY     ?= 0.60
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # -----------------------------------------------------------------------------
-# Per-block floorplan
-# -----------------------------------------------------------------------------
-# Ingress has about 4,800 pins, and its 17 register files, left to
-# themselves, sit against the die edge behind the densest rows of pins,
-# where the router cannot close. A fence keeps them 15 um inside the edge of
-# the 187 um die that the utilization gives, and the wider side halo keeps a
-# channel at each row of macro pins.
-ifeq ($(PNR_BLOCK),ingress)
-export MACRO_PLACE_HALO = 5 1
-export RTLMP_FENCE_LX   = 15
-export RTLMP_FENCE_LY   = 15
-export RTLMP_FENCE_UX   = 172
-export RTLMP_FENCE_UY   = 172
-endif
-
-# -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
 # The margins keep slack in hand for the step from global-route estimates

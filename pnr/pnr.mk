@@ -16,20 +16,21 @@ PNR_JOBS  ?= 3
 # Blocks: name, top, file list and parameters of the build
 # -----------------------------------------------------------------------------
 # Every unit, the share hold included, is laid out on its own at the layout
-# build of the specification (SETS_PER_BANK 64, SAMPLED_SETS 16), ingress,
-# the bank and miss handling of one bank whole with their RAM macros.
-# Ingress's register files are fenced in from the die edge (config.mk).
-# Admission alone is reduced, to 32 request-table entries (171,000 cells),
-# because at the default 128 it synthesizes to 530,000 cells. The quotas,
-# pool and weights of all 64 partitions are laid out over all four banks,
-# beside a pick over two groups of 16 entries and the stage that combines
-# them.
+# build of the specification (SETS_PER_BANK 64, SAMPLED_SETS 16), the bank
+# and miss handling as one bank with their RAM macros. Two are reduced.
+# Ingress takes 64 request-table entries (51,000 cells): at 128 (95,000)
+# its 17 register files, packed with their pin edges against each other,
+# left the router over a thousand violations in each floorplan tried.
+# Admission takes 32 request-table entries (171,000 cells), because at the
+# default 128 it synthesizes to 530,000. The quotas, pool and weights of all
+# 64 partitions are laid out over all four banks, beside a pick over two
+# groups of 16 entries and the stage that combines them.
 PNR_BLOCKS := \
   alloc:hw_l2_alloc:rtl/alloc.f: \
   ctrl:hw_l2_ctrl:rtl/ctrl.f:SETS_PER_BANK=64,SAMPLED_SETS=16 \
   umon:hw_l2_umon:rtl/umon.f:SETS_PER_BANK=64,SAMPLED_SETS=16 \
   memport:hw_l2_memport:rtl/memport.f: \
-  ingress:hw_l2_ingress:rtl/ingress.f:SETS_PER_BANK=64 \
+  ingress:hw_l2_ingress:rtl/ingress.f:SETS_PER_BANK=64,REQ_ENTRIES=64 \
   bank:hw_l2_bank:rtl/bank.f:SETS_PER_BANK=64 \
   miss:hw_l2_miss:rtl/miss.f:SETS_PER_BANK=64 \
   share:hw_l2_miss_share:rtl/miss_share.f: \
