@@ -134,27 +134,25 @@ Synthesis at 425 MHz against the ASAP7 slow corner (RVT cells), with the RAM
 wrappers tiled over the fakeram and fakeregfile macros, gives the figures
 below. The constraints hold back 235 ps (10% of the period) of every setup
 path for wire delay, so a slack of 0 ps or more keeps that margin. The
-slack is the synthesis tool's estimate before placement. Each unit was
-synthesized alone on the revision of its own last RTL change, one unit at a
-time with one or two threads. Admission and the memory port were
-synthesized alone at revision fedbb03, which holds their latest RTL. The
-full top was synthesized alone at fedbb03 by `make synth` with
-`SYNTH_UNITS` naming only `hw_l2_top`, on two threads in 364 s of
-processor time (205 s of wall time and a peak of 3.9 GB). It keeps the
-margin by 44.7 ps.
+slack is the synthesis tool's estimate before placement. Every row comes
+from one plain `make synth` run from a clean clone at revision ae0b9c6, which
+synthesized the units one after another and then the full top with the
+units kept whole, on two threads, in 9 minutes of wall time. The full top
+keeps the margin by 52 ps. `make synth` fails on a negative slack and on a
+unit of the top that has no line in its summary.
 
 | Unit | Cells | Registers | Macros | Worst setup slack after the 235 ps margin | Make target |
 |------|-------|-----------|--------|-------------------------------------------|-------------|
-| `hw_l2_ingress` | 96,179 | 11,527 | 17 | +16 ps | `make synth` |
-| `hw_l2_admit` (fedbb03) | 530,292 | 26,321 | 0 | +19.9 ps | `make synth` |
+| `hw_l2_ingress` | 95,142 | 11,527 | 17 | +4 ps | `make synth` |
+| `hw_l2_admit` | 530,292 | 26,321 | 0 | +20 ps | `make synth` |
 | `hw_l2_bank` (one bank) | 48,615 | 12,307 | 136 | +6 ps | `make synth` |
 | `hw_l2_miss` (one bank) | 95,461 | 20,311 | 24 | +27 ps | `make synth` |
-| `hw_l2_miss_share` | 16,762 | 2,348 | 0 | +72 ps | `make synth` |
-| `hw_l2_memport` (fedbb03) | 67,116 | 10,407 | 0 | +6.7 ps | `make synth` |
+| `hw_l2_miss_share` | 16,680 | 2,348 | 0 | +27 ps | `make synth` |
+| `hw_l2_memport` | 67,116 | 10,407 | 0 | +7 ps | `make synth` |
 | `hw_l2_umon` | 63,396 | 14,347 | 7 | +68 ps | `make synth` |
 | `hw_l2_alloc` | 16,605 | 3,280 | 0 | +278 ps | `make synth` |
 | `hw_l2_ctrl` | 25,670 | 6,267 | 0 | +244 ps | `make synth` |
-| `hw_l2_top`, default build, units kept whole (fedbb03) | 1,410,918 | 204,819 | 664 | +44.7 ps | `make synth` |
+| `hw_l2_top`, default build, units kept whole | 1,392,871 | 205,037 | 664 | +52 ps | `make synth` |
 
 ### Layout
 
@@ -162,17 +160,21 @@ margin by 44.7 ps.
 then places and routes it in the stock OpenROAD-flow-scripts on the ASAP7
 platform, from one configuration (`pnr/config.mk`) and one constraint file
 (`pnr/constraints.sdc`, which reads `syn/constraints.sdc`). The full design
-is far above 40,000 cells, so it is laid out unit by unit at the 256 KiB
-layout build of the specification (`SETS_PER_BANK` 64, `SAMPLED_SETS` 16,
-other parameters at default) with the ASAP7 SRAM and register-file macros.
-Three units are laid out at reduced sizes, because at the layout build they
-synthesize far above the 60,000 cells that one layout run is held to:
-ingress with 64 request-table entries (93,000 cells at 128), miss handling
-with 4 MSHRs, 4 WBB entries, 8 partitions and 32 request-table entries
-(92,000 cells at the layout build at an earlier revision, and its RAMs fall below the macro size
-at the reduced build and are built from flops), and admission with 8
-partitions and 32 request-table entries over four banks (530,000 cells at default). Each
-block is timed at 2,353 ps at the slow (WC) and fast (BC) corners from
+is far above 40,000 cells, so it is laid out unit by unit: each of the nine
+modules that `hw_l2_top` instantiates is a block of its own, and the top
+holds only the wiring between them. `make pnr` fails when a unit of the top
+has no block in the run. The blocks are built at the 256 KiB layout build of
+the specification (`SETS_PER_BANK` 64, `SAMPLED_SETS` 16, other parameters
+at default) with the ASAP7 SRAM and register-file macros, the bank and miss
+handling as one bank of four. Two units are laid out at reduced sizes.
+Admission takes 32 request-table entries in place of 128, because at 128 it
+synthesizes to 530,000 cells; the reduced build keeps all 64 partitions and
+four banks, and the pick keeps its two groups of 16 entries and the stage
+that combines them. Ingress takes 64 request-table entries (51,000 cells):
+at 128 (95,000 cells) the router did not close at this revision (see the
+known issues).
+
+Each block is timed at 2,353 ps at the slow (WC) and fast (BC) corners from
 extracted wires, with a 400 ps maximum and a 50 ps minimum delay on every
 port but the clock. In layout the clock uncertainty is 50 ps for setup and
 20 ps for hold, the clock's jitter, in place of the 235 ps that synthesis
@@ -180,42 +182,41 @@ holds back for wires and skew. Timing repair keeps 10 ps of hold and 40 ps
 of setup margin, and a second hold repair after global routing
 (`pnr/hold.tcl`) has no cap on its buffers, because the ports' minimum
 delays are counted from the clock's source edge while their registers sit
-140 to 400 ps down the tree. No timing exception is set. Each routed
-netlist is then proved equal to its RTL by the equivalence checker. The
-tools that run each step are listed in `tools/README.rst`.
+140 to 400 ps down the tree. No timing exception is set. The sign-off
+script (`pnr/signoff.tcl`) reads the unrouted nets and the router's last
+DRC report, and checks the final layout again: DRC, antennas, placement,
+the router's wiring check (opens, dead ends), the clock and its period,
+ports without both delays, unclocked registers and unconstrained ends, and
+any timing exception in the timed constraints. `pnr/summary.sh` fails a
+block on any of these, on a negative slack at either corner or on a missing
+figure. Each routed netlist is then proved equal to its RTL by the
+equivalence checker. The tools that run each step are listed in
+`tools/README.rst`.
 
-The routed blocks are listed below, each laid out with these settings on
-the revision named in its row. A row measured by `make pnr-blocks` had
-only its own block laid out (`PNR_NAMES`), by the steps of `make pnr`.
-Cells are counted after synthesis and after layout (with the port, hold
-and clock buffers, without taps and fillers). Every block has all nets
-routed, no router DRC violation and no negative setup or hold slack at
+`make pnr` runs three jobs at a time (`PNR_JOBS`), each layout on two cores
+(`PNR_CORES`), with the top-level netlist runs first among them, since
+their simulation takes longest. A plain `make pnr` after `make synth`, from a clean clone at revision ae0b9c6 on eight cores, took 31 minutes. The simulation of the top-level netlist held 11.3 GiB when read 16 minutes in; its peak was not recorded.
+
+The routed blocks are listed below, all from that one run at revision
+ae0b9c6. Cells are counted after synthesis and after layout (with the port,
+hold and clock buffers, without taps and fillers). Every block has all nets
+routed, no DRC violation in the router's report or on the final layout, no
+antenna, placement or wiring fault, and no negative setup or hold slack at
 either corner.
 
-| Block | Build | Revision | Cells, synthesis | Cells, routed | Macros | Setup slack WC | Hold slack WC | Setup slack BC | Hold slack BC | DRC | Equivalence | Make target |
-|-------|-------|----------|------------------|---------------|--------|----------------|---------------|----------------|---------------|-----|-------------|-------------|
-| `hw_l2_ingress` | layout, 64 request-table entries | aef8400 | 50,309 | 80,920 | 17 | +46.7 ps | +25.2 ps | +1,026.0 ps | +13.2 ps | 0 | proved | `make pnr` |
-| `hw_l2_admit` | 8 partitions, 32 request-table entries | fedbb03 | 93,677 | 118,449 | 0 | +163.3 ps | +46.7 ps | +1,089.9 ps | +10.7 ps | 0 | proved | `make pnr-blocks` |
-| `hw_l2_bank` (one bank) | layout | aef8400 | 54,513 | 117,712 | 15 | +116.7 ps | +42.2 ps | +914.4 ps | +3.6 ps | 0 | proved | `make pnr` |
-| `hw_l2_miss` (one bank) | 4 MSHRs, 4 WBB entries, 8 partitions, 32 request-table entries | c4ffc37 | 56,508 | 90,517 | 0 | +521.9 ps | +36.2 ps | +1,232.5 ps | +6.9 ps | 0 | proved | `make pnr` |
-| `hw_l2_memport` | layout | 2a7a9df | 67,116 | 117,862 | 0 | +284.4 ps | +52.9 ps | +1,039.7 ps | +12.2 ps | 0 | proved | `make pnr-blocks` |
-| `hw_l2_umon` | layout | aef8400 | 63,629 | 87,183 | 8 | +828.3 ps | +23.9 ps | +1,421.7 ps | +10.1 ps | 0 | proved | `make pnr` |
-| `hw_l2_alloc` | layout | aef8400 | 16,605 | 32,118 | 0 | +1,070.0 ps | +49.1 ps | +1,387.2 ps | +11.8 ps | 0 | proved | `make pnr` |
-| `hw_l2_ctrl` | layout | aef8400 | 25,507 | 41,660 | 0 | +1,026.5 ps | +46.2 ps | +1,296.0 ps | +9.3 ps | 0 | proved | `make pnr` |
+| Block | Build | Cells, synthesis | Cells, routed | Macros | Setup slack WC | Hold slack WC | Setup slack BC | Hold slack BC | DRC | Equivalence | Make target |
+|-------|-------|------------------|---------------|--------|----------------|---------------|----------------|---------------|-----|-------------|-------------|
+| `hw_l2_ingress` | 64 request-table entries | 50,593 | 80,043 | 17 | +165.2 ps | +38.7 ps | +1,042.9 ps | +13.1 ps | 0 | proved | `make pnr` |
+| `hw_l2_admit` | 32 request-table entries | 171,123 | 218,798 | 0 | +113.6 ps | +45.9 ps | +1,059.1 ps | +9.7 ps | 0 | proved | `make pnr` |
+| `hw_l2_bank` (one bank) | layout | 54,513 | 117,712 | 15 | +116.7 ps | +42.2 ps | +914.4 ps | +3.6 ps | 0 | proved | `make pnr` |
+| `hw_l2_miss` (one bank) | layout | 95,983 | 170,598 | 24 | +279.1 ps | +18.1 ps | +1,025.3 ps | +10.3 ps | 0 | proved | `make pnr` |
+| `hw_l2_miss_share` | layout | 16,680 | 22,253 | 0 | +778.3 ps | +45.3 ps | +1,366.9 ps | +8.9 ps | 0 | proved | `make pnr` |
+| `hw_l2_memport` | layout | 67,116 | 117,862 | 0 | +284.4 ps | +52.9 ps | +1,039.7 ps | +12.2 ps | 0 | proved | `make pnr` |
+| `hw_l2_umon` | layout | 63,629 | 87,183 | 8 | +828.3 ps | +23.9 ps | +1,421.7 ps | +10.1 ps | 0 | proved | `make pnr` |
+| `hw_l2_alloc` | layout | 16,605 | 32,118 | 0 | +1,070.0 ps | +49.1 ps | +1,387.2 ps | +11.8 ps | 0 | proved | `make pnr` |
+| `hw_l2_ctrl` | layout | 25,507 | 41,660 | 0 | +1,026.5 ps | +46.2 ps | +1,296.0 ps | +9.3 ps | 0 | proved | `make pnr` |
 
-`make gate`, also part of `make pnr`, synthesizes the full top flat at the
-layout build, because the netlist of `make synth` keeps the units whole at
-the default build. It was not run at revision fedbb03, because a CI run
-held the memory that its simulation needs (about 12 GiB). At revision
-cfdcc51 that netlist had 1,352,785 cells, 212,517 registers and 181 macros
-(1,488 s on two threads). With the ASAP7 cell models, timing checks off and
-behavioral models of the macro cells, it leaves reset with every control
-output known when every register starts at X (256 cycles checked), run with
-the command of `make gate`. Its `top_smoke` run was stopped after 37
-minutes, unfinished, to keep memory for the CI run beside it, so no
-top-level test has passed on a netlist of cfdcc51 or later. The netlist of
-an earlier revision, before the pool turn's registers were given a reset,
-passed `top_smoke` (seed 1, 45 checks, 2,572 s, a peak of 11.8 GiB).
+`make gate`, also part of `make pnr`, synthesizes the full top flat at the layout build, because the netlist of `make synth` keeps the units whole at the default build. In that run the netlist had 1,349,312 cells, 213,058 registers and 181 macros (410 s). With the ASAP7 cell models, timing checks off and behavioral models of the macro cells, it passed `top_smoke` (seed 1, 45 checks, 1,415 s) from a random two-state start, and with every register at X it left reset with every control output known (256 cycles checked, `pnr/gate/tb_top_reset.sv`).
 
 The allocation engine is also run at gate level in the simulator, with the
 ASAP7 cell models and their timing checks off. Its synthesized and routed
@@ -230,9 +231,9 @@ reset).
 Each line below is a check not yet run, a missed target or a weakness found
 and left open.
 
-- Gate-level runs of the full top (`make gate`): not run at revision fedbb03. At revision cfdcc51 the flat netlist at the layout build leaves reset with every control output known, but its `top_smoke` run was stopped unfinished, so no top-level test has passed on a netlist of cfdcc51 or later. The last netlist to pass `top_smoke` (seed 1) is of an earlier revision. The netlist is at the layout build rather than the default build that `make synth` times, and its `top_smoke` run takes about 43 minutes and 11.8 GiB on a shared machine. The top testbench's corner probes read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner can pass on a netlist.
-- Timing of the full top: it keeps the 235 ps margin by 44.7 ps (`make synth`, one run at revision fedbb03, 1,410,918 cells). Its latest path runs from a bank's response buffer into ingress (`g_bank[1].u_bank/u_back.u_resp.rsp_item_reg` to `u_ingress/u_resp.r_id_reg`), and the next, at +59.2 ps, inside admission (`g_bank[3].u_pick.m_op_entry` to `u_table.picked_reg`). Alone at fedbb03, admission keeps +19.9 ps and the memory port +6.7 ps.
-- Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. The bank keeps the margin by 6 ps, the miss unit by 27 ps and the memory port by 6.7 ps.
+- Gate-level runs of the full top: only `top_smoke` (seed 1) runs on the netlist, which is of the layout build rather than the default build that `make synth` times. The top testbench's corner probes, share counter and forwarding wait read the RTL hierarchy and are left out of netlist builds, so no test that expects a corner, and not `top_wbb_forward_copy`, can pass on a netlist.
+- Timing of the full top: it keeps the 235 ps margin by 52 ps (`make synth` at revision ae0b9c6, 1,392,871 cells). Its latest paths run from a bank's write-back buffer state into the memory port's write select (`g_bank[3].u_miss/u_wbb.state_reg` to `u_memport/u_wr_select.win_last_reg`, +52 ps to +63 ps). The estimate of the full top moves by tens of picoseconds with the hierarchy that synthesis keeps: with the share unit kept whole, before the read bypass of ingress took its bank from the ready compare, it read -58 ps on ingress's path from the write-response pick into `u_resp.r_id_reg`. Alone, ingress keeps the margin by 4 ps, the bank by 6 ps and the memory port by 7 ps.
+- Unit outputs that still reach another unit through logic: ingress `s_rsp_ready` and the write data buffer's read data, the bank's `s_op_ready`, `s_fill_op_ready`, `s_walk_ready`, CAM request, WBB push, `m_out_index` and `m_alloc_mshr`, and the control unit's PRDATA, PSLVERR and `s_apply_ready`. The bank window export and the miss unit's `m_wbb_free` level still reach admission's pick in their own cycle. The request table's per-entry lookups of the urgent and grant bits by bank and partition remain, since those bits change with the pool and the port-waiting level for every partition at once. Alone, ingress keeps the margin by 4 ps, the bank by 6 ps, the miss unit by 27 ps and the memory port by 7 ps.
 - `top_latency_class_b2` misses the latency-class target at two banks with 17 cycles at its seed and at seed 3 (16 at seeds 1 and 2), and is listed in `dv/known_failures.txt`.
 - Bandwidth shares: seven cases miss 5% and are listed in `dv/known_failures.txt`. 64 partitions with one streaming tenant (`top_share_64p_stream`, 16.6%): the 2/256 partitions get up to 35 lines of a window against about 29, and one line is 3.4% of such a partition's window. A partition that wrote alone and then reads (`top_share_owed_turns`, 6.4%): the owed AR turns of section 8.3 of the specification take bytes out of its first window, so that rule and the expected share of section 8.6 disagree. `memport_reg_small_share` (a 2/256 share gets 12 lines of a window against 12.8) is a whole-line limit. In the memory port alone, on a memory that takes AR and AW in one cycle, a reader at MIN 192 beside a MIN 0 partition that half reads and half writes gets 77.0% to 78.0% against 87.5% (`memport_hold_split_mixed`): the reader has no read candidate in 12% of the cycles, and the other partition's excess fills them. Two partitions at 192 and 64 whose partial-write misses share their sets, with four WBB entries a bank and bank and set drawn at random (`top_share_2p_write_backs_shared_wbb4`, B 17.4% above its share): A's requests pile up in partition-and-set chains behind lookups retried for want of an MSHR, so two of the banks see few of A's misses and the free entries go to B; the same sets in a fixed order give B 4.0% to 5.7% above at the revision before the pool turn. With four WBB entries and sets of their own (`top_share_2p_write_backs_wbb4`, 1.7%) the port carries about 2,360 lines a window against 2,730, because every entry of a bank is reserved or waits for its B while fills wait; the grant order of section 7.7 keeps the shares but not the rate. Eight partitions at MIN equal to MAX, 56 down to 18, on a memory that takes one line every two cycles (`top_share_8p_rate2`, 5.2%) passed at 4.7% until the due reservation of section 7.1 came to stop the weighted class of a bank until its reserved request is taken; the partitions have no read candidate in 55% to 77% of the cycles while their requests wait inside, so the large share's bucket tops out and its refill is split equally. `top_share_8p_join` passes at 4.3% and `top_share_min0_write_backs` at 4.9% (seed 260), close to the target. The forced-line charging fault of DR-59 did not show at the default build in `top_share_2p_write_backs` or its shared-set form, so no default-build top-level test fails without that fix; `memport_forced_min0` does.
 - The share hold (Specification, section 7.6) was changed after its design review, and the changed rule was not reviewed again. A partition refused a grant for its own reason (at its `PART_MSHR.MAX`) still counts as having demand and can keep the last quarter of nearly full banks from the others, priority by whole lines owed favours large shares, and no test runs a lightly loaded partition beside a guaranteed one. Minima that reserve every MSHR of a bank hang requests of other partitions that share an AXI ID with a partition that has no minimum (DR-46), which is documented and not refused by the registers. A lowered maximum's first cycle in force is not defined (DR-50).
@@ -251,7 +252,7 @@ and left open.
 - Forced drain: a fill that needs two write-back entries is now passed over while only its own partition's entries are left, and the entry it held is freed, so such a fill can lose its progress more than once and is bounded only by its tokens.
 - A lone request on an ingress address channel waits one cycle for the registered turn. Its effect on throughput under mixed traffic was not measured.
 - Planted faults: M35 (the walker's set register reset to the last set) is waived, because every walk loads the register before its first op and no port shows the fault. M38 is proved equivalent at the two-partition build only. The sweeper has no planted fault of its own, since the draw over its file fell on operand registers.
-- Layout: miss handling, admission and ingress are laid out only at reduced sizes, so the miss unit's RAM macros are never placed, and the full top is not laid out. The thinnest margins are ingress's setup at WC (+46.7 ps) and the bank's hold at BC (+3.6 ps).
+- Layout: admission is laid out with 32 of its 128 request-table entries and ingress with 64 of its 128, and the full top only unit by unit, so the wires between the units are neither laid out nor timed. Ingress at 128 entries (95,241 cells) does not route at this revision: the macro placer packs its 17 register files side by side, each one's pin edge against its neighbour, and the router was left with 1,140 violations with the files fenced 15 um inside the die edge, 1,077 with that fence at 35% utilization, 1,494 with the files placed in two rows by a script, and a global-route overflow of 11,187 with them in columns back to back, a run stopped at detailed routing (each floorplan run once, the first in `make pnr`, the others by `make pnr-blocks`). The fenced floorplan passed at the revision before the change to ingress's read bypass (96,538 cells, 142,380 routed, setup +198.3 ps and hold +25.4 ps at WC, +973.1 ps and +13.1 ps at BC, equal to its RTL; `make pnr-blocks` and `make pnr`), so that floorplan depends on the netlist and was not kept. The thinnest margins are the bank's hold at BC (+3.6 ps), the share unit's hold at BC (+8.9 ps) and admission's setup at WC (+113.6 ps) (`make pnr` at ae0b9c6).
 - The pool induction took 828 s on a loaded machine with the pool turn property, and the reserved-minimum proof up to 490 s. Every proof task is limited to 2,400 s.
 - The reference model is exact up to its limits of serializations per line. Past them a line is checked read by read against the values section 6.3 of the specification allows, without holding all reads to one order or same-ID writes to their order, and bytes covered by more than five overlapping partial writes are not checked until written again. Two reads of one ID to one line are not held to their order.
 - The message protocol model runs with two request table entries, because three did not finish within five minutes. Neither model checks liveness beyond stuck states, and three rules of the specification (write merges into a pending MSHR, released writes merging into a non-installing MSHR, the match-again allocation) are not modelled.
