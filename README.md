@@ -78,8 +78,8 @@ work over `JOBS` processes, which is `nproc` unless set. The tools each
 target uses, with their versions, are listed in `tools/README.rst`.
 
 A clean clone of this revision's RTL and tests ran `.ci/run`, which calls
-`make ci`, with an empty `HOME` in 29 minutes on this eight-core machine,
-beside a layout run on two cores. The longest steps are the Verilator
+`make ci`, with an empty `HOME` in 32 minutes on this eight-core machine
+(revision 135ad8e, which differs from this one in this README only). The longest steps are the Verilator
 build of the default top and the planted-fault runs. From the processor
 time of each target, a machine with two cores is expected to take about 90
 minutes, within CI's two-hour limit; that was not run. Each test and
@@ -194,8 +194,11 @@ equivalence checker. The tools that run each step are listed in
 `tools/README.rst`.
 
 `make pnr` runs three jobs at a time (`PNR_JOBS`), each layout on two cores
-(`PNR_CORES`), with the top-level netlist runs first among them, since
-their simulation takes longest. A plain `make pnr` after `make synth`, from a clean clone at revision ae0b9c6 on eight cores, took 31 minutes. The simulation of the top-level netlist held 11.3 GiB when read 16 minutes in; its peak was not recorded.
+(`PNR_CORES`), with the top-level netlist runs first among them, since their
+simulation takes longest. A plain `make pnr` after `make synth`, from a
+clean clone at revision ae0b9c6 on eight cores, took 31 minutes. The
+simulation of the top-level netlist held 11.3 GiB when read 16 minutes in;
+its peak was not recorded.
 
 The routed blocks are listed below, all from that one run at revision
 ae0b9c6. Cells are counted after synthesis and after layout (with the port,
@@ -216,7 +219,14 @@ either corner.
 | `hw_l2_alloc` | layout | 16,605 | 32,118 | 0 | +1,070.0 ps | +49.1 ps | +1,387.2 ps | +11.8 ps | 0 | proved | `make pnr` |
 | `hw_l2_ctrl` | layout | 25,507 | 41,660 | 0 | +1,026.5 ps | +46.2 ps | +1,296.0 ps | +9.3 ps | 0 | proved | `make pnr` |
 
-`make gate`, also part of `make pnr`, synthesizes the full top flat at the layout build, because the netlist of `make synth` keeps the units whole at the default build. In that run the netlist had 1,349,312 cells, 213,058 registers and 181 macros (410 s). With the ASAP7 cell models, timing checks off and behavioral models of the macro cells, it passed `top_smoke` (seed 1, 45 checks, 1,415 s) from a random two-state start, and with every register at X it left reset with every control output known (256 cycles checked, `pnr/gate/tb_top_reset.sv`).
+`make gate`, also part of `make pnr`, synthesizes the full top flat at the
+layout build, because the netlist of `make synth` keeps the units whole at
+the default build. In that run the netlist had 1,349,312 cells, 213,058
+registers and 181 macros (410 s). With the ASAP7 cell models, timing checks
+off and behavioral models of the macro cells, it passed `top_smoke` (seed 1,
+45 checks, 1,415 s) from a random two-state start, and with every register
+at X it left reset with every control output known (256 cycles checked,
+`pnr/gate/tb_top_reset.sv`).
 
 The allocation engine is also run at gate level in the simulator, with the
 ASAP7 cell models and their timing checks off. Its synthesized and routed
